@@ -1,0 +1,169 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests, synthesis and layout
+# ============================================================================
+# Every recipe runs from the repository root. Outputs go to $(BUILD).
+
+BUILD  ?= build
+PYTHON ?= python3
+TOP    := dsl_top
+
+ifeq ($(CI),true)
+  JOBS ?= $(shell nproc)
+else
+  JOBS ?= 2
+endif
+
+SIM_FILELIST := rtl/dsl_top.f
+SYN_FILELIST := $(firstword $(wildcard rtl/dsl_top_syn.f) rtl/dsl_top.f)
+MACRO_STUBS  := syn/macros_bb.v
+WAIVERS      := $(sort $(wildcard rtl/lint/*.vlt))
+
+FLOW_MAKE  = $(MAKE) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) NUM_CORES=$$(nproc)
+UNITS     ?= dsl_ob_axi dsl_ob_trk dsl_tx_pack dsl_tx_rply dsl_rx_chk dsl_rx_unpk \
+             dsl_crd dsl_ib_exe dsl_lnk dsl_mgt dsl_csr
+FLOP_LIMIT = 85000
+
+# Targets that CI runs, in order
+CI_TARGETS := lint elab test
+
+BUILD_ABS = $(abspath $(BUILD))
+
+.PHONY: all ci lint lint-verilator lint-slang elab test coverage formal mutants \
+        model synth pnr clean filelists
+
+# Targets run one after another, so their logs stay readable
+.NOTPARALLEL:
+
+all: ci
+
+ci: $(CI_TARGETS)
+
+# ----------------------------------------------------------------------------
+# File lists
+# ----------------------------------------------------------------------------
+filelists:
+	@for list in $(SIM_FILELIST) $(SYN_FILELIST); do \
+	  if [ ! -f $$list ]; then echo "error: file list $$list is missing" >&2; exit 1; fi; \
+	done
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+# Both shipped builds are linted: simulation, and synthesis with macro stubs.
+VERILATOR_LINT = verilator --lint-only -Wall --default-language 1364-2005 --top-module $(TOP) $(WAIVERS)
+SLANG_LINT     = slang --std 1364-2005 -Wextra --top $(TOP)
+
+lint: lint-verilator lint-slang
+
+lint-verilator: filelists
+	$(VERILATOR_LINT) -f $(SIM_FILELIST)
+	$(VERILATOR_LINT) -DSYNTHESIS -f $(SYN_FILELIST) $(MACRO_STUBS)
+
+# slang only warns, so its summary line must show no warning at all
+lint-slang: filelists
+	@mkdir -p $(BUILD)/lint
+	@set -e; \
+	for build in sim syn; do \
+	  if [ $$build = sim ]; then args="-f $(SIM_FILELIST)"; \
+	  else args="-DSYNTHESIS -f $(SYN_FILELIST) $(MACRO_STUBS)"; fi; \
+	  log=$(BUILD)/lint/slang_$$build.log; \
+	  echo "$(SLANG_LINT) $$args"; \
+	  status=0; $(SLANG_LINT) $$args > $$log 2>&1 || status=$$?; \
+	  cat $$log; \
+	  if [ $$status -ne 0 ] || ! grep -q '^Build succeeded: 0 errors, 0 warnings$$' $$log; then \
+	    echo "error: slang reports problems in the $$build build" >&2; exit 1; \
+	  fi; \
+	done
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+elab: filelists
+	@rm -rf $(BUILD)/elab && mkdir -p $(BUILD)/elab
+	DSL_FILELIST=$(SYN_FILELIST) DSL_TOP=$(TOP) DSL_ELAB_DIR=$(BUILD)/elab \
+	  yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl \
+	  || { grep -E -B2 -A8 'error|ERROR' $(BUILD)/elab/elab.log | tail -n 40; exit 1; }
+	$(PYTHON) scripts/elab_check.py $(BUILD)/elab
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+# pytest exits with 5 when it collects nothing. That is accepted only while no
+# test file exists at all, so a misnamed test never passes unseen.
+PYTEST      = $(PYTHON) -m pytest
+PYTEST_ARGS ?= -n $(JOBS)
+TEST_FILES   = $(wildcard dv/unit/*/test_*.py dv/top/test_*.py)
+
+test:
+	@status=0; \
+	DSL_BUILD_DIR=$(BUILD_ABS) $(PYTEST) $(PYTEST_ARGS) dv || status=$$?; \
+	if [ $$status -eq 5 ]; then \
+	  if [ -n "$(TEST_FILES)" ]; then \
+	    echo "error: pytest collected no test from $(TEST_FILES)" >&2; exit 1; \
+	  fi; \
+	  echo "test: no test files in dv/unit or dv/top yet"; exit 0; \
+	fi; \
+	exit $$status
+
+coverage:
+	@rm -rf $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
+	DSL_COVERAGE=1 DSL_BUILD_DIR=$(BUILD_ABS)/coverage $(PYTEST) $(PYTEST_ARGS) dv
+	$(PYTHON) scripts/coverage_check.py $(BUILD)/coverage
+
+# ----------------------------------------------------------------------------
+# Formal and models
+# ----------------------------------------------------------------------------
+FORMAL_JOBS = $(wildcard dv/formal/*.sby)
+
+formal:
+	@if [ -z "$(FORMAL_JOBS)" ]; then echo "error: no proof in dv/formal/*.sby" >&2; exit 1; fi
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
+	@set -e; for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  echo "sby $$job"; \
+	  sby -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 || true; \
+	  tail -n 3 $(BUILD)/formal/$$name.log; \
+	  if [ "$$(cut -d" " -f1 $(BUILD)/formal/$$name/status 2>/dev/null)" != PASS ]; then \
+	    echo "error: proof $$name did not pass" >&2; exit 1; \
+	  fi; \
+	done
+
+model:
+	@if [ ! -f model/Makefile ]; then echo "error: model/Makefile is missing" >&2; exit 1; fi
+	$(MAKE) -C model run BUILD=$(BUILD_ABS)/model
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/mutants/run.py --enabled dv/mutants/enabled_units.txt \
+	  --work $(BUILD_ABS)/mutants --jobs $(JOBS)
+
+# ----------------------------------------------------------------------------
+# Synthesis and layout
+# ----------------------------------------------------------------------------
+# The flow runs in a build folder of its own and reads syn/*.mk from here.
+synth: filelists
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "error: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
+	@mkdir -p $(BUILD)/synth/$(TOP)
+	cd $(BUILD)/synth/$(TOP) && $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk synth
+	$(PYTHON) scripts/flop_count.py --limit $(FLOP_LIMIT) \
+	  $(BUILD)/synth/$(TOP)/reports/asap7/$(TOP)/base/synth_stat.txt
+
+pnr: filelists
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "error: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
+	@set -e; for unit in $(UNITS); do \
+	  mkdir -p $(BUILD)/pnr/$$unit; \
+	  echo "pnr: $$unit"; \
+	  ( cd $(BUILD)/pnr/$$unit && $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/units/$$unit.mk finish ) \
+	    > $(BUILD)/pnr/$$unit.log 2>&1 || { tail -n 40 $(BUILD)/pnr/$$unit.log; exit 1; }; \
+	  $(PYTHON) scripts/pnr_check.py $(BUILD)/pnr/$$unit $$unit; \
+	done
+
+# ----------------------------------------------------------------------------
+# Clean
+# ----------------------------------------------------------------------------
+clean:
+	rm -rf $(BUILD)

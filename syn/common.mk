@@ -1,0 +1,64 @@
+# ============================================================================
+# common.mk : shared OpenROAD flow settings for ASAP7
+# ============================================================================
+# Included by config.mk and by every syn/units/*.mk after DESIGN_NAME is set.
+# The flow is run from a build folder, so every path is absolute.
+
+DSL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+export PLATFORM = asap7
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+# The synthesis list is rtl/dsl_top_syn.f where it exists, else rtl/dsl_top.f.
+DSL_FILELIST ?= $(firstword $(wildcard $(DSL_ROOT)/rtl/dsl_top_syn.f) $(DSL_ROOT)/rtl/dsl_top.f)
+ifeq ($(wildcard $(DSL_FILELIST)),)
+  $(error file list $(DSL_FILELIST) is missing)
+endif
+DSL_FILELIST_ITEMS := $(shell sed -e 's://.*$$::' $(DSL_FILELIST))
+
+export VERILOG_FILES        = $(addprefix $(DSL_ROOT)/,$(filter-out +% -%,$(DSL_FILELIST_ITEMS)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(DSL_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(DSL_FILELIST_ITEMS))))
+export VERILOG_DEFINES      = $(patsubst +define+%,-D%,$(filter +define+%,$(DSL_FILELIST_ITEMS)))
+export SDC_FILE             = $(DSL_ROOT)/syn/constraints.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     :=
+
+# ----------------------------------------------------------------------------
+# SRAM macros
+# ----------------------------------------------------------------------------
+DSL_MACROS = fakeram7_256x256 \
+             fakeram7_64x256  \
+             fakeram7_128x64  \
+             fakeram7_256x32  \
+             fakeram_256x64
+
+export ADDITIONAL_LEFS  = $(foreach m,$(DSL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(DSL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan
+# ----------------------------------------------------------------------------
+# A unit may set DIE_AREA and CORE_AREA instead of a utilization.
+ifeq ($(DIE_AREA),)
+  export CORE_UTILIZATION  ?= 45
+  export CORE_ASPECT_RATIO ?= 1
+  export CORE_MARGIN       ?= 2
+endif
+export PLACE_DENSITY     ?= 0.60
