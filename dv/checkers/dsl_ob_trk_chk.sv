@@ -1,0 +1,246 @@
+// ============================================================================
+// dsl_ob_trk_chk.sv : assertions for the outbound tracker
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Unit ports
+// ----------------------------------------------------------------------------
+module dsl_ob_trk_chk (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          axi_trk_pc_valid,
+    input logic          axi_trk_pc_ready,
+    input logic [   7:0] axi_trk_pc_wrap_mask,
+    input logic          trk_pack_req_valid,
+    input logic          trk_pack_req_ready,
+    input logic [ 127:0] trk_pack_req_hdr,
+    input logic [   5:0] trk_pack_req_line,
+    input logic          trk_axi_r_valid,
+    input logic          trk_axi_r_ready,
+    input logic [   7:0] trk_axi_r_id,
+    input logic [1023:0] trk_axi_r_data,
+    input logic [   1:0] trk_axi_r_resp,
+    input logic          trk_axi_r_last,
+    input logic          trk_axi_b_valid,
+    input logic          trk_axi_b_ready,
+    input logic [   7:0] trk_axi_b_id,
+    input logic [   1:0] trk_axi_b_resp,
+    input logic          pack_trk_drop,
+    input logic          drop_push_ready,
+    input logic          local_push_valid,
+    input logic          local_push_ready,
+    input logic          s2_fire,
+    input logic          s2_local
+);
+
+  // Outputs held until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trk_pack_req_valid && !trk_pack_req_ready |=>
+                   trk_pack_req_valid && $stable(
+      trk_pack_req_hdr
+  ) && $stable(
+      trk_pack_req_line
+  ))
+  else $error("ob_trk: request dropped or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trk_axi_r_valid && !trk_axi_r_ready |=>
+                   trk_axi_r_valid && $stable(
+      trk_axi_r_id
+  ) && $stable(
+      trk_axi_r_data
+  ) && $stable(
+      trk_axi_r_resp
+  ) && $stable(
+      trk_axi_r_last
+  ))
+  else $error("ob_trk: R beat dropped or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trk_axi_b_valid && !trk_axi_b_ready |=>
+                   trk_axi_b_valid && $stable(
+      trk_axi_b_id
+  ) && $stable(
+      trk_axi_b_resp
+  ))
+  else $error("ob_trk: B dropped or changed while stalled");
+
+  // Never EXOKAY, exclusive accesses are answered OKAY
+  assert property (@(posedge clk) disable iff (!rst_n) trk_axi_r_valid |-> trk_axi_r_resp != 2'd1)
+  else $error("ob_trk: R with EXOKAY");
+  assert property (@(posedge clk) disable iff (!rst_n) trk_axi_b_valid |-> trk_axi_b_resp != 2'd1)
+  else $error("ob_trk: B with EXOKAY");
+
+  // Drops always sink
+  assert property (@(posedge clk) disable iff (!rst_n) pack_trk_drop |-> drop_push_ready)
+  else $error("ob_trk: drop queue overflow");
+
+  // A local completion is queued exactly when its piece leaves stage 2
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (local_push_valid && local_push_ready) == (s2_fire && s2_local))
+  else $error("ob_trk: local completion and allocation disagree");
+
+  // Wrap masks are 2^k - 1
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   axi_trk_pc_valid && axi_trk_pc_ready |->
+                   ((axi_trk_pc_wrap_mask + 8'd1) & axi_trk_pc_wrap_mask) == 8'd0)
+  else $error("ob_trk: piece wrap mask is not one less than a power of two");
+
+endmodule
+
+bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .axi_trk_pc_valid    (axi_trk_pc_valid),
+    .axi_trk_pc_ready    (axi_trk_pc_ready),
+    .axi_trk_pc_wrap_mask(axi_trk_pc_wrap_mask),
+    .trk_pack_req_valid  (trk_pack_req_valid),
+    .trk_pack_req_ready  (trk_pack_req_ready),
+    .trk_pack_req_hdr    (trk_pack_req_hdr),
+    .trk_pack_req_line   (trk_pack_req_line),
+    .trk_axi_r_valid     (trk_axi_r_valid),
+    .trk_axi_r_ready     (trk_axi_r_ready),
+    .trk_axi_r_id        (trk_axi_r_id),
+    .trk_axi_r_data      (trk_axi_r_data),
+    .trk_axi_r_resp      (trk_axi_r_resp),
+    .trk_axi_r_last      (trk_axi_r_last),
+    .trk_axi_b_valid     (trk_axi_b_valid),
+    .trk_axi_b_ready     (trk_axi_b_ready),
+    .trk_axi_b_id        (trk_axi_b_id),
+    .trk_axi_b_resp      (trk_axi_b_resp),
+    .pack_trk_drop       (pack_trk_drop),
+    .drop_push_ready     (u_cmp.drop_push_ready),
+    .local_push_valid    (u_cmp.local_valid),
+    .local_push_ready    (u_cmp.local_ready),
+    .s2_fire             (s2_fire),
+    .s2_local            (s2_local)
+);
+
+// ----------------------------------------------------------------------------
+// Tag states and queues
+// ----------------------------------------------------------------------------
+module dsl_ob_trk_tags_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       alloc_fire,
+    input logic       alloc_valid,
+    input logic [1:0] alloc_state,
+    input logic       cmp_valid,
+    input logic [1:0] cmp_state,
+    input logic       free_valid,
+    input logic [1:0] free_state,
+    input logic       dlv_valid,
+    input logic       dlv_ready,
+    input logic [1:0] dlv_state,
+    input logic [2:0] q_valid,
+    input logic [2:0] q_pop,
+    input logic       prom_push,
+    input logic       cmp_push,
+    input logic [7:0] prom_next,
+    input logic [7:0] cmp_tag
+);
+
+  localparam logic [1:0] TS_FREE = 2'd0;
+  localparam logic [1:0] TS_OUT = 2'd1;
+  localparam logic [1:0] TS_DONE = 2'd2;
+
+  // Tag life cycle FREE -> OUT -> DONE -> FREE. Completion only from OUT is
+  // what makes every generation of a tag complete at most once.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_fire |-> alloc_valid && alloc_state == TS_FREE)
+  else $error("ob_trk tags: allocation of a tag that is not free");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> cmp_state == TS_OUT)
+  else $error("ob_trk tags: completion of a tag that is not outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> free_state == TS_DONE)
+  else $error("ob_trk tags: free of a tag that has not completed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dlv_valid && dlv_ready |-> dlv_state == TS_DONE)
+  else $error("ob_trk tags: delivery of a tag that has not completed");
+
+  // Queues
+  assert property (@(posedge clk) disable iff (!rst_n) (q_pop & ~q_valid) == 3'b000)
+  else $error("ob_trk tags: pop from an empty tag queue");
+
+  // One tag enters the deliverable queues at most once per cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prom_push && cmp_push |-> prom_next != cmp_tag)
+  else $error("ob_trk tags: tag pushed to both deliverable queues");
+
+endmodule
+
+bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .alloc_fire (alloc_fire),
+    .alloc_valid(alloc_valid),
+    .alloc_state(state_q[alloc_tag]),
+    .cmp_valid  (cmp_valid),
+    .cmp_state  (state_q[cmp_tag]),
+    .free_valid (free_valid),
+    .free_state (state_q[free_tag]),
+    .dlv_valid  (dlv_valid),
+    .dlv_ready  (dlv_ready),
+    .dlv_state  (state_q[dlv_tag]),
+    .q_valid    (q_valid_q),
+    .q_pop      (q_pop),
+    .prom_push  (prom_push),
+    .cmp_push   (cmp_push),
+    .prom_next  (prom_next),
+    .cmp_tag    (cmp_tag)
+);
+
+// ----------------------------------------------------------------------------
+// R generator
+// ----------------------------------------------------------------------------
+module dsl_ob_trk_rgen_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic issue,
+    input logic info_issue,
+    input logic line_wr_valid,
+    input logic info_wr_q,
+    input logic land_q,
+    input logic capture
+);
+
+  // Writes own the ports
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !line_wr_valid)
+  else $error("ob_trk rgen: line read issued against a receive-side write");
+  assert property (@(posedge clk) disable iff (!rst_n) info_issue |-> !info_wr_q)
+  else $error("ob_trk rgen: information read issued against an allocation write");
+
+  // A line is read once, or twice when a speculative read found the output
+  // register still busy
+  int reads_of_tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_of_tag <= 0;
+    end else if (land_q && capture) begin
+      reads_of_tag <= 0;
+    end else if (issue) begin
+      reads_of_tag <= reads_of_tag + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> reads_of_tag < 2)
+  else $error("ob_trk rgen: a line was read more than twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n) land_q |-> !issue)
+  else $error("ob_trk rgen: read issued while one lands");
+
+endmodule
+
+bind dsl_ob_trk_rgen dsl_ob_trk_rgen_chk u_dsl_ob_trk_rgen_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .issue        (issue),
+    .info_issue   (info_issue),
+    .line_wr_valid(line_wr_valid),
+    .info_wr_q    (wb_write),
+    .land_q       (land_q),
+    .capture      (capture)
+);

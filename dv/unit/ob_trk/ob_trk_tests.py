@@ -1,0 +1,285 @@
+# ============================================================================
+# ob_trk_tests.py : cocotb tests of dsl_ob_trk
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from ob_trk_bench import NODE_ID, Bench, watchdog
+from ob_trk_model import SLVERR, decode_request
+
+IDS_MANY = list(range(0, 256, 7))
+DSTS = [0x001, 0x0A2, 0x1F3, 0x3FF]
+
+
+def feeder(bench, count, **kw):
+    """Keep a few pieces queued until `count` transactions were made."""
+    made = [0]
+
+    def feed():
+        if made[0] >= count or len(bench.pending_pieces) > 4:
+            return
+        transaction = bench.random_transaction(**kw)
+        if transaction is not None:
+            bench.add(transaction)
+            made[0] += 1
+
+    return feed, made
+
+
+async def run_until_made(bench, feed, made, count, limit):
+    for _ in range(limit):
+        feed()
+        await bench.step()
+        if made[0] >= count:
+            return
+    assert False, f"only {made[0]} of {count} transactions were issued"
+
+
+# ----------------------------------------------------------------------------
+# Mixed random traffic
+# ----------------------------------------------------------------------------
+@watchdog(60000)
+async def random_mixed(dut):
+    """Reads, writes and atomics over many IDs and four destinations, with
+    responses in random order, drops, stale and wrong-source responses, local
+    errors and random backpressure everywhere."""
+    bench = Bench(dut, "mixed")
+    bench.drop_prob = 0.03
+    bench.start_prob = 0.5
+    bench.stale_prob = 0.05
+    bench.wrong_src_prob = 0.03
+    bench.wrong_gen_prob = 0.03
+    await bench.start()
+    feed, made = feeder(bench, 600, ids=IDS_MANY, dsts=DSTS, atomic_prob=0.08)
+    await run_until_made(bench, feed, made, 600, 45000)
+    await bench.drain()
+    assert bench.stale_seen > 10, "too few stale responses were exercised"
+    assert bench.drops > 5, "too few drops were exercised"
+
+
+@watchdog(60000)
+async def same_id_many_peers(dut):
+    """Two IDs spread over eight destinations with long, random response
+    delays, so responses of one ID come back far out of order."""
+    bench = Bench(dut, "peers")
+    bench.rsp_delay = (1, 400)
+    bench.rsp_prob = 0.9
+    dsts = [0x010 * k + 3 for k in range(8)]
+    await bench.start()
+    feed, made = feeder(bench, 500, ids=[0x11, 0x22], dsts=dsts, write_prob=0.3,
+                        atomic_prob=0.05, err_prob=0.03)
+    await run_until_made(bench, feed, made, 500, 45000)
+    await bench.drain()
+
+
+@watchdog(40000)
+async def single_id_stream(dut):
+    """One ID, short random response delays and no backpressure, so pieces
+    of the ID are appended in every cycle relative to the delivery of its
+    list head."""
+    bench = Bench(dut, "stream")
+    bench.piece_prob = 1.0
+    bench.req_ready_prob = 0.95
+    bench.r_ready_prob = 0.95
+    bench.b_ready_prob = 0.95
+    bench.rsp_prob = 1.0
+    bench.rsp_delay = (1, 12)
+    await bench.start()
+    feed, made = feeder(bench, 1500, ids=[0x5A], dsts=DSTS, write_prob=0.4, atomic_prob=0.05,
+                        err_prob=0.05, narrow_prob=0.2, wrap_prob=0.1)
+    await run_until_made(bench, feed, made, 1500, 30000)
+    await bench.drain()
+
+
+@watchdog(40000)
+async def narrow_and_wrap(dut):
+    """Narrow, unaligned and WRAP reads: beat order and byte lanes."""
+    bench = Bench(dut, "narrow")
+    await bench.start()
+    feed, made = feeder(bench, 300, ids=IDS_MANY[:8], dsts=DSTS, write_prob=0.0,
+                        atomic_prob=0.0, err_prob=0.0, narrow_prob=1.0, wrap_prob=0.4)
+    await run_until_made(bench, feed, made, 300, 30000)
+    await bench.drain()
+
+
+@watchdog(30000)
+async def atomics(dut):
+    """Atomics of every class mixed with reads and writes of the same IDs,
+    with drops, so data atomics complete both of their tags."""
+    bench = Bench(dut, "atomics")
+    bench.drop_prob = 0.1
+    await bench.start()
+    feed, made = feeder(bench, 300, ids=[1, 2, 3], dsts=DSTS, atomic_prob=0.5)
+    await run_until_made(bench, feed, made, 300, 25000)
+    await bench.drain()
+
+
+@watchdog(30000)
+async def full_rate(dut):
+    """No backpressure: 256-byte reads and writes back to back."""
+    bench = Bench(dut, "rate")
+    bench.piece_prob = 1.0
+    bench.req_ready_prob = 1.0
+    bench.r_ready_prob = 1.0
+    bench.b_ready_prob = 1.0
+    bench.rsp_prob = 1.0
+    bench.rsp_delay = (1, 30)
+    bench.error_status_prob = 0.0
+    await bench.start()
+    feed, made = feeder(bench, 400, ids=IDS_MANY, dsts=DSTS, atomic_prob=0.0, err_prob=0.0,
+                        narrow_prob=0.0, wrap_prob=0.0)
+    await run_until_made(bench, feed, made, 400, 20000)
+    await bench.drain()
+
+
+# ----------------------------------------------------------------------------
+# B flows while R is stalled
+# ----------------------------------------------------------------------------
+@watchdog(40000)
+async def b_flows_while_rready_low(dut):
+    """RREADY is held low for 4000 cycles while reads and writes complete.
+    Every B due must still go out."""
+    bench = Bench(dut, "rstall")
+    await bench.start()
+    feed, made = feeder(bench, 10**6, ids=IDS_MANY, dsts=DSTS, write_prob=0.5,
+                        atomic_prob=0.0)
+    bench.r_ready_force = 0
+    b_before = bench.model.b_count
+    for _ in range(4000):
+        feed()
+        await bench.step()
+    b_during = bench.model.b_count - b_before
+    assert b_during > 20, f"only {b_during} B responses while RREADY was low"
+    # Writes that were answered must all have their B by now
+    made[0] = 10**6
+    for _ in range(500):
+        await bench.step()
+    _, writes = bench.model.pending()
+    answered = [
+        t for q in bench.model.writes.values() for t in q
+        if all(p.outcome is not None for p in t.pieces)
+    ]
+    assert not answered, f"{len(answered)} answered writes still wait for B (of {writes})"
+    bench.r_ready_force = None
+    await bench.drain()
+
+
+# ----------------------------------------------------------------------------
+# Tag exhaustion
+# ----------------------------------------------------------------------------
+@watchdog(30000)
+async def tag_exhaustion(dut):
+    """300 one-piece reads with every response held: exactly 256 requests go
+    out, intake stalls, and after the release every read completes."""
+    bench = Bench(dut, "exhaust")
+    bench.hold_responses = True
+    bench.req_ready_prob = 1.0
+    bench.piece_prob = 1.0
+    await bench.start()
+    for k in range(300):
+        bench.add(bench.maker.burst(False, IDS_MANY[k % 5], DSTS[k % 4], 7, 1))
+    for _ in range(1500):
+        await bench.step()
+    assert bench.requests == 256, f"{bench.requests} read requests with every tag taken"
+    assert bench.pieces_accepted < 300, "intake did not stall on tag exhaustion"
+    stalled = bench.pc_ready_low
+    for _ in range(200):
+        await bench.step()
+    assert bench.pc_ready_low > stalled, "intake ready returned without a free tag"
+    assert bench.requests == 256
+    await bench.drain()
+    assert bench.requests == 300
+
+
+# ----------------------------------------------------------------------------
+# Link down and device identifier not set
+# ----------------------------------------------------------------------------
+@watchdog(40000)
+async def link_down_local(dut):
+    """Pieces taken while the link is down, or before the device identifier
+    is set, fail locally with SLVERR and free their write lines. Traffic after
+    the link comes up goes out normally."""
+    bench = Bench(dut, "linkdown")
+    bench.allow_local = True
+    bench.lnk_up = 0
+    await bench.start()
+    feed, made = feeder(bench, 10**6, ids=IDS_MANY, dsts=DSTS, atomic_prob=0.1)
+    await bench.run(3000, feed)
+    assert bench.requests == 0, "a request went out with the link down"
+    bench.set_link(1, id_set=0)
+    await bench.run(1500, feed)
+    assert bench.requests == 0, "a request went out before the identifier was set"
+    bench.set_link(1, id_set=1)
+    await bench.run(5000, feed)
+    made[0] = 10**6
+    await bench.drain()
+    assert bench.requests > 100, "too few requests after the link came up"
+    assert len(bench.local_lines) > 20, "too few local write failures freed lines"
+
+
+# ----------------------------------------------------------------------------
+# Timeout
+# ----------------------------------------------------------------------------
+@watchdog(40000)
+async def timeout(dut):
+    """Sent requests that are never answered complete with SLVERR after
+    between two and three timeout ticks plus the sweep, and their late
+    responses are dropped as stale."""
+    tick = 200
+    bench = Bench(dut, "timeout")
+    bench.start_prob = 1.0
+    bench.rsp_delay = (2, 100)
+    await bench.start(tmo_tick=tick)
+    for k in range(24):
+        bench.lose_next = k % 2 == 0
+        bench.add(bench.maker.burst(k % 4 < 2, 0x40 + k, DSTS[k % 4], 7, 1,
+                                    line_source=bench.take_line))
+        await bench.run(60)
+    await bench.run(3 * tick + 600)
+    lost = sorted(bench.lost, key=lambda r: r.start_cycle)
+    assert len(lost) == 12
+    assert bench.timeout_seen == len(lost), f"{bench.timeout_seen} timeouts for {len(lost)}"
+    for request, seen in zip(lost, sorted(bench.timeout_cycles)):
+        age = seen - request.start_cycle
+        assert 2 * tick <= age <= 3 * tick + 300, f"timeout after {age} cycles, tick {tick}"
+    # Late responses of the timed-out tags are stale
+    for request in lost:
+        bench.answered.append((request, 0, 0))
+    bench.stale_prob = 1.0
+    await bench.run(400)
+    bench.stale_prob = 0.0
+    await bench.drain()
+    assert bench.stale_seen >= len(lost)
+
+
+# ----------------------------------------------------------------------------
+# Idle latency
+# ----------------------------------------------------------------------------
+@watchdog(2000)
+async def idle_latency(dut):
+    """A piece offered to an idle tracker appears at the request output two
+    cycles later."""
+    bench = Bench(dut, "latency")
+    bench.req_ready_prob = 0.0
+    await bench.start()
+    for _ in range(300):
+        await bench.step()
+    transaction = bench.maker.burst(False, 5, DSTS[0], 7, 1)
+    piece = transaction.pieces[0]
+    bench.add(transaction)
+    bench.piece_prob = 1.0
+    await bench.step()
+    offered = bench.cycle
+    while not int(dut.trk_pack_req_valid.value):
+        await FallingEdge(dut.clk)
+        dut.axi_trk_pc_valid.value = 0
+        bench.cycle += 1
+        assert bench.cycle - offered < 10, "request did not appear"
+    latency = bench.cycle - offered
+    fields = decode_request(int(dut.trk_pack_req_hdr.value))
+    assert fields["addr"] == piece.addr and fields["src"] == NODE_ID
+    assert latency == 2, f"idle latency {latency} cycles"
+    cocotb.log.info("idle latency %d cycles", latency)
+    bench.req_ready_prob = 1.0
+    await bench.drain()

@@ -1,0 +1,46 @@
+# ============================================================================
+# test_ob_trk.py : pytest entry for the outbound tracker tests
+# ============================================================================
+
+from pathlib import Path
+
+import pytest
+
+from sim import build_and_test
+
+HERE = Path(__file__).resolve().parent
+SOURCES = [
+    "rtl/common/dsl_fifo.v",
+    "rtl/common/dsl_reg_slice.v",
+    "rtl/common/dsl_ram_1p.v",
+    "rtl/dsl_ob_trk_tags.v",
+    "rtl/dsl_ob_trk_cmp.v",
+    "rtl/dsl_ob_trk_rgen.v",
+    "rtl/dsl_ob_trk_bgen.v",
+    "rtl/dsl_ob_trk.v",
+]
+
+TESTS = [
+    "idle_latency",
+    "random_mixed",
+    "same_id_many_peers",
+    "single_id_stream",
+    "narrow_and_wrap",
+    "atomics",
+    "full_rate",
+    "b_flows_while_rready_low",
+    "tag_exhaustion",
+    "link_down_local",
+    "timeout",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_ob_trk(testcase):
+    build_and_test(
+        toplevel="dsl_ob_trk",
+        sources=SOURCES,
+        test_module="ob_trk_tests",
+        test_dir=HERE,
+        testcase=testcase,
+    )

@@ -1,0 +1,588 @@
+// ============================================================================
+// dsl_ob_trk.v : outbound tracker, tags, ordering and responses
+// ============================================================================
+
+module dsl_ob_trk (
+    input wire clk,
+    input wire rst_n,
+
+    // Configuration and link
+    input wire [ 9:0] cfg_node_id,
+    input wire        cfg_id_set,
+    input wire [23:0] cfg_tmo_tick,
+    input wire [23:0] cfg_abort_bound,
+    input wire [15:0] cfg_quarantine,
+    input wire        lnk_up,
+    input wire        lnk_loss,
+
+    // Pieces from ob_axi
+    input  wire        axi_trk_pc_valid,
+    output wire        axi_trk_pc_ready,
+    input  wire        axi_trk_pc_write,
+    input  wire        axi_trk_pc_atomic,
+    input  wire [ 7:0] axi_trk_pc_id,
+    input  wire [ 9:0] axi_trk_pc_dst,
+    input  wire [47:0] axi_trk_pc_addr,
+    input  wire [ 7:0] axi_trk_pc_nbm1,
+    input  wire        axi_trk_pc_full,
+    input  wire [ 5:0] axi_trk_pc_line,
+    input  wire [ 1:0] axi_trk_pc_err,
+    input  wire        axi_trk_pc_last,
+    input  wire [ 7:0] axi_trk_pc_beat_addr,
+    input  wire [ 2:0] axi_trk_pc_size,
+    input  wire [ 7:0] axi_trk_pc_beats_m1,
+    input  wire [ 7:0] axi_trk_pc_wrap_mask,
+    input  wire [ 5:0] axi_trk_pc_atop,
+    input  wire [ 2:0] axi_trk_pc_prot,
+    input  wire [ 3:0] axi_trk_pc_cache,
+    input  wire [ 3:0] axi_trk_pc_qos,
+
+    // Write line release
+    output wire       trk_axi_line_free,
+    output wire [5:0] trk_axi_line_idx,
+
+    // R and B to ob_axi
+    output wire          trk_axi_r_valid,
+    input  wire          trk_axi_r_ready,
+    output wire [   7:0] trk_axi_r_id,
+    output wire [1023:0] trk_axi_r_data,
+    output wire [   1:0] trk_axi_r_resp,
+    output wire          trk_axi_r_last,
+    output wire          trk_axi_b_valid,
+    input  wire          trk_axi_b_ready,
+    output wire [   7:0] trk_axi_b_id,
+    output wire [   1:0] trk_axi_b_resp,
+
+    // Requests to tx_pack
+    output wire         trk_pack_req_valid,
+    input  wire         trk_pack_req_ready,
+    output wire [127:0] trk_pack_req_hdr,
+    output wire [  5:0] trk_pack_req_line,
+    input  wire         pack_trk_start,
+    input  wire         pack_trk_start_write,
+    input  wire [  7:0] pack_trk_start_tag,
+    input  wire         pack_trk_drop,
+    input  wire         pack_trk_drop_write,
+    input  wire [  7:0] pack_trk_drop_tag,
+
+    // Responses from rx_unpk
+    input wire          unpk_trk_valid,
+    input wire [  63:0] unpk_trk_hdr,
+    input wire [2047:0] unpk_trk_data,
+
+    // Credits and events
+    output wire trk_crd_free,
+    output wire trk_evt_stale,
+    output wire trk_evt_timeout
+);
+
+  // Shared definitions, most of them used elsewhere
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // --------------------------------------------------------------------------
+  // Later work
+  // --------------------------------------------------------------------------
+  // Link-loss abort (deadline from cfg_abort_bound, marked at lnk_loss) and the
+  // quarantine of timed-out tags (cfg_quarantine) are not built yet. Their
+  // per-tag state goes next to the age in dsl_ob_trk_tags, and the abort
+  // completions enter dsl_ob_trk_cmp as one more source below the timeout.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_later = &{1'b0, cfg_abort_bound, cfg_quarantine, lnk_loss};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Piece fields
+  // --------------------------------------------------------------------------
+  localparam integer PC_QOS_LSB = 0;
+  localparam integer PC_CACHE_LSB = PC_QOS_LSB + 4;
+  localparam integer PC_PROT_LSB = PC_CACHE_LSB + 4;
+  localparam integer PC_ATOP_LSB = PC_PROT_LSB + 3;
+  localparam integer PC_WRAP_LSB = PC_ATOP_LSB + AXI_ATOP_W;
+  localparam integer PC_BEATS_LSB = PC_WRAP_LSB + 8;
+  localparam integer PC_SIZE_LSB = PC_BEATS_LSB + 8;
+  localparam integer PC_BADDR_LSB = PC_SIZE_LSB + 3;
+  localparam integer PC_LAST = PC_BADDR_LSB + 8;
+  localparam integer PC_ERR_LSB = PC_LAST + 1;
+  localparam integer PC_LINE_LSB = PC_ERR_LSB + 2;
+  localparam integer PC_FULL = PC_LINE_LSB + OWL_IDX_W;
+  localparam integer PC_NBM1_LSB = PC_FULL + 1;
+  localparam integer PC_ADDR_LSB = PC_NBM1_LSB + 8;
+  localparam integer PC_DST_LSB = PC_ADDR_LSB + ADDR_W;
+  localparam integer PC_ID_LSB = PC_DST_LSB + NODE_W;
+  localparam integer PC_ATOMIC = PC_ID_LSB + AXI_SID_W;
+  localparam integer PC_WRITE = PC_ATOMIC + 1;
+  localparam integer PC_W = PC_WRITE + 1;
+
+  localparam integer NQ_W = 6;
+  localparam integer HDR_KEEP_W = REQ_HDR_W - TAG_W - GEN_W;
+  localparam [QLEN_W-1:0] RD_LEN = 6'd2;
+  localparam [QLEN_W-1:0] HDR_LEN = REQ_HDR_QUANTA[QLEN_W-1:0];
+  localparam [QLEN_W-1:0] WRP_EXTRA = HDR_LEN + REQ_MASK_QUANTA[QLEN_W-1:0];
+
+  // --------------------------------------------------------------------------
+  // Stage 1: input slice
+  // --------------------------------------------------------------------------
+  wire [PC_W-1:0] pc_in;
+  wire            s1_valid;
+  wire            s1_ready;
+  wire [PC_W-1:0] s1;
+
+  assign pc_in = {
+    axi_trk_pc_write,
+    axi_trk_pc_atomic,
+    axi_trk_pc_id,
+    axi_trk_pc_dst,
+    axi_trk_pc_addr,
+    axi_trk_pc_nbm1,
+    axi_trk_pc_full,
+    axi_trk_pc_line,
+    axi_trk_pc_err,
+    axi_trk_pc_last,
+    axi_trk_pc_beat_addr,
+    axi_trk_pc_size,
+    axi_trk_pc_beats_m1,
+    axi_trk_pc_wrap_mask,
+    axi_trk_pc_atop,
+    axi_trk_pc_prot,
+    axi_trk_pc_cache,
+    axi_trk_pc_qos
+  };
+
+  dsl_reg_slice #(
+      .WIDTH(PC_W)
+  ) u_in_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (axi_trk_pc_valid),
+      .in_ready (axi_trk_pc_ready),
+      .in_data  (pc_in),
+      .out_valid(s1_valid),
+      .out_ready(s1_ready),
+      .out_data (s1)
+  );
+
+  // --------------------------------------------------------------------------
+  // Header build
+  // --------------------------------------------------------------------------
+  wire                  s1_write = s1[PC_WRITE];
+  wire                  s1_atomic = s1[PC_ATOMIC];
+  wire [AXI_ATOP_W-1:0] s1_atop = s1[PC_ATOP_LSB+:AXI_ATOP_W];
+  wire [    ADDR_W-1:0] s1_addr = s1[PC_ADDR_LSB+:ADDR_W];
+  wire [           7:0] s1_nbm1 = s1[PC_NBM1_LSB+:8];
+  // Low bits of the span are the byte offset in the last quantum
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           8:0] s1_span = {1'b0, s1_nbm1} + {6'd0, s1_addr[2:0]} + 9'd8;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      NQ_W-1:0] s1_nq = s1_span[8:3];
+  reg  [  MQ_OPC_W-1:0] s1_opc;
+  reg  [    QLEN_W-1:0] s1_len;
+  wire [HDR_KEEP_W-1:0] s1_hdr;
+
+  // Data-returning atomics (AtomicLoad, AtomicSwap, AtomicCompare) have AWATOP[5] set
+  wire                  s1_needs_r = ~s1_write | (s1_atomic & s1_atop[5]);
+  wire                  s1_needs_w = s1_write;
+
+  always @(*) begin
+    if (!s1_write) begin
+      s1_opc = OPC_RD;
+      s1_len = RD_LEN;
+    end else if (s1_atomic) begin
+      s1_opc = OPC_ATM;
+      s1_len = HDR_LEN + s1_nq;
+    end else if (s1[PC_FULL]) begin
+      s1_opc = OPC_WR;
+      s1_len = HDR_LEN + s1_nq;
+    end else begin
+      s1_opc = OPC_WRP;
+      s1_len = WRP_EXTRA + s1_nq;
+    end
+  end
+
+  // Everything but tag and generation, which are inserted at the output
+  assign s1_hdr = {
+    8'd0,
+    s1[PC_QOS_LSB+:4],
+    s1[PC_CACHE_LSB+:4],
+    s1_addr,
+    s1[PC_PROT_LSB+:3],
+    s1[PC_SIZE_LSB+:3],
+    (s1_atomic ? s1_atop : {AXI_ATOP_W{1'b0}}),
+    s1_nbm1,
+    cfg_node_id,
+    s1[PC_DST_LSB+:NODE_W],
+    s1_len,
+    s1_opc
+  };
+
+  // --------------------------------------------------------------------------
+  // Stage 2: tag allocation
+  // --------------------------------------------------------------------------
+  reg                   s2_valid_q;
+  reg  [HDR_KEEP_W-1:0] s2_hdr_q;
+  reg  [ OWL_IDX_W-1:0] s2_line_q;
+  reg                   s2_write_q;
+  reg                   s2_needs_r_q;
+  reg                   s2_needs_w_q;
+  reg  [           1:0] s2_err_q;
+  reg  [ AXI_SID_W-1:0] s2_id_q;
+  reg  [    NODE_W-1:0] s2_dst_q;
+  reg  [           7:0] s2_beat_addr_q;
+  reg  [           2:0] s2_size_q;
+  reg  [           7:0] s2_beats_m1_q;
+  reg  [           7:0] s2_wrap_mask_q;
+  reg                   s2_last_q;
+  reg                   s2_presented_q;
+  reg                   lnk_up_q;
+  reg                   id_set_q;
+
+  wire                  r_alloc_valid;
+  wire                  r_info_ready;
+  wire [     TAG_W-1:0] r_alloc_tag;
+  wire [     GEN_W-1:0] r_alloc_gen;
+  wire                  w_alloc_valid;
+  wire [     TAG_W-1:0] w_alloc_tag;
+  wire [     GEN_W-1:0] w_alloc_gen;
+
+  wire                  s2_tags_ok;
+  wire                  s2_local;
+  wire                  s2_req_valid;
+  wire                  s2_local_fire;
+  wire                  s2_fire;
+  wire                  local_ready;
+  wire [           1:0] s2_local_status;
+
+  // A piece that has been offered to the packer stays a request, so valid is
+  // held. Until then the link state is taken each cycle, and the piece fails
+  // locally if the link is down when its tags are taken.
+  assign s2_tags_ok = (~s2_needs_r_q | (r_alloc_valid & r_info_ready)) &
+      (~s2_needs_w_q | w_alloc_valid);
+  assign s2_local = ~s2_presented_q & ((s2_err_q != 2'd0) | ~lnk_up_q | ~id_set_q);
+  assign s2_req_valid = s2_valid_q & s2_tags_ok & ~s2_local;
+  assign s2_local_fire = s2_valid_q & s2_tags_ok & s2_local & local_ready;
+  assign s2_fire = (s2_req_valid & trk_pack_req_ready) | s2_local_fire;
+  assign s2_local_status = (s2_err_q != 2'd0) ? s2_err_q : AXI_RESP_SLVERR;
+  assign s1_ready = ~s2_valid_q | s2_fire;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q     <= 1'b0;
+      s2_presented_q <= 1'b0;
+      lnk_up_q       <= 1'b0;
+      id_set_q       <= 1'b0;
+    end else begin
+      lnk_up_q <= lnk_up;
+      id_set_q <= cfg_id_set;
+      if (s1_ready) begin
+        s2_valid_q <= s1_valid;
+      end
+      s2_presented_q <= s2_req_valid & ~trk_pack_req_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_ready && s1_valid) begin
+      s2_hdr_q       <= s1_hdr;
+      s2_line_q      <= s1[PC_LINE_LSB+:OWL_IDX_W];
+      s2_write_q     <= s1_write;
+      s2_needs_r_q   <= s1_needs_r;
+      s2_needs_w_q   <= s1_needs_w;
+      s2_err_q       <= s1[PC_ERR_LSB+:2];
+      s2_id_q        <= s1[PC_ID_LSB+:AXI_SID_W];
+      s2_dst_q       <= s1[PC_DST_LSB+:NODE_W];
+      s2_beat_addr_q <= s1[PC_BADDR_LSB+:8];
+      s2_size_q      <= s1[PC_SIZE_LSB+:3];
+      s2_beats_m1_q  <= s1[PC_BEATS_LSB+:8];
+      s2_wrap_mask_q <= s1[PC_WRAP_LSB+:8];
+      s2_last_q      <= s1[PC_LAST];
+    end
+  end
+
+  // Request output. Data atomics carry the read tag, AtomicStore the write tag.
+  wire [TAG_W-1:0] req_tag = s2_needs_r_q ? r_alloc_tag : w_alloc_tag;
+  wire [GEN_W-1:0] req_gen = s2_needs_r_q ? r_alloc_gen : w_alloc_gen;
+
+  assign trk_pack_req_valid = s2_req_valid;
+  assign trk_pack_req_hdr = {
+    s2_hdr_q[HDR_KEEP_W-1:RQ_TAG_LSB], req_gen, req_tag, s2_hdr_q[RQ_TAG_LSB-1:0]
+  };
+  assign trk_pack_req_line = s2_line_q;
+
+  // Line release of a write that fails locally with the link down
+  reg                 line_free_q;
+  reg [OWL_IDX_W-1:0] line_idx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_free_q <= 1'b0;
+      line_idx_q  <= {OWL_IDX_W{1'b0}};
+    end else begin
+      line_free_q <= s2_local_fire & s2_write_q & (s2_err_q == 2'd0);
+      if (s2_local_fire) begin
+        line_idx_q <= s2_line_q;
+      end
+    end
+  end
+
+  assign trk_axi_line_free = line_free_q;
+  assign trk_axi_line_idx  = line_idx_q;
+
+  // --------------------------------------------------------------------------
+  // Timeout tick
+  // --------------------------------------------------------------------------
+  reg [23:0] tick_limit_q;
+  reg [23:0] tick_cnt_q;
+  reg        tick_q;
+  reg        tmo_enable_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_limit_q <= 24'd0;
+      tick_cnt_q   <= 24'd0;
+      tick_q       <= 1'b0;
+      tmo_enable_q <= 1'b0;
+    end else begin
+      tick_limit_q <= cfg_tmo_tick - 24'd1;
+      tmo_enable_q <= (cfg_tmo_tick != 24'd0);
+      if (!tmo_enable_q || (tick_cnt_q >= tick_limit_q)) begin
+        tick_cnt_q <= 24'd0;
+      end else begin
+        tick_cnt_q <= tick_cnt_q + 24'd1;
+      end
+      tick_q <= tmo_enable_q & (tick_cnt_q >= tick_limit_q);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Tag tables
+  // --------------------------------------------------------------------------
+  wire                 r_alloc_fire = s2_fire & s2_needs_r_q;
+  wire                 w_alloc_fire = s2_fire & s2_needs_w_q;
+
+  wire [    TAG_W-1:0] rlook_tag;
+  wire                 rlook_outstanding;
+  wire [    GEN_W-1:0] rlook_gen;
+  wire [   NODE_W-1:0] rlook_src;
+  wire [    TAG_W-1:0] wlook_tag;
+  wire                 wlook_outstanding;
+  wire [    GEN_W-1:0] wlook_gen;
+  wire [   NODE_W-1:0] wlook_src;
+  wire                 rcmp_valid;
+  wire [    TAG_W-1:0] rcmp_tag;
+  wire                 wcmp_valid;
+  wire [    TAG_W-1:0] wcmp_tag;
+  wire [          1:0] cmp_status;
+
+  wire                 rdlv_valid;
+  wire [    TAG_W-1:0] rdlv_tag;
+  wire                 rdlv_ready;
+  wire [    TAG_W-1:0] rstat_tag;
+  wire [          1:0] rstat_status;
+  wire                 rret_valid;
+  wire [    TAG_W-1:0] rret_tag;
+  wire [AXI_SID_W-1:0] rret_id;
+  wire                 rfree_valid;
+  wire [    TAG_W-1:0] rfree_tag;
+  wire                 rtmo_valid;
+  wire [    TAG_W-1:0] rtmo_tag;
+  wire                 rtmo_grant;
+
+  wire                 wdlv_valid;
+  wire [    TAG_W-1:0] wdlv_tag;
+  wire                 wdlv_ready;
+  wire [    TAG_W-1:0] wstat_tag;
+  wire [          1:0] wstat_status;
+  wire                 wret_valid;
+  wire [    TAG_W-1:0] wret_tag;
+  wire [AXI_SID_W-1:0] wret_id;
+  wire                 wfree_valid;
+  wire [    TAG_W-1:0] wfree_tag;
+  wire                 wtmo_valid;
+  wire [    TAG_W-1:0] wtmo_tag;
+  wire                 wtmo_grant;
+
+  wire                 line_wr_valid;
+  wire [    TAG_W-1:0] line_wr_tag;
+  wire                 line_wr_hold;
+
+  dsl_ob_trk_tags u_rtags (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (r_alloc_valid),
+      .alloc_tag       (r_alloc_tag),
+      .alloc_gen       (r_alloc_gen),
+      .alloc_fire      (r_alloc_fire),
+      .alloc_id        (s2_id_q),
+      .alloc_src       (s2_dst_q),
+      .look_tag        (rlook_tag),
+      .look_outstanding(rlook_outstanding),
+      .look_gen        (rlook_gen),
+      .look_src        (rlook_src),
+      .cmp_valid       (rcmp_valid),
+      .cmp_tag         (rcmp_tag),
+      .cmp_status      (cmp_status),
+      .dlv_valid       (rdlv_valid),
+      .dlv_tag         (rdlv_tag),
+      .dlv_ready       (rdlv_ready),
+      .stat_tag        (rstat_tag),
+      .stat_status     (rstat_status),
+      .ret_valid       (rret_valid),
+      .ret_tag         (rret_tag),
+      .ret_id          (rret_id),
+      .free_valid      (rfree_valid),
+      .free_tag        (rfree_tag),
+      .start_valid     (pack_trk_start & ~pack_trk_start_write),
+      .start_tag       (pack_trk_start_tag),
+      .tmo_enable      (tmo_enable_q),
+      .tmo_tick        (tick_q),
+      .tmo_valid       (rtmo_valid),
+      .tmo_tag         (rtmo_tag),
+      .tmo_grant       (rtmo_grant)
+  );
+
+  dsl_ob_trk_tags u_wtags (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (w_alloc_valid),
+      .alloc_tag       (w_alloc_tag),
+      .alloc_gen       (w_alloc_gen),
+      .alloc_fire      (w_alloc_fire),
+      .alloc_id        (s2_id_q),
+      .alloc_src       (s2_dst_q),
+      .look_tag        (wlook_tag),
+      .look_outstanding(wlook_outstanding),
+      .look_gen        (wlook_gen),
+      .look_src        (wlook_src),
+      .cmp_valid       (wcmp_valid),
+      .cmp_tag         (wcmp_tag),
+      .cmp_status      (cmp_status),
+      .dlv_valid       (wdlv_valid),
+      .dlv_tag         (wdlv_tag),
+      .dlv_ready       (wdlv_ready),
+      .stat_tag        (wstat_tag),
+      .stat_status     (wstat_status),
+      .ret_valid       (wret_valid),
+      .ret_tag         (wret_tag),
+      .ret_id          (wret_id),
+      .free_valid      (wfree_valid),
+      .free_tag        (wfree_tag),
+      .start_valid     (pack_trk_start & pack_trk_start_write),
+      .start_tag       (pack_trk_start_tag),
+      .tmo_enable      (tmo_enable_q),
+      .tmo_tick        (tick_q),
+      .tmo_valid       (wtmo_valid),
+      .tmo_tag         (wtmo_tag),
+      .tmo_grant       (wtmo_grant)
+  );
+
+  // --------------------------------------------------------------------------
+  // Completion
+  // --------------------------------------------------------------------------
+  dsl_ob_trk_cmp u_cmp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pair_wr_valid    (r_alloc_fire),
+      .pair_wr_rtag     (r_alloc_tag),
+      .pair_wr_atomic   (s2_needs_w_q),
+      .pair_wr_wtag     (w_alloc_tag),
+      .rsp_valid        (unpk_trk_valid),
+      .rsp_hdr          (unpk_trk_hdr),
+      .drop_valid       (pack_trk_drop),
+      .drop_write       (pack_trk_drop_write),
+      .drop_tag         (pack_trk_drop_tag),
+      .local_valid      (s2_valid_q & s2_tags_ok & s2_local),
+      .local_ready      (local_ready),
+      .local_rvalid     (s2_needs_r_q),
+      .local_rtag       (r_alloc_tag),
+      .local_wvalid     (s2_needs_w_q),
+      .local_wtag       (w_alloc_tag),
+      .local_status     (s2_local_status),
+      .rtmo_valid       (rtmo_valid),
+      .rtmo_tag         (rtmo_tag),
+      .rtmo_grant       (rtmo_grant),
+      .wtmo_valid       (wtmo_valid),
+      .wtmo_tag         (wtmo_tag),
+      .wtmo_grant       (wtmo_grant),
+      .rlook_tag        (rlook_tag),
+      .rlook_outstanding(rlook_outstanding),
+      .rlook_gen        (rlook_gen),
+      .rlook_src        (rlook_src),
+      .wlook_tag        (wlook_tag),
+      .wlook_outstanding(wlook_outstanding),
+      .wlook_gen        (wlook_gen),
+      .wlook_src        (wlook_src),
+      .rcmp_valid       (rcmp_valid),
+      .rcmp_tag         (rcmp_tag),
+      .wcmp_valid       (wcmp_valid),
+      .wcmp_tag         (wcmp_tag),
+      .cmp_status       (cmp_status),
+      .line_wr_valid    (line_wr_valid),
+      .line_wr_tag      (line_wr_tag),
+      .line_wr_hold     (line_wr_hold),
+      .crd_free         (trk_crd_free),
+      .evt_stale        (trk_evt_stale),
+      .evt_timeout      (trk_evt_timeout)
+  );
+
+  // --------------------------------------------------------------------------
+  // R and B generators
+  // --------------------------------------------------------------------------
+  dsl_ob_trk_rgen u_rgen (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .info_wr_valid    (r_alloc_fire),
+      .info_wr_tag      (r_alloc_tag),
+      .info_wr_id       (s2_id_q),
+      .info_wr_beat_addr(s2_beat_addr_q),
+      .info_wr_size     (s2_size_q),
+      .info_wr_beats_m1 (s2_beats_m1_q),
+      .info_wr_wrap_mask(s2_wrap_mask_q),
+      .info_wr_last     (s2_last_q),
+      .info_wr_ready    (r_info_ready),
+      .line_wr_valid    (line_wr_valid),
+      .line_wr_tag      (line_wr_tag),
+      .line_wr_data     (unpk_trk_data),
+      .line_wr_hold     (line_wr_hold),
+      .dlv_valid        (rdlv_valid),
+      .dlv_tag          (rdlv_tag),
+      .dlv_ready        (rdlv_ready),
+      .stat_tag         (rstat_tag),
+      .stat_status      (rstat_status),
+      .ret_valid        (rret_valid),
+      .ret_tag          (rret_tag),
+      .ret_id           (rret_id),
+      .free_valid       (rfree_valid),
+      .free_tag         (rfree_tag),
+      .r_valid          (trk_axi_r_valid),
+      .r_ready          (trk_axi_r_ready),
+      .r_id             (trk_axi_r_id),
+      .r_data           (trk_axi_r_data),
+      .r_resp           (trk_axi_r_resp),
+      .r_last           (trk_axi_r_last)
+  );
+
+  dsl_ob_trk_bgen u_bgen (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .info_wr_valid(w_alloc_fire),
+      .info_wr_tag  (w_alloc_tag),
+      .info_wr_id   (s2_id_q),
+      .info_wr_last (s2_last_q),
+      .dlv_valid    (wdlv_valid),
+      .dlv_tag      (wdlv_tag),
+      .dlv_ready    (wdlv_ready),
+      .stat_tag     (wstat_tag),
+      .stat_status  (wstat_status),
+      .ret_valid    (wret_valid),
+      .ret_tag      (wret_tag),
+      .ret_id       (wret_id),
+      .free_valid   (wfree_valid),
+      .free_tag     (wfree_tag),
+      .b_valid      (trk_axi_b_valid),
+      .b_ready      (trk_axi_b_ready),
+      .b_id         (trk_axi_b_id),
+      .b_resp       (trk_axi_b_resp)
+  );
+
+endmodule
