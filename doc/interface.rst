@@ -1,0 +1,1372 @@
+.. ============================================================================
+.. interface.rst : ports, formats and behaviour of dsl_top
+.. ============================================================================
+
+#######################################
+Dardanelles-SUL Interface Specification
+#######################################
+
+.. sectnum::
+   :depth: 2
+
+===========================
+Overview
+===========================
+
+Dardanelles-SUL joins one scale-up port of an accelerator to a switch port. Local AXI5 requests
+that hit an outbound window are split into messages, packed into 128-byte flits and carried over
+a link layer that delivers every flit exactly once and in order to the switch port. Messages from
+the switch are steered to the outbound tracker (responses), the inbound executor (requests from
+peers) or the management agent. The link layer (sequence numbers, CRC, replay, credits) runs hop
+by hop between the controller and its switch port. The transaction layer (tags, ordering,
+responses) runs end to end between accelerators, which are identified by a 10-bit node ID.
+
+The block is shown in the following diagram.
+
+.. code-block:: text
+
+      AXI5 subordinate          AXI5 manager             APB4, irq
+             |                        |                       |
+     +---------------+        +---------------+       +---------------+
+     |  dsl_ob_axi   |        |  dsl_ib_exe   |       |  dsl_csr      |
+     |  dsl_ob_trk   |        |               |       |  dsl_mgt      |
+     +---------------+        +---------------+       +---------------+
+       |REQ       ^RSP          ^REQ      |RSP          ^MGT      |MGT
+       v          |             |         v             |         v
+     +-------------------------------------------------------------------+
+     |  transmit   dsl_tx_pack -> dsl_tx_rply         credits  dsl_crd   |
+     |  receive    dsl_rx_chk  -> dsl_rx_unpk         link     dsl_lnk   |
+     +-------------------------------------------------------------------+
+             |                    ^                         ^  |
+             v                    |                         |  v
+       PCS transmit          PCS receive                 PCS control
+
+The controller runs on one clock (clk, 480 MHz, period 2.083 ns) with one active-low asynchronous
+reset (rst_n). Every port, the PCS flit interface, both AXI5 ports and the APB4 port, is
+synchronous to clk. There is no clock-domain crossing inside the block. The release of rst_n is
+synchronized inside the block and takes effect on the second rising edge of clk after rst_n is
+sampled high. In this document "the first cycle after reset" is the cycle that begins at that
+edge.
+
+All numbers in this document are clock cycles of clk unless a unit is given. Register fields are
+named as in the register map (for example TMO_TICK and ABORT_BOUND).
+
+===========================
+Ports
+===========================
+
+Every valid/ready pair transfers when both are high at a rising edge of clk. A sender holds
+valid and its payload stable until the transfer. No output depends combinationally on an input.
+
+Clock and reset
+===============
+
+The clock and reset ports are listed in the following table.
+
+========  =========  =====  ==============================================================
+Name      Direction  Width  Description
+========  =========  =====  ==============================================================
+clk       in         1      Clock, 480 MHz
+rst_n     in         1      Asynchronous reset, active low, release synchronized inside
+========  =========  =====  ==============================================================
+
+PCS transmit
+============
+
+The PCS transmit ports carry one flit per cycle at most. The PCS may hold pcs_tx_ready low at
+any time.
+
+============  =========  =====  ==========================================================
+Name          Direction  Width  Description
+============  =========  =====  ==========================================================
+pcs_tx_valid  out        1      A flit is presented
+pcs_tx_ready  in         1      The PCS takes the flit
+pcs_tx_flit   out        1024   Flit, byte i on bits [8i+7:8i]
+============  =========  =====  ==========================================================
+
+PCS receive
+===========
+
+The PCS receive ports have no ready. The controller takes every flit presented while
+pcs_locked is high and ignores pcs_rx_valid while pcs_locked is low.
+
+=============  =========  =====  =========================================================
+Name           Direction  Width  Description
+=============  =========  =====  =========================================================
+pcs_rx_valid   in         1      A received flit is presented for one cycle
+pcs_rx_flit    in         1024   Flit, byte i on bits [8i+7:8i]
+pcs_rx_uncorr  in         1      The FEC found the flit uncorrectable (valid with
+                                 pcs_rx_valid only)
+=============  =========  =====  =========================================================
+
+PCS control
+===========
+
+The PCS control ports are listed in the following table.
+
+===========  =========  =====  ===========================================================
+Name         Direction  Width  Description
+===========  =========  =====  ===========================================================
+pcs_enable   out        1      Request to the PCS to train and run
+pcs_retrain  out        1      Request to retrain the PCS
+pcs_locked   in         1      The PCS is aligned and moving flits
+===========  =========  =====  ===========================================================
+
+The PCS control protocol is as follows.
+
+* pcs_enable is high in every link state except DISABLED, and low in reset. While it is high
+  the PCS trains and runs. When it falls, the PCS stops and drops pcs_locked.
+* pcs_locked is high while the PCS is aligned and moving flits in both directions. The PCS
+  presents received flits only while pcs_locked is high.
+* pcs_retrain rises when the controller requests a retrain (section 4.9) and stays high until
+  pcs_locked is sampled low or the link leaves RETRAIN. The PCS answers by dropping pcs_locked
+  and raising it again when it has retrained. The retrain of one end also drops pcs_locked at
+  the other end.
+* The controller starts no flit while pcs_locked is low. A flit already presented on
+  pcs_tx_flit when the lock drops may stay presented until the PCS takes it after relock, and
+  the link layer tolerates such a flit.
+
+AXI5 subordinate
+================
+
+The subordinate port receives requests from local compute and DMA. Data is 1024 bits wide,
+addresses 48 bits and IDs 8 bits. The write channels are listed in the following table.
+
+===============  =========  =====  =======================================================
+Name             Direction  Width  Description
+===============  =========  =====  =======================================================
+s_axi_awid       in         8      Write ID
+s_axi_awaddr     in         48     Write address
+s_axi_awlen      in         8      Beats minus one
+s_axi_awsize     in         3      Bytes per beat, log2
+s_axi_awburst    in         2      FIXED, INCR or WRAP
+s_axi_awlock     in         1      Exclusive access
+s_axi_awcache    in         4      Memory attributes, carried to the target
+s_axi_awprot     in         3      Protection, carried to the target
+s_axi_awqos      in         4      Quality of service, carried to the target
+s_axi_awatop     in         6      Atomic operation, zero for a plain write
+s_axi_awvalid    in         1      Write address valid
+s_axi_awready    out        1      Write address ready
+s_axi_wdata      in         1024   Write data
+s_axi_wstrb      in         128    Byte strobes
+s_axi_wlast      in         1      Last beat
+s_axi_wvalid     in         1      Write data valid
+s_axi_wready     out        1      Write data ready
+s_axi_bid        out        8      Response ID
+s_axi_bresp      out        2      Response status
+s_axi_bvalid     out        1      Response valid
+s_axi_bready     in         1      Response ready
+===============  =========  =====  =======================================================
+
+The read channels are listed in the following table.
+
+===============  =========  =====  =======================================================
+Name             Direction  Width  Description
+===============  =========  =====  =======================================================
+s_axi_arid       in         8      Read ID
+s_axi_araddr     in         48     Read address
+s_axi_arlen      in         8      Beats minus one
+s_axi_arsize     in         3      Bytes per beat, log2
+s_axi_arburst    in         2      FIXED, INCR or WRAP
+s_axi_arlock     in         1      Exclusive access
+s_axi_arcache    in         4      Memory attributes, carried to the target
+s_axi_arprot     in         3      Protection, carried to the target
+s_axi_arqos      in         4      Quality of service, carried to the target
+s_axi_arvalid    in         1      Read address valid
+s_axi_arready    out        1      Read address ready
+s_axi_rid        out        8      Read ID (AWID for atomics that return data)
+s_axi_rdata      out        1024   Read data
+s_axi_rresp      out        2      Response status
+s_axi_rlast      out        1      Last beat of the burst
+s_axi_rvalid     out        1      Read data valid
+s_axi_rready     in         1      Read data ready
+===============  =========  =====  =======================================================
+
+The port accepts W beats only after their AW has been accepted. It may interleave R beats of
+different IDs at piece boundaries (section 5.2) and does not offer Read_Interleaving_Disabled.
+
+AXI5 manager
+============
+
+The manager port issues the requests of peers into the local network-on-chip. The write channels
+are listed in the following table.
+
+===============  =========  =====  =======================================================
+Name             Direction  Width  Description
+===============  =========  =====  =======================================================
+m_axi_awid       out        8      Write ID (section 2.7)
+m_axi_awaddr     out        48     Write address, the remote address of the request
+m_axi_awlen      out        8      Beats minus one
+m_axi_awsize     out        3      Bytes per beat, log2, from the request header
+m_axi_awburst    out        2      Always INCR
+m_axi_awlock     out        1      Always 0
+m_axi_awcache    out        4      From the request header
+m_axi_awprot     out        3      From the request header
+m_axi_awqos      out        4      From the request header
+m_axi_awatop     out        6      From the request header, zero for plain writes
+m_axi_awvalid    out        1      Write address valid
+m_axi_awready    in         1      Write address ready
+m_axi_wdata      out        1024   Write data
+m_axi_wstrb      out        128    Byte strobes, from the request's byte mask
+m_axi_wlast      out        1      Last beat
+m_axi_wvalid     out        1      Write data valid
+m_axi_wready     in         1      Write data ready
+m_axi_bid        in         8      Response ID
+m_axi_bresp      in         2      Response status
+m_axi_bvalid     in         1      Response valid
+m_axi_bready     out        1      Response ready
+===============  =========  =====  =======================================================
+
+The read channels are listed in the following table.
+
+===============  =========  =====  =======================================================
+Name             Direction  Width  Description
+===============  =========  =====  =======================================================
+m_axi_arid       out        8      Read ID (section 2.7)
+m_axi_araddr     out        48     Read address, the remote address of the request
+m_axi_arlen      out        8      Beats minus one
+m_axi_arsize     out        3      Bytes per beat, log2, from the request header
+m_axi_arburst    out        2      Always INCR
+m_axi_arlock     out        1      Always 0
+m_axi_arcache    out        4      From the request header
+m_axi_arprot     out        3      From the request header
+m_axi_arqos      out        4      From the request header
+m_axi_arvalid    out        1      Read address valid
+m_axi_arready    in         1      Read address ready
+m_axi_rid        in         8      Read ID
+m_axi_rdata      in         1024   Read data
+m_axi_rresp      in         2      Response status
+m_axi_rlast      in         1      Last beat of the burst
+m_axi_rvalid     in         1      Read data valid
+m_axi_rready     out        1      Read data ready
+===============  =========  =====  =======================================================
+
+A request with remote address A, byte count N and size S (the AxSIZE of the originating burst)
+is issued as one INCR burst with AxADDR = A, AxSIZE = S and
+AxLEN = ((A mod 2^S) + N + 2^S - 1) / 2^S - 1. Write strobes are the request's byte mask. An
+atomic is issued as one beat with AWADDR as carried in the request, AWSIZE = S and AWATOP as
+carried.
+
+Manager IDs
+===========
+
+The IDs at the manager port follow the rule in the following table, where src is the 10-bit
+source node ID of the request and ctx is the 7-bit number of the inbound context that holds it.
+
+=======================  ===========================================================
+Request                  ID
+=======================  ===========================================================
+WR, WRP (AW)             AWID = {1'b0, src[6:0] ^ {4'b0000, src[9:7]}}
+RD (AR)                  ARID = {1'b0, src[6:0] ^ {4'b0000, src[9:7]}}
+ATM, every type (AW)     AWID = {1'b1, ctx[6:0]}, R and B return on this ID
+=======================  ===========================================================
+
+The hash of the source is provisional and the integrator may change it. Only these properties are
+required: every plain write and every read of one source uses one ID, plain writes and reads use
+IDs with bit 7 clear, and atomics use IDs with bit 7 set that no other outstanding transaction
+uses, as AXI5 requires for atomics. B responses map back to their contexts through one FIFO of
+contexts per AWID, and R data through one FIFO of contexts per ARID.
+
+APB4
+====
+
+The register port is listed in the following table.
+
+============  =========  =====  ==========================================================
+Name          Direction  Width  Description
+============  =========  =====  ==========================================================
+apb_psel      in         1      Select
+apb_penable   in         1      Access phase
+apb_pwrite    in         1      Write
+apb_paddr     in         16     Byte address
+apb_pwdata    in         32     Write data
+apb_pstrb     in         4      Write byte strobes
+apb_pprot     in         3      Protection, ignored
+apb_pready    out        1      Access complete
+apb_prdata    out        32     Read data
+apb_pslverr   out        1      Error, as stated in the register map
+============  =========  =====  ==========================================================
+
+An access may take wait states. The testbench must accept any number. A write takes effect at the
+rising edge where psel, penable and pready are all high.
+
+Interrupt
+=========
+
+The interrupt port is listed in the following table.
+
+======  =========  =====  ================================================================
+Name    Direction  Width  Description
+======  =========  =====  ================================================================
+irq     out        1      Level from a flop, high while IRQ_STATUS and IRQ_ENABLE share a set bit
+======  =========  =====  ================================================================
+
+===========================
+Flits and messages
+===========================
+
+Flit layout
+===========
+
+A flit is 1024 bits (128 bytes). Byte i of the flit is bits [8i+7:8i] of pcs_tx_flit and
+pcs_rx_flit. The flit is divided as in the following table.
+
+==========  ============  ===================================================================
+Bytes       Bits          Field
+==========  ============  ===================================================================
+0 to 3      [31:0]        Flit header, little-endian
+4 to 123    [991:32]      Body of fifteen 8-byte quanta, quantum i on bits [32+64i+63:32+64i]
+124 to 127  [1023:992]    CRC-32, little-endian
+==========  ============  ===================================================================
+
+Multi-byte fields are little-endian throughout. Bit k of a quantum is bit 32+64i+k of the flit.
+
+Flit header
+===========
+
+The header fields are listed in the following table.
+
+===========  =======  ======================================================================
+Field        Bits     Meaning
+===========  =======  ======================================================================
+kind         [0]      0 DATA (sequenced, replayable), 1 CTRL (unsequenced)
+seq          [10:1]   Sequence number of a DATA flit, zero in a CTRL flit
+ack          [20:11]  Last sequence number received in order
+nak          [21]     Replay requested from ack + 1
+credit VC    [23:22]  VC whose credits are returned: 0 none, 1 REQ, 2 RSP, 3 MGT
+credit cnt   [31:24]  Message credits returned for that VC
+===========  =======  ======================================================================
+
+The ack and nak fields are written as the flit leaves the controller, so a replayed flit carries
+the current ack. The credit fields of a DATA flit are stored with it for replay and replayed
+unchanged, so a credit return is delivered exactly once. The credit fields of a CTRL flit are
+zero and are ignored by the receiver.
+
+CRC
+===
+
+The CRC is the IEEE 802.3 CRC-32 as computed by zlib over bytes 0 to 123, stored little-endian in
+bytes 124 to 127. Bit k of the CRC value is flit bit 992 + k. A flit is checked in Python as
+follows.
+
+.. code-block:: python
+
+    good = zlib.crc32(flit[0:124]) == int.from_bytes(flit[124:128], "little")
+
+A flit is CRC-good when its CRC matches and pcs_rx_uncorr was low with it.
+
+CTRL flits
+==========
+
+A CTRL flit carries link control in its body and is never stored for replay. Quantum 0 of its
+body is common to all types and is listed in the following table. Bits not listed are zero.
+
+================  =========  ================================================================
+Field             Bits       Meaning
+================  =========  ================================================================
+type              [3:0]      1 IDLE, 2 PARAM, 3 RESUME
+state             [6:4]      Sender's link state (section 4.1)
+epoch             [15:8]     Sender's link epoch
+peer epoch seen   [23:16]    Latest epoch the sender has received from its peer, 0 if none
+magic             [63:48]    0xD51C
+================  =========  ================================================================
+
+IDLE flits carry ack-only, NAK and keepalive information and have no further fields. A PARAM
+flit carries the link parameters in quantum 1, listed in the following table (bit positions of
+the body).
+
+================  =========  ================================================================
+Field             Bits       Meaning
+================  =========  ================================================================
+version           [71:64]    1
+capabilities      [79:72]    0
+free REQ slots    [88:80]    Free receive slots advertised for the REQ VC
+free RSP slots    [97:89]    Free receive slots advertised for the RSP VC
+free MGT slots    [106:98]   Free receive slots advertised for the MGT VC
+================  =========  ================================================================
+
+A RESUME flit carries the sender's current ack in quantum 1, bits [73:64], its round bit in bit
+74 and its echo bit in bit 75 (section 4.9). Every other quantum of a CTRL flit body is zero. A receiver ignores a CTRL flit whose magic is wrong or whose type is
+not listed.
+
+The link epoch is an 8-bit value. Each entry to PARAM takes the next epoch (previous + 1, with
+255 followed by 1). The first epoch after reset is 1. The value 0 means "no epoch".
+
+Messages
+========
+
+A message is one or more header quanta followed by zero or more data quanta. Bit positions of a
+message count from bit 0 of its first quantum, and quantum q holds message bits [64q+63:64q].
+Quantum 0 of every message holds the fields in the following table.
+
+================  =========  ================================================================
+Field             Bits       Meaning
+================  =========  ================================================================
+opcode            [5:0]      Message type, bits [5:4] are the VC
+len               [11:6]     Total message length in quanta, header included
+dst_id            [21:12]    Destination node ID
+src_id            [31:22]    Source node ID
+================  =========  ================================================================
+
+Every header carries its total length, and a parser finds the next message without a tag lookup.
+An all-zero quantum is padding. The opcodes are listed in the following table.
+
+============  ======  =====  ==============================================================
+Opcode        Value   VC     Message
+============  ======  =====  ==============================================================
+RD            0x10    REQ    Read
+WR            0x11    REQ    Write of every byte in the range
+WRP           0x12    REQ    Partial write with byte mask
+ATM           0x13    REQ    Atomic
+RD_RSP        0x20    RSP    Read response
+WR_RSP        0x21    RSP    Write response (WR, WRP and AtomicStore)
+ATM_RSP       0x22    RSP    Atomic response with data (AtomicLoad, AtomicSwap, AtomicCompare)
+MGT_REQ       0x30    MGT    Management request
+MGT_RSP       0x31    MGT    Management response
+MGT_NTF       0x32    MGT    Notification
+MGT_NTF_ACK   0x33    MGT    Notification acknowledgement
+============  ======  =====  ==============================================================
+
+A request or response carries at most 256 bytes, all within one 256-byte-aligned block. Data
+quanta cover the 8-byte-aligned range of the message's bytes, with byte lanes matching address
+lanes.
+For a byte range starting at address A with N bytes, the first data quantum holds the bytes at
+addresses (A & ~7) to (A & ~7) + 7, and the number of data quanta is as follows.
+
+.. code-block:: text
+
+    nq = ((A mod 8) + N + 7) / 8   (integer division)
+
+Bytes of a data quantum that lie outside the range are not specified, and a receiver ignores
+them.
+
+Request messages
+================
+
+A request has two header quanta (a 128-bit header). Its fields beyond quantum 0 are listed in
+the following table.
+
+================  ===========  ==============================================================
+Field             Bits         Meaning
+================  ===========  ==============================================================
+tag               [39:32]      Requester's tag index
+gen               [43:40]      Requester's tag generation
+nbytes - 1        [51:44]      Bytes in the range minus one
+atop              [57:52]      AWATOP as received, 0 for RD, WR and WRP
+size              [60:58]      AxSIZE of the originating AXI burst
+prot              [63:61]      AxPROT
+addr              [111:64]     Remote byte address of the first byte of the range
+cache             [115:112]    AxCACHE
+qos               [119:116]    AxQOS
+(zero)            [127:120]    Zero
+================  ===========  ==============================================================
+
+The request lengths and data are given in the following table.
+
+========  =================  ===============================================================
+Opcode    len                Data
+========  =================  ===============================================================
+RD        2                  None
+WR        2 + nq             Every byte of [addr, addr + nbytes) is written
+WRP       2 + nq + 4         Data quanta, then 4 quanta of byte mask for the whole 256-byte
+                             block (mask bit j is byte j of the block, bits outside the range
+                             are zero)
+ATM       2 + nq             The AXI W beat's bytes of the atomic's container
+========  =================  ===============================================================
+
+An atomic is one AXI beat. Its container is the 2^size bytes at the address with its low size
+bits cleared, and nbytes = 2^size. The data quanta cover the container, and addr carries the AXI
+address unchanged (for AtomicCompare it can point to either half of the container). RD and the
+data-returning atomics (AtomicLoad, AtomicSwap, AtomicCompare) carry a read tag. WR, WRP and
+AtomicStore carry a write tag.
+
+Response messages
+=================
+
+A response has one header quantum. Its fields beyond quantum 0 are listed in the following
+table. The dst_id of a response is the requester and the src_id is the responder.
+
+================  ===========  ==============================================================
+Field             Bits         Meaning
+================  ===========  ==============================================================
+tag               [39:32]      Tag of the request
+gen               [43:40]      Generation of the request
+status            [45:44]      0 OKAY, 2 SLVERR, 3 DECERR
+offset            [53:46]      Address bits [7:0] of the first byte of the request's range
+(zero)            [63:54]      Zero
+================  ===========  ==============================================================
+
+The response lengths are given in the following table.
+
+==========  ===================================  ==============================================
+Opcode      len                                  Data
+==========  ===================================  ==============================================
+RD_RSP      1 + nq, or 1 on an error status      The requested bytes
+WR_RSP      1                                    None
+ATM_RSP     1 + nq, or 1 on an error status      The container bytes of the target's R beat
+==========  ===================================  ==============================================
+
+The first data quantum of a response belongs at quantum offset[7:3] of the 256-byte block, so
+nq = len - 1 and the data are placed without looking up the tag. For an atomic, offset is the
+container's address bits [7:0].
+
+Management messages
+===================
+
+Every management message is five quanta (len = 5): four header quanta and one value quantum. Its
+fields beyond quantum 0 are listed in the following table.
+
+================  ===========  ==============================================================
+Field             Bits         Meaning
+================  ===========  ==============================================================
+path              [32]         1 path addressed, 0 ID addressed
+op                [35:33]      0 READ, 1 WRITE, 2 CWRITE, 3 RESET
+status            [37:36]      0 OK, 1 FAILED, 2 DENIED, 3 BADADDR (zero in requests)
+(zero)            [47:38]      Zero
+tid               [63:48]      Transaction ID, copied into the response
+manager           [95:64]      Manager ID of the requester (nonzero)
+paddr             [111:96]     Parameter address, equal to the register byte address
+(zero)            [127:112]    Zero
+route length      [135:128]    Number of valid route bytes, at most 15
+route             [255:136]    Route bytes, route byte k on bits [136+8k+7:136+8k]
+value             [319:256]    Value, a 32-bit register value on bits [287:256], upper bits 0
+================  ===========  ==============================================================
+
+Section 10 gives the meaning of the operations, statuses and routes.
+
+Packing rules
+=============
+
+A DATA flit body holds the continuation of the message in progress, if any, at quantum 0,
+followed by new messages. Three packing rules apply at both ends of a link, the switch port
+included.
+
+1. A message starts only if its whole header fits in the current body (REQ 2 quanta, RSP 1,
+   MGT 4).
+2. At most one message of each VC starts in a flit.
+3. At most one message of each VC completes in a flit.
+
+Messages never interleave. A message that does not complete in its flit fills the body to its
+end and continues at quantum 0 of the next DATA flit. A DATA flit with an empty body is sent only
+when no message is in progress. Padding quanta may only fill the rest of a body after the last
+message in it. A parser that meets an all-zero quantum where a message would start skips the
+rest of the body. The placement of messages within these rules is free, and a receiver must
+accept any placement that obeys them. A receiver drops and counts a message whose opcode is not
+listed and skips the rest of that body. The next DATA flit is then parsed from quantum 0 as a new
+message start.
+
+===========================
+Link layer
+===========================
+
+The link layer runs between the controller and its switch port. The switch port follows every
+rule of this section, and the same text defines the PCS-and-switch model.
+
+Link states
+===========
+
+The link states are listed in the following table. The state is visible in the link status
+register and in the state field of every CTRL flit.
+
+=========  =====  ===========================================================================
+State      Code   Meaning
+=========  =====  ===========================================================================
+DISABLED   0      Link off, pcs_enable low, no flit sent
+WAIT_PCS   1      pcs_enable high, waiting for pcs_locked
+PARAM      2      Parameter handshake, PARAM flits only
+UP         3      Handshake done, DATA flits allowed once the peer is known to be UP
+RETRAIN    4      PCS retrain and resume handshake, sequence numbers, replay contents and
+                  credits kept
+=========  =====  ===========================================================================
+
+The transitions are listed in the following table. A transition out of DISABLED needs the link
+enable bit LINK_CTRL.EN set. Clearing it moves the link from any state to DISABLED.
+
+===========  ===========  ======================================================================
+From         To           Condition
+===========  ===========  ======================================================================
+DISABLED     WAIT_PCS     LINK_CTRL.EN is set (its reset value is 0)
+WAIT_PCS     PARAM        pcs_locked is high and, after reset, the quiet period (section 4.11)
+                          has ended
+PARAM        WAIT_PCS     pcs_locked falls
+PARAM        UP           Handshake step 3 done (section 4.2), the firewall clear sweep and the
+                          loss clean-up done. This is an attach event.
+UP           RETRAIN      The replay run limit is reached (section 4.8), or pcs_locked falls
+RETRAIN      UP           Resume handshake done (section 4.9)
+UP, RETRAIN  WAIT_PCS     Loss (section 4.10). This is a detach event.
+any          DISABLED     LINK_CTRL.EN is cleared. From UP or RETRAIN this is a loss and a
+                          detach event.
+===========  ===========  ======================================================================
+
+Every entry to PARAM takes a new link epoch, clears the receiver (next expected sequence 0, ack
+1023) and the transmitter (next sequence 0, replay contents discarded), and captures the free
+receive slots for the advertisement (section 4.6). The link is "UP with DATA allowed" from the
+cycle the peer is known to be UP until it leaves UP. New AXI requests are sent only then.
+
+Parameter handshake
+===================
+
+In PARAM a side sends a PARAM flit on entry and then every PARAM_INTERVAL cycles. Each PARAM flit carries the
+side's epoch, the latest peer epoch it has received (0 if none), its state and its captured free
+slots. The handshake has three steps.
+
+1. Side A sends PARAM flits with its epoch eA.
+2. Side B receives one, records eA and A's free slots, and from then on sends PARAM flits with
+   peer epoch seen = eA.
+3. A side that holds the peer's parameters and receives a PARAM or IDLE flit from the peer with
+   sender epoch equal to the recorded peer epoch and peer epoch seen equal to its own epoch goes
+   to UP.
+
+A side in UP keeps sending PARAM flits (now with state UP) at the interval until it knows that
+the peer is UP. The peer is known to be UP when a CRC-good CTRL flit arrives from it with state
+UP, sender epoch equal to the recorded peer epoch and peer epoch seen equal to the own epoch, or
+when a CRC-good DATA flit arrives in UP. No DATA flit is sent before the peer is known to be UP.
+A side in UP that receives a PARAM flit with the current epochs answers with an IDLE flit in its
+next free transmit cycle. A lost UP flit is thereby repaired within one interval.
+
+A side in PARAM records the sender epoch and parameters of every CRC-good PARAM flit it
+receives, whatever its peer epoch seen, and a newer epoch replaces the one recorded before. Only
+a flit whose peer epoch seen equals the own epoch completes step 3.
+
+A side going UP loads its transmit credit counters from the peer's advertised free slots. A side
+in UP or RETRAIN that receives a PARAM flit whose sender epoch differs from the recorded peer
+epoch knows that the peer has restarted, and declares a loss at once.
+
+Sequence numbers and acknowledgement
+====================================
+
+DATA flits are numbered modulo 1024, starting at 0 in every link session. At most 256 DATA flits
+are unacknowledged (the window). The transmitter stops sending new DATA flits while 256 are
+unacknowledged.
+
+The receiver accepts a DATA flit in UP or RETRAIN when it is CRC-good and its seq equals the
+next expected value. An accepted flit is delivered to the transaction layer exactly once, in
+order, and the receiver's ack becomes its seq. DATA flits received in any other state are
+discarded without effect.
+
+The ack and nak fields are applied from the following flits, and from no others:
+
+* every CRC-good DATA flit received in UP or RETRAIN, including discarded duplicates and flits
+  discarded after an error,
+* every CRC-good CTRL flit whose sender epoch equals the recorded peer epoch and whose peer epoch
+  seen equals the own epoch.
+
+Acks are cumulative. An ack a frees every unacknowledged flit up to and including a. An ack that
+lies outside the range from the oldest unacknowledged flit minus one to the newest sent flit is
+stale and is ignored. The acks a side sends never move backwards within a session.
+
+Ack policy
+==========
+
+Every flit that leaves carries the current ack in its header. An ack counts as sent when any
+flit carrying it is taken by the PCS. Once new DATA flits have been accepted since the last ack
+went out, an ack-only IDLE CTRL flit is sent in the first cycle in which the transmitter has no
+other flit to send, so a one-way stream is acknowledged within a cycle or two.
+
+When the transmitter is busy, two registers bound the coalescing. An ack-only flit is placed
+ahead of new DATA flits when ACK_COAL[7:0] DATA flits have been accepted since the last ack went
+out, or when ACK_COAL[15:8] cycles have passed since the first of them was accepted.
+
+Transmit order and keepalive
+============================
+
+When several flits are ready, the transmitter sends them in the order of the following table.
+
+========  ==================================================================================
+Order     Flit
+========  ==================================================================================
+1         Urgent CTRL: NAK, PARAM, RESUME, and the IDLE answer to a PARAM
+2         Replayed DATA flits
+3         Ack-only IDLE forced by the ACK_COAL count or timer
+4         New DATA flits
+5         Ack-only IDLE in a free cycle, keepalive IDLE
+========  ==================================================================================
+
+In UP and RETRAIN, a keepalive IDLE CTRL flit is sent when no flit has been taken by the PCS for
+256 cycles. A healthy idle link therefore never reaches the loss limit.
+
+Credits
+=======
+
+Link credits are counted in messages, one credit per message of any length, per VC. The receive
+slots of the controller are given in the following table.
+
+=====  ======  ==============================================================================
+VC     Slots   A slot is freed when
+=====  ======  ==============================================================================
+REQ    128     The write's data has been read out to W, the read or atomic has been issued
+               at the manager port, or the request's error response has been queued
+RSP    256     The response has been written into the tracker (also when it is dropped)
+MGT    4       The management agent has consumed the message
+=====  ======  ==============================================================================
+
+A transmitter consumes one credit of the message's VC when the message's first quantum is placed
+in a flit, and sends a message only while it holds a credit for it. A receiver returns credits in
+the credit fields of DATA flit headers when slots are freed. One flit returns credits of one VC,
+at most 255 of them. Pending returns of several VCs are served round robin. When returns are
+pending and no other DATA flit is leaving, an otherwise empty DATA flit is sent to carry them (in
+UP with DATA allowed only). Because returns travel in sequenced DATA flits, they survive replay
+and retrain unchanged.
+
+On every entry to PARAM a side captures its free receive slots per VC (slots minus occupied)
+once. These counts are repeated unchanged in every PARAM flit of that epoch. Every slot freed
+after the capture is returned through DATA flit credit fields after the link is UP, and returns
+that were pending at the capture are cleared by it. A side loads its transmit counters from the
+peer's advertisement when it goes UP, and clears them on a loss. Credits are never negative.
+Within a session, for each VC, the peer's counter plus the messages in flight plus the occupied
+slots plus the credits not yet returned equals the number of slots.
+
+Receive errors and NAK
+======================
+
+The receiver enters the discard condition in UP or RETRAIN when a flit is presented that is not
+CRC-good, or when a CRC-good DATA flit has a seq ahead of the expected value (a sequence gap).
+On entering the discard condition it requests one NAK. The NAK is an IDLE CTRL flit with nak = 1
+and the current ack, sent as urgent CTRL. While discarding, the receiver drops every DATA flit
+until the expected seq arrives CRC-good, which ends the condition. No further NAK is sent while
+the condition lasts. A lost NAK is repaired by the peer's replay timer.
+
+A CRC-good DATA flit whose seq lies up to 256 behind the expected value is a duplicate. It is
+discarded and an ack is scheduled. A DATA flit whose seq is between 256 and 767 ahead cannot be
+sent by a correct peer and is treated as a sequence gap. CRC-good CTRL flits are processed in
+the discard condition as in any other.
+
+Replay
+======
+
+The transmitter replays go-back-N from the oldest unacknowledged flit when a NAK arrives with
+flits outstanding, or when REPLAY_TMO cycles pass without ack progress while flits are
+outstanding. The replay timer restarts at every ack progress and at the start of every replay.
+A replay resends the flits in sequence order with their stored bodies and credit fields and the
+current ack.
+
+A NAK that arrives during a replay restarts the replay only if the flit it asks for (its ack
+plus one) has already been resent in the current round. Otherwise the replay in progress
+continues, because it will resend that flit anyway. Every ack, including the one in a NAK, is
+applied before this decision.
+
+The replay triggers (NAK or timer) are counted from the last ack progress. When a trigger would
+be the RETRAIN_LIMIT-th in a row without ack progress, the transmitter requests a retrain
+instead of a replay. A RETRAIN_LIMIT of 0 disables the request. The decided rules for lost acks,
+lost NAKs and NAK during replay are those checked by the replay model in the protocol model
+results.
+
+Retrain and resume
+==================
+
+A side enters RETRAIN from UP when the replay run limit is reached, in which case it raises
+pcs_retrain, or when pcs_locked falls in UP, because a retrain of the other end also drops the
+local lock. Sequence numbers, replay contents and credit counters are kept. Flits in flight on
+the channel are lost.
+
+Every entry to RETRAIN toggles the side's round bit. After pcs_locked rises again, each side
+sends a RESUME flit at once and then every PARAM_INTERVAL cycles. A RESUME flit carries the
+session's epochs and the sender's state in quantum 0, and its current ack, its round bit and an
+echo bit in quantum 1. The echo bit is set once the sender holds a RESUME of the same round from
+the peer. The resume handshake has three steps, built like the parameter handshake.
+
+1. Side A sends RESUME flits with state RETRAIN, its round and echo = 0.
+2. Side B, in RETRAIN of the same round, receives one with the session's epochs, applies its
+   ack and from then on sends RESUME flits with echo = 1.
+3. A side in RETRAIN that receives a RESUME of its own round with the session's epochs and
+   either echo = 1 or state UP applies its ack, goes to UP and replays from its oldest
+   unacknowledged flit in the same cycle.
+
+A side keeps sending RESUME flits in UP until it receives a RESUME of its round with state UP, or
+a CTRL flit with the session's epochs and state UP. A side in UP that receives a RESUME of the
+other round with state RETRAIN enters RETRAIN. Acks are applied from RESUME flits only when both
+epoch fields match the session. The receiver accepts DATA flits in RETRAIN as in UP.
+
+If the link has not returned to UP RETRAIN_TMO cycles after entering RETRAIN, a loss is
+declared. pcs_locked falling again within RETRAIN restarts the wait for lock but not the timer.
+
+Loss, attach and detach
+=======================
+
+A loss is declared on any of the following conditions:
+
+* 1,024 consecutive cycles without a CRC-good flit, counted in UP, and in RETRAIN while
+  pcs_locked is high,
+* RETRAIN_TMO expiry,
+* LINK_CTRL.EN cleared in UP or RETRAIN,
+* a PARAM flit with a new sender epoch received in UP or RETRAIN.
+
+pcs_locked falling in PARAM is not a loss. It returns the link to WAIT_PCS without an event, and
+the next entry to PARAM takes a new epoch. A loss from UP or RETRAIN moves the link to WAIT_PCS
+(or DISABLED) and is a detach event. Entering UP from PARAM is an attach event. Both events are
+counted and can raise irq.
+
+A loss resets both directions to a message boundary. The transmitter drops any message whose
+start has been sent and every queued request and management message, each whole, and the tags
+of dropped requests complete with SLVERR (section 5.7). Replay contents are discarded. The
+receiver drops any partly received message. Inbound requests whose message was incomplete free
+their slots, and responses to requests of an earlier session are dropped and counted, so a
+response never outlives the session of its request. The link leaves PARAM for UP only after
+this clean-up.
+
+Quiet period after reset
+========================
+
+After reset the controller sends no flit until pcs_locked has been high for 2,048 cycles in
+total. Only then does it send its first PARAM flit. A peer that was UP before the reset sees no
+flit for longer than the loss limit of 1,024 cycles, so it declares a loss and enters PARAM with
+a new epoch before the first PARAM flit arrives. This holds even when the reset side starts again
+with the epoch it used before the reset.
+
+===========================
+Transaction layer
+===========================
+
+Outbound windows
+================
+
+The subordinate port decodes every AW and AR against 32 outbound windows. Window w has an
+enable, a base and a mask for address bits [47:12] (a mask bit of 1 means the bit is compared),
+a 10-bit destination node and a remote base for bits [47:12]. An address hits window w
+when the following holds.
+
+.. code-block:: text
+
+    en[w] and ((addr[47:12] ^ base[w]) & mask[w]) == 0
+
+The lowest-numbered hitting window is used. The remote address is formed as follows.
+
+.. code-block:: text
+
+    remote[47:12] = (rbase[w] & mask[w]) | (addr[47:12] & ~mask[w])
+    remote[11:0]  = addr[11:0]
+
+Software programs each window as a naturally aligned power-of-two region of at least 4 KB (the
+mask holds ones from bit 47 down to the region size). An AXI burst never crosses 4 KB, so every
+burst lies in one window. The window is looked up once per burst with AxADDR.
+
+Pieces
+======
+
+A burst is split into pieces. A piece is a maximal run of consecutive beats, in burst order,
+whose addresses lie in one 256-byte-aligned block. An INCR burst is therefore split at every
+256-byte boundary. A WRAP burst whose container exceeds 256 bytes is split at 256-byte boundaries
+and at its wrap point, and a WRAP burst whose container is at most 256 bytes is one piece. INCR
+and WRAP bursts of every legal size are supported, narrow transfers included. A FIXED burst of
+one beat is handled as an INCR burst of one beat.
+
+The byte range of a piece is the smallest contiguous range that covers every byte addressed by
+its beats (for the first beat of an unaligned burst, the bytes from AxADDR to the next 2^AxSIZE
+boundary). Each piece becomes one request message with addr = the remote address of the first
+byte of its range and nbytes = the size of its range. A write piece is sent as WR when every byte
+of its range has its strobe set, and otherwise as WRP with the strobes as its byte mask.
+
+Read data returns in R beats produced from the response data, on each beat's byte lanes, in
+burst order, with rlast on the last beat of the burst.
+
+Local errors
+============
+
+The following requests are answered at the subordinate port without link traffic. Their
+responses keep the per-ID order of section 5.4.
+
+==========================================================  ==================================
+Case                                                        Response
+==========================================================  ==================================
+No enabled window hits AxADDR                               DECERR for the whole burst
+FIXED burst of more than one beat                           SLVERR for the whole burst
+Atomic with an AWATOP value not in section 5.5, or AWLEN    SLVERR (B only for an AWATOP not
+not zero                                                    listed)
+Piece allocated a tag while the link is not UP with DATA    SLVERR for that piece
+allowed (section 4.1), or while the device identifier
+holds its reset value
+==========================================================  ==================================
+
+The link state and the identifier are checked per piece at tag allocation, not per burst, so
+one burst can have pieces with different statuses. A piece that reaches tag allocation while the
+link is in RETRAIN of an established session is accepted and waits in the transmit queue until
+the link returns to UP or is lost. A piece that reaches tag allocation in UP before the peer is
+known to be UP completes with SLVERR, as in any other state without DATA allowed. Exclusive accesses (AxLOCK = 1) are performed as normal accesses and answered OKAY,
+which tells the manager that the exclusive access failed. An error read returns all of its R
+beats with the error status, and their data is not specified. A data-returning atomic returns an
+error on its one R beat and on its B.
+
+Tags, ordering and responses
+============================
+
+Every piece takes a tag, including pieces that fail locally. There are 256 read tags and 256 write
+tags. A read piece holds a read tag and a write piece a write tag. AtomicStore holds a write tag,
+and a data-returning atomic holds one read and one write tag and its message carries the read tag.
+A request's tag field is the 8-bit index and gen is the 4-bit generation of the tag, which is
+incremented at every completion. When tags or outbound write lines (64 lines of one piece each)
+run out, the port stops accepting requests until they are freed.
+
+Responses are returned in AXI order per ID. R beats of one ARID appear in AR acceptance order and
+B responses of one AWID in AW acceptance order, even when one ID spans several peers and when
+pieces fail locally. Responses of different IDs are independent. A write's B appears after the
+response of its last piece, with the worst status of its pieces (DECERR over SLVERR over OKAY).
+R and B are produced from separate queues, and a stalled R channel does not hold a B.
+
+A response commits in the cycle its last quantum is received, if its tag is outstanding and its
+gen and src_id match the tag's generation and destination. A response that does not match is
+dropped and counted. If a response commits in the same cycle as a timeout or abort of its tag,
+the response wins. A read tag is freed when the last R beat of its piece has been accepted, and a
+write tag when its piece's response has been taken in order.
+
+Atomics
+=======
+
+The supported atomic operations are listed in the following table. An atomic is one beat of at
+most 32 bytes and is never split. It uses the window of its AWADDR and follows the per-ID rules of
+AXI5 (its ID is unique among outstanding transactions).
+
+==============  ==========  ===============  ===============================================
+Operation       AWATOP      Message          Response at the subordinate port
+==============  ==========  ===============  ===============================================
+AtomicStore     01eooo      ATM, write tag   B after WR_RSP
+AtomicLoad      10eooo      ATM, read tag    One R beat (rlast) and B after ATM_RSP
+AtomicSwap      110000      ATM, read tag    One R beat (rlast) and B after ATM_RSP
+AtomicCompare   110001      ATM, read tag    One R beat (rlast) and B after ATM_RSP
+==============  ==========  ===============  ===============================================
+
+In the AWATOP column, e is the endianness bit and ooo the arithmetic operation, all of which are
+carried to the target unchanged. The R beat carries the container bytes of the ATM_RSP on their
+byte lanes. R and B carry the response status, and their order is free. At the target an atomic
+needs both the read and the write permission of its window, and it is executed by the
+network-on-chip with AWATOP as received. Atomics executed by the controller itself are later work.
+
+Tag timeout
+===========
+
+A global tick occurs every TMO_TICK cycles. Each outstanding tag has a 2-bit age. The age is set
+to zero when tx_pack places the first quantum of the tag's request message in a flit, and every
+tick advances it. The fourth tick after that start completes the tag with SLVERR and counts a
+timeout (the precision is given in section 8.2). A replay of the flit does not restart the age. A
+TMO_TICK of 0 disables the timeout.
+
+Until its message starts to leave, a tag cannot time out. It can then only be completed by the
+link-loss drop, which also removes its queued message. The start precedes the first presentation
+of the flit carrying that quantum on pcs_tx_flit by at least 4 cycles, and by more while
+pcs_tx_ready is low or replays are sent.
+
+Link-loss abort
+===============
+
+At a loss, requests that are queued or partly sent are dropped whole and their tags complete
+with SLVERR at once. Every other outstanding tag that carries no abort deadline yet is given the
+deadline t_L + ABORT_BOUND, where t_L is the cycle in which the link leaves UP or RETRAIN. A
+response that commits before the deadline (after a quick re-attach) completes the tag normally.
+At the deadline every tag of that deadline still outstanding completes with SLVERR, in per-ID
+order at the port.
+
+Deadlines are kept in two abort epochs, each with its own timer. A tag keeps the first deadline
+it was given, so a later loss never extends it. When both epochs are running at a new loss, the
+tags that have no deadline join the epoch with the later deadline, which is earlier than the new
+loss would give. The latest cycle at which the last aborted response appears is given in
+section 8.3.
+
+Quarantine
+==========
+
+A tag completed by a timeout or by an abort deadline stays off its free list for at least
+QUARANTINE cycles, and returns to it within 2 x QUARANTINE + 16 cycles. A response for it that
+arrives meanwhile does not match and is dropped and counted. The quarantine is set longer than
+the fabric's message lifetime, so a late response can neither complete a reused tag nor meet a
+wrapped generation.
+
+Inbound execution
+=================
+
+A request message from a peer is checked in the order of the following table. The first failing
+check decides the response, and no check is silent.
+
+=====  ===================================================================  ==========
+Step   Check                                                                On failure
+=====  ===================================================================  ==========
+1      The device identifier is set and dst_id equals the node ID           DECERR
+2      The message is well formed (len matches opcode, nbytes and atop)     SLVERR
+3      An enabled inbound window contains addr                              DECERR
+4      The firewall row of src_id grants the window (RD read, WR and WRP    SLVERR
+       write, ATM read and write)
+5      The access at the manager port succeeds                              BRESP or
+                                                                            worst RRESP
+=====  ===================================================================  ==========
+
+The 32 inbound windows use the enable, base and mask rule of section 5.1 without translation.
+The lowest-numbered hitting window is used. The firewall holds one 64-bit row per source node
+(1,024 rows). Bit 2w of row r allows reads by source r in inbound window w, and bit 2w + 1
+allows writes. Software reads and writes rows through the indirect firewall registers. A
+software access takes the firewall memory ahead of the next lookup and cannot be starved.
+
+Every request is answered. RD is answered by RD_RSP, WR, WRP and AtomicStore by WR_RSP, and the
+data-returning atomics by ATM_RSP. An error response has len = 1 and no data. The response
+carries dst_id = the request's src_id, src_id = the node ID, and the request's tag and gen.
+
+Inbound ordering and responses
+==============================
+
+The controller holds 128 inbound request slots (the REQ credits) and 128 contexts. Up to 128
+requests can be outstanding at the manager port. Writes (WR, WRP, ATM) are issued on AW in arrival
+order, and reads on AR in arrival order. All plain writes of one source use one AWID and all
+reads of one source one ARID (section 2.7). An atomic waits until every earlier write with its
+source's AWID bucket has received its B, and later writes of that bucket wait until the atomic's
+own B.
+
+A write response is sent only after the local B. Read data is staged in two line buffers and a
+response is passed to the transmitter only when all of its data is staged, so a gap in R never
+holds the link in the middle of a message. RREADY is low only while both lines are full.
+Responses are sent in the order they become ready. Responses to requests that arrived in an
+earlier link session are dropped and counted.
+
+===========================
+Ordering and races
+===========================
+
+This section gives the outcome wherever requests meet on one address or resource, or states that
+the order is free. Two definitions are used.
+
+* A register write takes effect at the rising edge where psel, penable and pready are all high.
+  A management operation takes effect in its commit cycle inside dsl_csr, in which no APB
+  access completes. An APB write that completes before the commit cycle is ordered first, and
+  one that completes later is ordered after, so the two never take effect in the same cycle.
+  The cycle rules are given in the register map.
+* A request uses the configuration it finds at its lookup. The outbound window lookup is at the
+  AW or AR handshake of the burst. The identifier and link state are read at tag allocation. The
+  inbound identifier, inbound window and firewall row are read at the inbound lookup, which
+  follows the arrival of the request's last flit at pcs_rx.
+
+The outcomes are listed in the following table.
+
+=============================================  ===============================================
+Case                                           Outcome
+=============================================  ===============================================
+Two sources write one address                  Order free at the target. Each piece is issued
+                                               whole as one AXI burst, so every byte ends with
+                                               the data of one of the two writes.
+One source writes one address twice            Performed in the order of AW acceptance at the
+                                               requester's subordinate port. Pieces leave in
+                                               that order, the link and the switch keep it, and
+                                               the target issues one source's writes in
+                                               arrival order on one AWID.
+One source reads one address twice             Performed in arrival order at the target, because
+                                               all reads of one source use one ARID and R data
+                                               is mapped back through a FIFO of contexts per
+                                               ARID.
+A read and a write of one source meet on one   Order free, unless the requester waits for the
+address                                        write's B before it issues the read. The B is
+                                               sent only after the target's local B.
+Same-ID reads to several peers                 R data returns in AR acceptance order.
+An atomic and a write of one source            Ordered by arrival at the target. The atomic waits
+                                               for the earlier writes of its AWID bucket and
+                                               holds the later ones.
+Two atomics from two sources on one address    Order free. Each is one atomic operation of the
+                                               network-on-chip.
+APB write and management operation on one      Ordered by the cycle in which they take effect,
+register                                       which is never the same cycle.
+Two conditional writes on one register         Ordered by arrival at dsl_csr. The first succeeds
+                                               if the register holds its reset value. The second
+                                               fails (FAILED) and returns the first's value.
+Release (RESET) and claim (CWRITE) racing      Ordered by arrival at dsl_csr. A claim that
+                                               arrives before the release fails.
+Window reprogramming under traffic             A burst uses the window state at its lookup. A
+                                               write applies to every burst accepted 4 or more
+                                               cycles after it took effect and to none accepted
+                                               before. A window with several changed registers
+                                               is changed safely by disabling it first.
+Firewall or inbound window reprogramming       A request uses the state at its inbound lookup.
+under traffic                                  A change applies to every request whose last
+                                               flit arrives 16 or more cycles after the change
+                                               took effect (for the firewall, after the indirect
+                                               write completed), and to no request whose access
+                                               or error response was observed before the change
+                                               began.
+Identifier change under traffic                An outbound piece uses the identifier at its tag
+                                               allocation (src_id, or SLVERR while it holds its
+                                               reset value). An inbound request is checked
+                                               against the identifier at its lookup. Responses
+                                               to requests sent under the old ID still commit,
+                                               because the requester matches tag, gen and the
+                                               responder, not dst_id.
+Software firewall access and inbound lookup    The software access is served first, and the
+in the same cycle                              lookup waits one cycle.
+Response commit and timeout or abort of the    The response commits.
+same tag in the same cycle
+Requests and responses competing for the       Management first, then responses, then requests,
+transmitter                                    at each message boundary. A response waits at
+                                               most for the end of the message being packed.
+                                               Requests can wait while the node serves a
+                                               saturating stream of inbound reads.
+=============================================  ===============================================
+
+The switch must deliver the messages of one VC from one source to one destination in the order
+they were sent. The PCS-and-switch model does so.
+
+===========================
+Manager-port properties
+===========================
+
+The network-on-chip behind the manager port must provide the two AXI5 interface properties in
+the following table.
+
+==============================  ==============================================================
+Property                        Reason
+==============================  ==============================================================
+Ordered_Write_Observation       All writes of one source share one AWID and are issued in
+                                arrival order. Same-ID ordering alone orders only the B
+                                responses, so a flag written after data to another address
+                                could be observed first. This property makes writes of one ID
+                                observable in issue order.
+Read_Interleaving_Disabled      A read response is staged whole in two line buffers before it
+                                is sent. Interleaved R beats of several IDs could fill both
+                                buffers with incomplete bursts, and no burst could complete.
+==============================  ==============================================================
+
+A bound checker asserts that RID does not change within a burst at the manager port.
+
+===========================
+Budgets
+===========================
+
+Replay loop
+===========
+
+The replay window of 256 flits covers a whole loop of 256 x 2.083 ns = 533.3 ns. The loop runs
+from a flit's write into the replay memory to the processing of its ack, both controllers'
+pipelines included. The controller share of the loop is itemized in the following table. The
+peer's share is counted with the same stages, and the switch port must not exceed it.
+
+=================================================================  =======
+Step                                                               Cycles
+=================================================================  =======
+tx_rply: replay memory write to flit at the PCS                    4
+Peer rx_chk: flit at the PCS to in-order acceptance                4
+Peer tx_rply: ack written into the next flit header to the PCS     3
+rx_chk: returning flit at the PCS to verified header               4
+rx_unpk ack extraction and tx_rply ack apply                       2
+Total controller share                                             17
+=================================================================  =======
+
+The channel allowance is 256 - 17 = 239 cycles (497.9 ns). It is the round trip from pcs_tx of
+one end to pcs_rx of the other and back, PCS and FEC included, within which a full-rate stream
+never waits for the window.
+
+Tag timeout precision
+=====================
+
+A tag times out later than 3 x TMO_TICK cycles and no later than 4 x TMO_TICK + 2 cycles after
+its request started to leave (section 5.6). A response whose last flit arrives at pcs_rx up to
+3 x TMO_TICK - 16 cycles after the start always commits. The SLVERR of a timed-out tag then
+appears at the port in per-ID order.
+
+Abort completion
+================
+
+Let t_L be the cycle in which the link leaves UP or RETRAIN at the first loss at which a tag is
+outstanding. With RREADY and BREADY held high from t_L, the last SLVERR response of such tags
+appears at the subordinate port no later than the following cycles.
+
+.. code-block:: text
+
+    R:  t_L + ABORT_BOUND + 16 + N_R
+    B:  t_L + ABORT_BOUND + 16 + N_B
+
+where N_R is the number of R beats still owed at t_L for bursts accepted before t_L, and N_B is
+the number of write tags held at t_L plus the number of B responses still owed at t_L. Later
+losses, however many, do not move this bound, because they never extend a deadline. If a burst
+accepted before t_L still has pieces without a tag at t_L, and every tag of their kind is held or
+in quarantine, those pieces wait for a tag, and the bound grows by 2 x QUARANTINE + 16.
+
+Round trips for the throughput targets
+======================================
+
+The round trips at which the throughput targets are measured are given in the following table.
+A round trip is counted from the cycle the flit carrying a request's first quantum is taken at
+pcs_tx to the cycle the flit carrying the end of its response arrives at pcs_rx.
+
+===========================  ==========  ==================================================
+Target                       Cycles      Setting
+===========================  ==========  ==================================================
+Streaming 256-byte writes    512         Twice the design link round trip of 256 cycles,
+                                         one for each hop
+256-byte reads               576         The peer round trip of 1.2 us
+===========================  ==========  ==================================================
+
+From tag allocation to the matching of its response, a write then takes about 530 cycles, under
+the 580 cycles (256 tags x 2.27 cycles per write) at which 256 write tags sustain the full flit
+rate.
+
+Idle latency
+============
+
+The idle latency paths are given in the following table, measured on an idle link with tags,
+credits and pcs_tx_ready available. Each limit is 14 cycles, and the design budget is 12.
+
+============================================  ==================================  ======
+Path                                          Stages                              Cycles
+============================================  ==================================  ======
+AR handshake to the first flit on pcs_tx      ob_axi 3, ob_trk 2, tx_pack 3,      12
+                                              tx_rply 4
+Last flit of a request on pcs_rx to           rx_chk 4, rx_unpk 3, ib_exe 5       12
+m_axi_arvalid
+============================================  ==================================  ======
+
+A latency of n cycles means that the output is valid in the cycle that begins n rising edges
+after the input's handshake or arrival edge.
+
+===========================
+Reset
+===========================
+
+The controller has one reset, rst_n, for its whole clock domain. Asserting it abandons every
+transaction in progress at every port. The ports behave as in the following table while reset
+is asserted.
+
+==================  ============================================================================
+Port group          In reset
+==================  ============================================================================
+PCS transmit        pcs_tx_valid low
+PCS receive         Flits ignored
+PCS control         pcs_enable low, pcs_retrain low
+AXI5 subordinate    awready, wready and arready low, bvalid and rvalid low
+AXI5 manager        awvalid, wvalid and arvalid low, bready and rready low
+APB4                pready low, prdata zero, pslverr low
+Interrupt           irq low
+==================  ============================================================================
+
+No port accepts a transfer while the logic behind it is in reset. AXI requires both sides of an
+interface to leave reset together. The integration therefore resets the network-on-chip interfaces
+of both AXI ports with the controller, or keeps them idle across its reset. After reset the
+manager port holds bready and rready high while it has nothing outstanding, and drops and counts a
+B or R whose ID has no outstanding transaction.
+
+Effect on the peer
+==================
+
+A reset stops all flits. The peer sees no CRC-good flit and declares a loss after 1,024 cycles.
+The reset side then keeps the quiet period of section 4.11, so its first PARAM flit meets a peer
+that has already left UP. Every outstanding tag at the peer's requesters that targets this node
+completes by abort or timeout, because no response to them will come.
+
+Firewall after reset
+====================
+
+After reset the hardware writes zero to all 1,024 firewall rows. The link does not go UP until
+this sweep has finished. No source has access to any inbound window until software grants it.
+A software firewall access made during the sweep completes after the sweep. The sweep takes
+fewer cycles than the quiet period and does not delay the first bring-up.
+
+First cycle after reset
+=======================
+
+An access in the first cycle after reset is handled as follows.
+
+* APB: the access is accepted normally and sees the reset values.
+* AXI5 subordinate: the request is accepted and answered with SLVERR, because the link is not UP.
+* AXI5 manager: nothing is issued until the link has been UP and a peer has sent a request.
+* PCS: pcs_enable stays low until software sets LINK_CTRL.EN, and no flit is sent before the
+  end of the quiet period.
+
+===========================
+Management
+===========================
+
+Packets and routes
+==================
+
+Management packets use the MGT VC and run alongside data traffic. A fabric manager reaches a
+controller either by path, before the controller has an identity, or by node ID. A path-addressed
+request arrives with its forward path consumed by the switches and its return path in the route
+field. The response copies the route field and sets path = 1. An ID-addressed response is sent
+to dst_id = the request's src_id with path = 0. Every response carries src_id = the node ID and
+the request's op, tid, manager and paddr. The agent does not check the dst_id of a
+request.
+
+Operations and statuses
+=======================
+
+The management agent answers every MGT_REQ with exactly one MGT_RSP, in arrival order. The
+response's value is the register value held after the operation. The operations are listed in
+the following table.
+
+=======  ==================================================================================
+Op       Effect
+=======  ==================================================================================
+READ     Returns the register value
+WRITE    Plain write of the register, as an APB write with all strobes set
+CWRITE   Writes the register only if it holds its reset value, otherwise fails
+RESET    Returns the register to its reset value
+=======  ==================================================================================
+
+The statuses are listed in the following table.
+
+=========  =====  ============================================================================
+Status     Code   Meaning
+=========  =====  ============================================================================
+OK         0      The operation was performed
+FAILED     1      A CWRITE found the register not at its reset value, the register was busy,
+                  or op is not listed
+DENIED     2      A plain WRITE of a claim register, or a RESET of a claim register by a
+                  manager other than its holder
+BADADDR    3      No register at paddr, or a change of a read-only register. The value is zero
+                  for an unmapped address.
+=========  =====  ============================================================================
+
+The outcome of every operation on every register type is given in the register map. A request
+whose response is lost can be retried, and the retry returns the value held after it.
+
+Parameter space
+===============
+
+The parameter space is the register space. The parameter address is the register byte address,
+and the registers and their reset values are those of the register map. The management-visible
+registers include the following:
+
+* the device descriptor (class, vendor, version, port count of 1), read only,
+* the device identifier, whose low 10 bits are the node ID (reset value 0xFFFF_FFFF, unset),
+* the port owner, a manager ID with reset value 0 (free),
+* the notification table of four entries (registrant, route, resend interval, ack timeout),
+* the link event status (attach and detach counts and the current link state).
+
+Data traffic is accepted only when the identifier differs from its reset value and the link is
+UP. APB writes are plain writes to every writable register.
+
+Claim and release
+=================
+
+A manager claims the port by a CWRITE of the port owner with its own manager ID. The claim
+succeeds only against the reset value, so a second manager's claim fails and reads back the
+first owner's ID. The owner releases the port by a RESET of the port owner. A RESET succeeds only
+when the requesting manager equals the current owner, so a retried release whose first response
+was lost cannot erase a claim made by another manager in between. A manager registers in a free
+notification entry by a CWRITE of the entry's registrant with its own manager ID, and only the
+registrant can release it by RESET. Manager IDs are nonzero. A manager assigns the device
+identifier by CWRITE, which succeeds only while the identifier is unset. The identifier is an
+ordinary register otherwise. Ownership is advisory, and every register other than the claim
+registers accepts WRITE and RESET from any manager.
+
+Conditional writes are executed by dsl_csr as one compare-and-write, in arrival order. Two
+conditional writes back to back and an APB write racing them are ordered as in section 6.
+
+Notifications
+=============
+
+This function is specified here. See the known-issues list for its status.
+
+Every attach and detach event is reported to each registered manager in an MGT_NTF, routed by the
+entry's route (path or node ID). The notification carries the entry's registrant as manager, a
+tid that is new for every event, and the link event status as value. It is resent every resend
+interval until an MGT_NTF_ACK with the same tid and manager arrives, or until the entry's ack
+timeout expires. A detach can be reported only once the link is back, so detach events are held
+and sent after the next attach, and the event counts in every notification show what was missed.
+
+Manager obligations
+===================
+
+A manager must sink management responses and notifications unconditionally. With the agent's
+rule of one response per request and its four MGT credits, this keeps the single management VC
+free of deadlock. A manager must use a nonzero manager ID and claim with its own ID.
+
+===========================
+Register map
+===========================
+
+The register map follows, and its registers are seen at the APB4 port and, at the same byte
+addresses, in the management parameter space.
+
+.. include:: registers.rst
+
