@@ -1,0 +1,377 @@
+.. ============================================================================
+.. verification.rst : top-level test plan and models
+.. ============================================================================
+
+###########################
+Dardanelles-SUL Test Plan
+###########################
+
+.. sectnum::
+   :depth: 2
+
+===========================
+Environment
+===========================
+
+Two dsl_top instances (u_a and u_b) run in the SystemVerilog wrapper dv/top/tb_dual.sv, which
+brings every port out under the prefixes a\_ and b\_ and gives each instance its own reset
+(a_rst_n, b_rst_n) on one clock. cocotb 2.1 drives the wrapper under Verilator with assertions
+on, random initial state (+verilator+rand+reset+2) and a fixed seed per run. Every expected value
+comes from the Python models in dv/model, which were written from the interface specification
+and the register map without reading the RTL.
+
+The environment contains the parts in the following table.
+
+========================  ===================================================================
+Part                      Job
+========================  ===================================================================
+Reference model           Predicts every AXI response and every memory effect from the
+                          register contents, the link state and the AXI requests
+PCS-and-switch model      Terminates the link layer of each switch port, routes messages,
+                          hosts Python peer nodes, injects faults, models PCS lock
+AXI5 driver               Drives s_axi of each instance, checks each response against the
+                          prediction in per-ID order
+Network-on-chip memory    Answers m_axi of each instance, performs atomics, returns
+                          programmed SLVERR, checks the manager-port rules
+APB master                cocotbext-apb ApbMaster on each APB port
+Transmit monitor          Checks every flit an instance presents, before any fault
+========================  ===================================================================
+
+The installed cocotbext-axi release (0.1.28) has no AWATOP signal and derives write strobes
+from the address, so the bench drives all subordinate-port traffic, atomics included, with its
+own AXI5 driver, and models the network-on-chip with its own memory agent, which also executes
+atomics. cocotbext-apb drives the registers. zlib.crc32 checks every flit.
+
+===========================
+Reference model
+===========================
+
+The transaction-level model (dv/model/refmodel.py) holds, per controller, a register model
+with the access types and reset values of the register map, and the local memory behind the
+manager port. Python peers have a memory of their own. The outbound windows, inbound windows,
+firewall rows and identifier are derived from the register contents, so a configuration write
+by APB or by management changes the prediction in the same way.
+
+The model covers the behaviour in the following table.
+
+=====================================  ======================================================
+Behaviour                              Source in the specification
+=====================================  ======================================================
+Outbound window lookup, translation    Outbound windows, register map windows
+Piece split of INCR, WRAP and FIXED    Pieces
+Local DECERR and SLVERR                Local errors
+Link and identifier check per piece    Local errors, tags
+Inbound checks in their order          Inbound execution (steps 1 to 5)
+Firewall read, write and atomic bits   Inbound execution, firewall access
+Read data per beat and byte lane       Pieces, AXI5 subordinate
+Worst status of a write's pieces       Tags, ordering and responses
+Atomics (Store, Load, Swap, Compare)   Atomics, with the AXI5 arithmetic and endianness
+Management operations and statuses     Management, register map management port
+=====================================  ======================================================
+
+The model applies the effect of a request when the request is predicted. Tests therefore keep
+racing accesses apart (each write gets a region of its own, and a read-back is issued after the
+write's B) except in the cases where the specification fixes the order, which have tests of
+their own. Registers that change without a write (counters, interrupt and link status) are
+predicted as volatile, and only their access status is checked.
+
+===========================
+PCS-and-switch model
+===========================
+
+Link end
+========
+
+Each switch port toward an RTL instance is a cycle-by-cycle link end (dv/model/linkend.py)
+that follows the link-layer section of the specification: the parameter handshake with link
+epochs, sequence numbers modulo 1,024, the 256-flit window, go-back-N replay on NAK or timer
+with the NAK-during-replay rule, the retrain request after the replay run limit, the resume
+handshake, cumulative acks with the coalescing count and timer, ack-only and keepalive IDLE
+flits, loss detection and link credits per VC. Its packer follows the three packing rules with
+a free placement, and its unpacker checks them.
+
+The link end also checks the far end. The checks are listed in the following table.
+
+===============================================  =============================================
+Check                                            Fails on
+===============================================  =============================================
+Sequence                                         A gap that no injected fault explains
+Replay contents                                  A replayed or reordered DATA flit whose body
+                                                 or credit fields differ from its first copy
+Acks                                             An ack that moves backwards in a session
+Credits never negative                           A message start beyond the advertisement plus
+                                                 the credits returned in the session
+Credits never exceed the slots                   A return that lifts the counter above the
+                                                 peer's receive slots
+Credits conserved                                A counter not back at the slot count when
+                                                 both ends are idle at the end of a test
+Packing rules                                    Any of the three rules, padding before data
+Message format                                   Any message that is not well formed
+===============================================  =============================================
+
+Channel and PCS
+===============
+
+Each direction of a wire is a channel with a latency in cycles, at most one flit per cycle and
+order kept. The fault knobs of a channel are listed in the following table. Each knob is a rate
+per flit or a one-shot predicate that acts on the first flit it matches.
+
+==================  ==========================================================================
+Knob                Effect
+==================  ==========================================================================
+corrupt             Flips one random bit, so the CRC fails
+drop                Removes the flit
+uncorr              Presents the flit with pcs_rx_uncorr high
+delay               Adds random latency, order kept
+cut                 Drops the lock of both ends for a number of cycles (PCS link model)
+==================  ==========================================================================
+
+The PCS model raises pcs_locked a training time after both ends enable, drops it when either
+enable falls, during a cut and for a retrain time when either end raises pcs_retrain, and
+discards the flits in flight when the lock drops. pcs_tx_ready is random with a programmable
+probability while locked and low while unlocked. A hold option keeps a lock through a controller
+reset that the PCS does not see.
+
+Switch and peers
+================
+
+The switch (dv/model/switch.py) routes messages by destination ID and path-addressed
+management packets by their route bytes. The model has one switch, which consumes the first
+route byte and appends the input port, so a request that reaches its target holds the return
+path as its route. A receive slot of a switch port is freed when its message has been routed,
+optionally after a delay, or held back per VC to exhaust credits.
+
+Python peers own node IDs that have no RTL instance. A peer performs every request on its
+memory when it arrives (reads, writes, partial writes and all atomics) and returns the
+response after a programmed latency, so a round trip such as the 1.2 us read-target peer
+(576 cycles) can be set. Peers also send requests to the instances and act as fabric managers.
+In direct mode the two instances are joined flit for flit through two channels and one PCS
+link, with the same faults, so the RTL link layer runs against itself. No link end sits between
+them then, so the checks of section 3.1 are replaced by the transmit monitor and the
+transaction-level checks.
+
+===========================
+Bench checks
+===========================
+
+Every top-level test runs the checks in the following table and fails on any of them.
+
+=====================================  =======================================================
+Check                                  Rule
+=====================================  =======================================================
+One response per request               Every AXI burst gets exactly one B (and its R beats),
+                                       none is missing at the end and none is unexpected
+Per-ID order                           B and R are matched to the oldest outstanding burst of
+                                       their ID, RLAST on the last beat only
+Response status and data               Against the reference model, byte lane by byte lane
+Memory contents                        Each memory equals the reference model's at the end
+Flit CRC                               zlib.crc32 of bytes 0 to 123 on every flit presented
+CTRL format                            Magic, type, zero seq and credit fields, zero
+                                       unlisted bits
+Quiet period                           No flit before pcs_locked has been high for 2,048
+                                       cycles since reset
+Transmit sequence and replay           New DATA flits numbered in order from 0 in each epoch,
+                                       replays identical to the first copy
+Packing rules                          On the in-order DATA stream of each instance
+Manager port                           INCR bursts, AxLOCK low, ID bit 7 rules, unique atomic
+                                       IDs, strobes within the beat lanes, WLAST
+Reset                                  No ready or valid of a port while its instance is in
+                                       reset, PCS outputs low in reset
+Link-end checks                        Section 3.1
+Watchdog                               A cycle limit per test and a cocotb time limit
+=====================================  =======================================================
+
+===========================
+Model tests
+===========================
+
+The models have pure-Python tests in dv/model/tests that run in CI without RTL. They are
+listed in the following table.
+
+=========================  ==================================================================
+File                       What it checks
+=========================  ==================================================================
+test_model_defs.py         The include files against numbers typed from the specification
+                           (header and message fields, opcodes, CTRL fields, registers)
+test_model_flit.py         CRC with zlib, header and CTRL bit positions, message encodings
+                           and lengths, 2,000 random messages round trip, the packer against
+                           the unpacker on six seeds with padding and VC shuffling, detection
+                           of each packing-rule break and of an unlisted opcode
+test_model_link.py         Two link ends through faults: bring-up, clean streams with credit
+                           conservation, prompt acks, keepalive, random corruption, drops and
+                           uncorrectable flits, CRC error on the only ack, NAK during replay,
+                           lost NAK, retrain, replay run limit, long cut as a loss, one-sided
+                           restart, one-way corruption past the loss limit, lost PARAM and UP
+                           flits, credits advertised after a loss while writes drain
+test_model_ref.py          Piece split, read and write prediction, window miss, FIXED burst,
+                           firewall denials and the row-less source, local errors, atomics,
+                           management claims, peers and path routing
+=========================  ==================================================================
+
+===========================
+Top-level tests
+===========================
+
+The top-level tests are in dv/top/top_tests.py, with one pytest entry each in
+dv/top/test_top.py. They are listed in the following table.
+
+========================  =====================================================================
+Test                      What it checks
+========================  =====================================================================
+bringup_switch            Both instances reach UP through the switch after the quiet period,
+                          first PARAM with epoch 1, version 1 and free slots 128, 256 and 4,
+                          one attach event, a read each way
+bringup_peers             One instance on a switch with two Python peers, writes and reads to
+                          both, the other instance stays DISABLED
+bringup_direct            Flit-for-flit mode, traffic both ways, then with corruption, drops
+                          and uncorrectable flits on both directions
+rw_directed               Every AxSIZE, alignment, INCR, WRAP and one-beat FIXED burst,
+                          narrow transfers and partial strobes, to the other instance and to a
+                          peer, each written and read back
+atomics_all               AtomicStore and AtomicLoad with all eight operations, big-endian
+                          SMIN, AtomicSwap, AtomicCompare on both halves with matching and
+                          failing compare values, every operand size, to the other instance
+                          and to a peer
+errors_local              Window miss (DECERR), traffic before the identifier is set and while
+                          the link is down (SLVERR), FIXED burst of two beats, unsupported
+                          AWATOP (B only), a request to a node no port owns (tag timeout),
+                          an identifier returned to its reset value
+errors_target             Firewall denial of a read, a write and an atomic, a row that allows
+                          reads only, a source with no firewall row, a destination mismatch
+                          (DECERR), a local SLVERR from the memory model, the denial and
+                          mismatch counters
+management                By path before the identifier exists: descriptor, identifier,
+                          CWRITE of the identifier twice. By ID: claim, two back-to-back
+                          CWRITEs where the second reads back the first owner, RESET by a
+                          non-owner (DENIED), WRITE of a claim register (DENIED), release,
+                          notification-entry claims, configuration writes seen at APB,
+                          BADADDR and FAILED statuses
+random_traffic            Mixed reads, writes and atomics from both instances to every node,
+                          random IDs, AXI, memory and PCS backpressure, rare link faults
+link_faults               CRC error on the flit that carries the only ack, a NAK during a
+                          replay, a short cut (retrain without loss), a long cut (loss, abort,
+                          re-attach), one-way corruption past the loss limit
+reset_mid_traffic         Reset of each instance in mid-traffic, an APB read and an AXI read
+                          in the first cycle after reset, recovery of both links
+short_reset_peer_loss     A reset shorter than 1,024 cycles with the PCS still locked, after
+                          which the peer counts exactly one detach and both sides re-attach
+credits_after_loss        PARAM flits after a loss while inbound writes drain, one captured
+                          free-slot count per epoch, credits conserved afterwards
+same_id_reads_monotonic   Two same-ID reads of one address while a local write changes it
+tag_behind_responses      A read queued behind a saturating stream of inbound reads with a
+                          short TMO_TICK completes OKAY
+target_write_stream       256-byte writes at full rate and a 512-cycle round trip, payload at
+                          least 85% of flit bandwidth
+target_read_stream        256-byte reads from a peer at a 576-cycle round trip, at least 80%
+                          of the 120-byte body bandwidth
+target_idle_latency       AR handshake to the first DATA flit on pcs_tx, and the last flit of
+                          a request on pcs_rx to m_axi_arvalid, each at most 14 cycles
+========================  =====================================================================
+
+The cases of the second review are covered by the rows in the following table.
+
+==================================================================  =========================
+Case                                                                Test
+==================================================================  =========================
+PARAM flits advertising a changing free-slot count after a loss     credits_after_loss,
+while inbound writes drain                                          test_model_link.py
+A controller reset shorter than 1,024 cycles with the PCS still     short_reset_peer_loss
+locked, after which the peer must declare a loss
+A source with no firewall row written after reset is denied even    errors_target,
+with the window enabled                                             test_model_ref.py
+Two same-ID reads of one address while a local write changes it,    same_id_reads_monotonic
+the second must not return older data than the first
+A tag must not time out while its request is still queued behind a  tag_behind_responses
+saturating response stream
+==================================================================  =========================
+
+===========================
+Cover points
+===========================
+
+The test plan's cover points are listed in the following table. Every top-level test writes the
+counts it reached to cover.json in its run folder. The check that the suite as a whole hits each
+point at least once belongs to make coverage and is not automated yet.
+
+====================================  ==============================================
+Cover point                           Counted as
+====================================  ==============================================
+NAK sent and received                 naks_sent, naks_rx (switch ports)
+Replay by NAK and by timer            replays, event replay
+Duplicate DATA flit                   rx_dup
+Retrain and resume                    event retrain, event resume
+Loss by silence, restart, timeout     event loss: <reason>
+Attach and detach                     event attach, event detach
+Every opcode through the switch       opcode <value>
+Every AXI status at s_axi             s_axi status <code>
+Every management status               management status <code>
+====================================  ==============================================
+
+===========================
+Running
+===========================
+
+make test runs pytest on dv, which runs the model tests and the top-level tests. The model tests
+alone run with python3 -m pytest dv/model/tests. One top-level test runs with
+python3 -m pytest dv/top -k <name>. The build folder is $DSL_BUILD_DIR and the seed $DSL_SEED.
+
+===========================
+Status
+===========================
+
+The model tests run and pass (47 tests). The top-level bench is complete, but the design does
+not build yet, because the RTL of several units and the file list rtl/dsl_top.f are not in the
+tree. Each top-level test therefore fails with the build message and is marked as an expected
+failure in dv/top/status.py, whose entries the integrator removes as the tests start to pass. An
+entry whose test passes fails the run (strict expected failure), so the list stays current.
+The bench infrastructure (AXI driver, memory agent, PCS path and link end) was exercised against
+a throwaway loopback outside the project, and the checkers fired on every deliberate fault of
+that loopback.
+
+The following are not yet tested at the top level:
+
+* notifications (the notification sender is not part of this release),
+* the abort completion bound of a flapping link and the growth term for pieces waiting for
+  tags,
+* the quarantine interval and late responses into a quarantined tag,
+* window, firewall and identifier reprogramming under traffic at the stated cycle distances,
+* the replay run limit at the RTL (it is covered in the model tests),
+* APB and management access ordering in one cycle, and the firewall software access racing a
+  lookup,
+* the R gap and RREADY-low cases of the manager port (the memory agent never interleaves and
+  returns bursts whole),
+* coverage collection (make coverage) and the cover-point counts, which need the full design.
+
+===========================
+Interpretations
+===========================
+
+Where the specification leaves a choice, the models take the reading in the following table.
+
+==============================================  ===============================================
+Point                                           Reading taken
+==============================================  ===============================================
+Replay trigger count toward RETRAIN_LIMIT       Only a NAK or timer expiry that starts or
+                                                restarts a replay counts, a NAK ignored
+                                                during a replay does not
+A side in RETRAIN that receives a DATA flit     It keeps sending RESUME flits until it is UP
+before a RESUME with state UP                   itself, DATA alone does not end RETRAIN
+Path routing over one switch                    The switch pops the first route byte and
+                                                appends the input port, the response copies
+                                                the route and is routed the same way
+Requests to a node ID that no port owns         The switch drops them and the tag times out
+Switch receive slots                            Freed when the message has been routed, and
+                                                queued responses survive a loss (queued
+                                                requests and management messages are dropped)
+Compare in an AtomicCompare                     Against the half addressed by AWADDR, the
+                                                outbound data holds compare then swap for the
+                                                lower half and swap then compare for the upper
+                                                half, as in AXI5
+R data of a data-returning atomic               Checked on the lanes AXI5 defines (the whole
+                                                container, or the addressed half for Compare)
+Time of a memory effect                         A peer performs a request when it arrives and
+                                                answers after its latency, the memory agent
+                                                performs a write at its last W beat and a read
+                                                at AR acceptance
+PCS ready while unlocked                        Low, so a presented flit waits for the relock
+==============================================  ===============================================

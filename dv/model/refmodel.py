@@ -1,0 +1,547 @@
+# ============================================================================
+# refmodel.py : transaction-level model of controllers and a switch
+# ============================================================================
+"""Predicts AXI responses and memory effects of controllers joined through a
+switch, from their register contents, link state and the AXI requests.
+
+The model applies every effect when the request is predicted. Tests keep
+racing accesses apart, except where the specification fixes their order.
+"""
+
+from __future__ import annotations
+
+from dataclasses import dataclass, field
+from typing import Optional
+
+from . import defs as D
+from .memory import SparseMemory, atomic_kind, atomic_returns_data, perform_atomic
+
+OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
+BUS_BYTES = D.AXI_DATA_W // 8
+
+
+def worst(*statuses) -> int:
+    """DECERR over SLVERR over OKAY."""
+    return max(statuses) if statuses else OKAY
+
+
+# ----------------------------------------------------------------------------
+# Registers
+# ----------------------------------------------------------------------------
+RO, RW, CLAIM, RC, W1C, RWF, CMD = "RO", "RW", "RWC", "RC", "W1C", "RWF", "CMD"
+VOLATILE = ("EVT_STATUS", "LINK_STATUS", "IRQ_STATUS", "FW_STATUS", "CNT")
+
+
+@dataclass
+class Register:
+    name: str
+    kind: str
+    reset: int
+    value: int = 0
+
+    def __post_init__(self):
+        self.value = self.reset
+
+    @property
+    def volatile(self) -> bool:
+        return self.name.startswith(VOLATILE)
+
+
+def register_map() -> dict:
+    regs = {}
+
+    def add(addr, name, kind, reset=0):
+        regs[addr] = Register(name, kind, reset)
+
+    add(D.REG_DEV_VENDOR, "DEV_VENDOR", RO, (D.DEV_CLASS_VAL << 16) | D.DEV_VENDOR_ID_VAL)
+    add(D.REG_DEV_VERSION, "DEV_VERSION", RO, (D.DEV_PORTS_VAL << 16) | D.DEV_VERSION_VAL)
+    add(D.REG_DEV_ID, "DEV_ID", RW, D.RST_DEV_ID)
+    add(D.REG_PORT_OWNER, "PORT_OWNER", CLAIM, D.RST_PORT_OWNER)
+    add(D.REG_EVT_STATUS, "EVT_STATUS", RO)
+    add(D.REG_LINK_CTRL, "LINK_CTRL", RW, D.RST_LINK_CTRL)
+    add(D.REG_LINK_STATUS, "LINK_STATUS", RO)
+    for n in range(D.NTF_ENTRIES):
+        add(D.ntf_reg(D.REG_NTF_REG, n), f"NTF_REG{n}", CLAIM, D.RST_NTF_REG)
+        for k, offset in enumerate(
+            (D.REG_NTF_ROUTE0, D.REG_NTF_ROUTE1, D.REG_NTF_ROUTE2, D.REG_NTF_ROUTE3)
+        ):
+            add(D.ntf_reg(offset, n), f"NTF_ROUTE{k}_{n}", RW, D.RST_NTF_ROUTE)
+        add(D.ntf_reg(D.REG_NTF_TIMING, n), f"NTF_TIMING{n}", RW, D.RST_NTF_TIMING)
+    for name in (
+        "TMO_TICK ABORT_BOUND QUARANTINE REPLAY_TMO RETRAIN_LIMIT RETRAIN_TMO ACK_COAL "
+        "PARAM_INTERVAL IRQ_ENABLE"
+    ).split():
+        add(D.PARAMS["REG_" + name], name, RW, D.PARAMS["RST_" + name])
+    add(D.REG_IRQ_STATUS, "IRQ_STATUS", W1C)
+    add(D.REG_FW_ROW, "FW_ROW", RWF)
+    add(D.REG_FW_DATA_LO, "FW_DATA_LO", RWF)
+    add(D.REG_FW_DATA_HI, "FW_DATA_HI", RWF)
+    add(D.REG_FW_CMD, "FW_CMD", CMD)
+    add(D.REG_FW_STATUS, "FW_STATUS", RO)
+    for i in range(D.CNT_NUM):
+        add(D.counter_reg(i), f"CNT{i}", RC)
+    for w in range(D.NUM_OB_WIN):
+        add(D.obw_reg(D.REG_OBW_CTRL, w), f"OBW_CTRL{w}", RW, D.RST_WIN_CTRL)
+        for offset, name in (
+            (D.REG_OBW_LBASE_LO, "OBW_LBASE_LO"),
+            (D.REG_OBW_LBASE_HI, "OBW_LBASE_HI"),
+            (D.REG_OBW_RBASE_LO, "OBW_RBASE_LO"),
+            (D.REG_OBW_RBASE_HI, "OBW_RBASE_HI"),
+        ):
+            add(D.obw_reg(offset, w), f"{name}{w}", RW, D.RST_WIN_BASE)
+    for w in range(D.NUM_IB_WIN):
+        add(D.ibw_reg(D.REG_IBW_CTRL, w), f"IBW_CTRL{w}", RW, D.RST_WIN_CTRL)
+        add(D.ibw_reg(D.REG_IBW_BASE_LO, w), f"IBW_BASE_LO{w}", RW, D.RST_WIN_BASE)
+        add(D.ibw_reg(D.REG_IBW_BASE_HI, w), f"IBW_BASE_HI{w}", RW, D.RST_WIN_BASE)
+    return regs
+
+
+# Writable bits of registers whose unused bits read as zero
+FIELD_MASKS = {
+    "LINK_CTRL": 1,
+    "TMO_TICK": (1 << D.TMO_TICK_W) - 1,
+    "ABORT_BOUND": (1 << D.ABORT_BOUND_W) - 1,
+    "QUARANTINE": (1 << D.QUARANTINE_W) - 1,
+    "REPLAY_TMO": (1 << D.REPLAY_TMO_W) - 1,
+    "RETRAIN_LIMIT": (1 << D.RETRAIN_LIMIT_W) - 1,
+    "RETRAIN_TMO": (1 << D.RETRAIN_TMO_W) - 1,
+    "ACK_COAL": 0xFFFF,
+    "PARAM_INTERVAL": (1 << D.PARAM_INTERVAL_W) - 1,
+    "IRQ_ENABLE": (1 << D.IRQ_W) - 1,
+    "FW_ROW": (1 << D.FW_ROW_IDX_W) - 1,
+    "OBW_CTRL": 1 | (0x3F << 8) | (0x3FF << 16),
+    "IBW_CTRL": 1 | (0x3F << 8),
+    "OBW_LBASE_LO": 0xFFFFF000,
+    "OBW_RBASE_LO": 0xFFFFF000,
+    "IBW_BASE_LO": 0xFFFFF000,
+    "OBW_LBASE_HI": 0xFFFF,
+    "OBW_RBASE_HI": 0xFFFF,
+    "IBW_BASE_HI": 0xFFFF,
+}
+
+
+def field_mask(name: str) -> int:
+    stem = name.rstrip("0123456789_")
+    for key, mask in FIELD_MASKS.items():
+        if name == key or stem == key:
+            return mask
+    return 0xFFFFFFFF
+
+
+class CsrModel:
+    """Register space of one controller as APB and management see it."""
+
+    def __init__(self):
+        self.regs = register_map()
+        self.firewall = {}
+
+    def reset(self):
+        for reg in self.regs.values():
+            reg.value = reg.reset
+        self.firewall = {}
+
+    def value(self, addr: int) -> int:
+        return self.regs[addr].value
+
+    def _store(self, reg: Register, value: int):
+        reg.value = value & field_mask(reg.name)
+        if reg.name == "FW_CMD":
+            self._fw_cmd(value)
+            reg.value = 0
+
+    def _fw_cmd(self, value: int):
+        if not value & (1 << D.FW_CMD_START):
+            return
+        row = self.value(D.REG_FW_ROW)
+        if value & (1 << D.FW_CMD_WRITE):
+            self.firewall[row] = self.value(D.REG_FW_DATA_LO) | (self.value(D.REG_FW_DATA_HI) << 32)
+        else:
+            data = self.firewall.get(row, 0)
+            self.regs[D.REG_FW_DATA_LO].value = data & 0xFFFFFFFF
+            self.regs[D.REG_FW_DATA_HI].value = data >> 32
+
+    def apb_write(self, addr: int, value: int, strobes: int = 0xF) -> bool:
+        """Returns the expected PSLVERR (firewall never busy in the model)."""
+        reg = self.regs.get(addr)
+        if reg is None or reg.kind == RO:
+            return True
+        lanes = sum(0xFF << (8 * i) for i in range(4) if strobes >> i & 1)
+        if reg.kind == RC:
+            reg.value &= ~lanes
+        elif reg.kind == W1C:
+            reg.value &= ~(value & lanes)
+        else:
+            self._store(reg, (reg.value & ~lanes) | (value & lanes))
+        return False
+
+    def apb_read(self, addr: int):
+        """(expected PSLVERR, expected value or None when it changes by itself)."""
+        reg = self.regs.get(addr)
+        if reg is None:
+            return True, 0
+        return False, None if reg.volatile else reg.value
+
+    def mgt(self, op: int, addr: int, wdata: int, manager: int):
+        """(status, value after, or None for a volatile register)."""
+        reg = self.regs.get(addr)
+        if op > D.MGT_OP_RESET:
+            if reg is None:
+                return D.MGT_ST_FAILED, 0
+            return D.MGT_ST_FAILED, None if reg.volatile else reg.value
+        if reg is None:
+            return D.MGT_ST_BADADDR, 0
+        after = lambda: None if reg.volatile else reg.value  # noqa: E731
+        if op == D.MGT_OP_READ:
+            return D.MGT_ST_OK, after()
+        if reg.kind == RO:
+            return D.MGT_ST_BADADDR, after()
+        if reg.kind == CLAIM:
+            if op == D.MGT_OP_WRITE:
+                return D.MGT_ST_DENIED, after()
+            if op == D.MGT_OP_RESET:
+                if manager == reg.value:
+                    reg.value = reg.reset
+                    return D.MGT_ST_OK, after()
+                return D.MGT_ST_DENIED, after()
+        if op == D.MGT_OP_WRITE:
+            self.apb_write(addr, wdata)
+            return D.MGT_ST_OK, after()
+        if op == D.MGT_OP_CWRITE:
+            if reg.value == reg.reset:
+                self.apb_write(addr, wdata)
+                return D.MGT_ST_OK, after()
+            return D.MGT_ST_FAILED, after()
+        if reg.kind in (RC, W1C):
+            reg.value = 0
+        elif reg.kind != CMD:
+            self._store(reg, reg.reset)
+        return D.MGT_ST_OK, after()
+
+    # ------------------------------------------------------------------
+    # Derived configuration
+    # ------------------------------------------------------------------
+    @property
+    def id_set(self) -> bool:
+        return self.value(D.REG_DEV_ID) != D.RST_DEV_ID
+
+    @property
+    def node_id(self) -> int:
+        return self.value(D.REG_DEV_ID) & ((1 << D.NODE_W) - 1)
+
+    @staticmethod
+    def _mask(ctrl: int) -> int:
+        size = min(max((ctrl >> D.WIN_CTRL_SIZE_LSB) & 0x3F, D.WIN_SIZE_MIN), D.WIN_SIZE_MAX)
+        return sum(1 << b for b in range(D.WIN_W) if 12 + b >= size)
+
+    def outbound_windows(self):
+        out = []
+        for w in range(D.NUM_OB_WIN):
+            ctrl = self.value(D.obw_reg(D.REG_OBW_CTRL, w))
+            base = (self.value(D.obw_reg(D.REG_OBW_LBASE_LO, w)) >> 12) | (
+                self.value(D.obw_reg(D.REG_OBW_LBASE_HI, w)) << 20
+            )
+            rbase = (self.value(D.obw_reg(D.REG_OBW_RBASE_LO, w)) >> 12) | (
+                self.value(D.obw_reg(D.REG_OBW_RBASE_HI, w)) << 20
+            )
+            out.append((ctrl & 1, base, self._mask(ctrl), (ctrl >> 16) & 0x3FF, rbase))
+        return out
+
+    def inbound_windows(self):
+        out = []
+        for w in range(D.NUM_IB_WIN):
+            ctrl = self.value(D.ibw_reg(D.REG_IBW_CTRL, w))
+            base = (self.value(D.ibw_reg(D.REG_IBW_BASE_LO, w)) >> 12) | (
+                self.value(D.ibw_reg(D.REG_IBW_BASE_HI, w)) << 20
+            )
+            out.append((ctrl & 1, base, self._mask(ctrl)))
+        return out
+
+
+def window_hit(windows, addr: int) -> Optional[int]:
+    page = addr >> D.PAGE_LSB
+    for w, entry in enumerate(windows):
+        en, base, mask = entry[0], entry[1], entry[2]
+        if en and ((page ^ base) & mask) == 0:
+            return w
+    return None
+
+
+def translate(entry, addr: int) -> int:
+    _, _, mask, _, rbase = entry
+    page = ((rbase & mask) | ((addr >> 12) & ~mask)) & ((1 << D.WIN_W) - 1)
+    return (page << 12) | (addr & 0xFFF)
+
+
+# ----------------------------------------------------------------------------
+# Bursts and pieces
+# ----------------------------------------------------------------------------
+@dataclass
+class Burst:
+    """One AXI request at a subordinate port."""
+
+    write: bool
+    id: int
+    addr: int
+    len: int = 0
+    size: int = 7
+    burst: int = D.AXI_BURST_INCR
+    data: list = field(default_factory=list)  # per beat, 128 bytes
+    strb: list = field(default_factory=list)  # per beat, 128-bit int
+    atop: int = 0
+    lock: int = 0
+    cache: int = 0
+    prot: int = 0
+    qos: int = 0
+
+    def beat_addrs(self):
+        nbytes = 1 << self.size
+        beats = self.len + 1
+        aligned = self.addr & ~(nbytes - 1)
+        if self.burst == D.AXI_BURST_FIXED:
+            return [self.addr] * beats
+        if self.burst == D.AXI_BURST_WRAP:
+            total = nbytes * beats
+            low = self.addr & ~(total - 1)
+            return [low + ((self.addr - low + i * nbytes) % total) for i in range(beats)]
+        return [self.addr if i == 0 else aligned + i * nbytes for i in range(beats)]
+
+    def beat_bytes(self, i: int, beat_addr: int):
+        """Byte addresses of beat i (first beat of an unaligned burst is short)."""
+        nbytes = 1 << self.size
+        aligned = beat_addr & ~(nbytes - 1)
+        start = beat_addr if (i == 0 or self.burst == D.AXI_BURST_FIXED) else aligned
+        return list(range(start, aligned + nbytes))
+
+
+@dataclass
+class Piece:
+    beats: list  # (beat index, beat address)
+    start: int
+    nbytes: int
+
+
+def split_pieces(burst: Burst):
+    addrs = burst.beat_addrs()
+    container = (1 << burst.size) * (burst.len + 1)
+    split_wrap = burst.burst == D.AXI_BURST_WRAP and container > 256
+    pieces, current = [], []
+    for i, a in enumerate(addrs):
+        if current and (a >> 8) != (current[-1][1] >> 8):
+            pieces.append(current)
+            current = []
+        if current and split_wrap and a < current[-1][1]:
+            pieces.append(current)
+            current = []
+        current.append((i, a))
+    if current:
+        pieces.append(current)
+    out = []
+    for beats in pieces:
+        covered = [b for i, a in beats for b in burst.beat_bytes(i, a)]
+        lo, hi = min(covered), max(covered)
+        out.append(Piece(beats, lo, hi - lo + 1))
+    return out
+
+
+# ----------------------------------------------------------------------------
+# Expected outcome of one burst
+# ----------------------------------------------------------------------------
+@dataclass
+class Outcome:
+    """resp per R beat (reads) or the B status (writes); rdata per beat maps
+    byte lane to value for the lanes that are checked."""
+
+    write: bool
+    id: int
+    bresp: int = OKAY
+    rresp: list = field(default_factory=list)
+    rdata: list = field(default_factory=list)
+    has_r: bool = False
+    note: str = ""
+    atomic_rresp: int = OKAY
+
+
+@dataclass
+class Node:
+    """A target node: an RTL controller or a Python peer."""
+
+    name: str
+    memory: SparseMemory
+    csr: Optional[CsrModel] = None
+    link_up: bool = True
+    error_ranges: list = field(default_factory=list)  # (lo, hi, status)
+
+    @property
+    def is_rtl(self) -> bool:
+        return self.csr is not None
+
+    def memory_status(self, addr: int, nbytes: int) -> int:
+        for lo, hi, status in self.error_ranges:
+            if addr < hi and addr + nbytes > lo:
+                return status
+        return OKAY
+
+
+class System:
+    """Controllers and Python peers joined through one switch."""
+
+    def __init__(self):
+        self.nodes = {}  # name -> Node
+        self.peer_ids = {}  # node id -> name of a Python peer
+
+    def add_controller(self, name):
+        node = Node(name, SparseMemory(0), csr=CsrModel(), link_up=False)
+        self.nodes[name] = node
+        return node
+
+    def add_peer(self, name, node_id):
+        node = Node(name, SparseMemory(node_id))
+        self.nodes[name] = node
+        self.peer_ids[node_id] = name
+        return node
+
+    def set_controller_memory_node(self, name):
+        """Controller memories use their node ID in the initial pattern."""
+        node = self.nodes[name]
+        node.memory.node = node.csr.node_id if node.csr.id_set else 0
+
+    def target_of(self, node_id):
+        for name, node in self.nodes.items():
+            if node.is_rtl and node.csr.id_set and node.csr.node_id == node_id:
+                return node
+        name = self.peer_ids.get(node_id)
+        return self.nodes[name] if name else None
+
+    # ------------------------------------------------------------------
+    # Inbound execution
+    # ------------------------------------------------------------------
+    def inbound_status(self, target: Node, src: int, dst: int, addr: int, nbytes: int, kind: str) -> int:
+        """Steps 1 to 5 of inbound execution. kind is 'R', 'W' or 'A'."""
+        if not target.is_rtl:
+            return target.memory_status(addr, nbytes)
+        csr = target.csr
+        if not csr.id_set or csr.node_id != dst:
+            return DECERR
+        w = window_hit(csr.inbound_windows(), addr)
+        if w is None:
+            return DECERR
+        row = csr.firewall.get(src, 0)
+        read_ok = bool(row >> (2 * w) & 1)
+        write_ok = bool(row >> (2 * w + 1) & 1)
+        allowed = {"R": read_ok, "W": write_ok, "A": read_ok and write_ok}[kind]
+        if not allowed:
+            return SLVERR
+        return target.memory_status(addr, nbytes)
+
+    # ------------------------------------------------------------------
+    # Outbound prediction
+    # ------------------------------------------------------------------
+    def predict(self, requester: str, burst: Burst, link_data_allowed: Optional[bool] = None) -> Outcome:
+        node = self.nodes[requester]
+        csr = node.csr
+        beats = burst.len + 1
+        out = Outcome(write=burst.write, id=burst.id)
+        is_atomic = burst.write and burst.atop != 0
+        returns_data = is_atomic and atomic_returns_data(burst.atop)
+        out.has_r = (not burst.write) or returns_data
+
+        def whole(status, note):
+            out.note = note
+            if burst.write:
+                out.bresp = status
+                if returns_data:
+                    out.rresp = [status]
+                    out.rdata = [{}]
+                    out.atomic_rresp = status
+            else:
+                out.rresp = [status] * beats
+                out.rdata = [{} for _ in range(beats)]
+            return out
+
+        windows = csr.outbound_windows()
+        w = window_hit(windows, burst.addr)
+        if w is None:
+            return whole(DECERR, "window miss")
+        if burst.burst == D.AXI_BURST_FIXED and beats > 1:
+            return whole(SLVERR, "fixed burst")
+        if is_atomic:
+            if not atomic_kind(burst.atop):
+                out.has_r = False
+                return whole(SLVERR, "atop not supported")
+            if burst.len != 0:
+                return whole(SLVERR, "atomic with awlen")
+        entry = windows[w]
+        dst = entry[3]
+        up = node.link_up if link_data_allowed is None else link_data_allowed
+        local_ok = up and csr.id_set
+        src = csr.node_id
+        target = self.target_of(dst)
+
+        if is_atomic:
+            return self._predict_atomic(out, burst, entry, dst, src, local_ok, target, returns_data)
+
+        statuses = []
+        for piece in split_pieces(burst):
+            remote = translate(entry, piece.start)
+            if not local_ok:
+                status = SLVERR
+            elif target is None:
+                status = SLVERR
+            else:
+                status = self.inbound_status(
+                    target, src, dst, remote, piece.nbytes, "W" if burst.write else "R"
+                )
+            statuses.append(status)
+            for i, a in piece.beats:
+                lanes = burst.beat_bytes(i, a)
+                if burst.write:
+                    if status == OKAY:
+                        for b in lanes:
+                            lane = b % BUS_BYTES
+                            if burst.strb[i] >> lane & 1:
+                                target.memory.write(translate(entry, b), bytes([burst.data[i][lane]]))
+                else:
+                    out.rresp.append(status)
+                    if status == OKAY:
+                        raw = {b % BUS_BYTES: target.memory.read(translate(entry, b), 1)[0] for b in lanes}
+                    else:
+                        raw = {}
+                    out.rdata.append(raw)
+        if burst.write:
+            out.bresp = worst(*statuses)
+        if not local_ok:
+            out.note = "link down or identifier unset"
+        return out
+
+    def _predict_atomic(self, out, burst, entry, dst, src, local_ok, target, returns_data):
+        nbytes = 1 << burst.size
+        container = burst.addr & ~(nbytes - 1)
+        remote = translate(entry, burst.addr)
+        if not local_ok or target is None:
+            status = SLVERR
+        else:
+            status = self.inbound_status(target, src, dst, remote & ~(nbytes - 1), nbytes, "A")
+        out.bresp = status
+        if returns_data:
+            out.atomic_rresp = status
+            out.rresp = [status]
+            out.rdata = [{}]
+        if status == OKAY:
+            lane0 = container % BUS_BYTES
+            wdata = bytes(burst.data[0][lane0 : lane0 + nbytes])
+            original = perform_atomic(target.memory, remote, burst.size, burst.atop, wdata)
+            if returns_data:
+                if atomic_kind(burst.atop) == "COMPARE":
+                    half = nbytes // 2
+                    first = (burst.addr & ~(half - 1)) - container
+                    lanes = range(first, first + half)
+                else:
+                    lanes = range(nbytes)
+                out.rdata = [{lane0 + k: original[k] for k in lanes}]
+        return out
+
+    # ------------------------------------------------------------------
+    # Management
+    # ------------------------------------------------------------------
+    def management(self, name: str, op: int, paddr: int, value: int, manager: int):
+        return self.nodes[name].csr.mgt(op, paddr, value, manager)

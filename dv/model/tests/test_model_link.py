@@ -1,0 +1,271 @@
+# ============================================================================
+# test_model_link.py : switch link layer against itself through faults
+# ============================================================================
+import random
+
+import pytest
+
+from model import defs as D
+from model import flit as F
+from model.linkend import LinkConfig, LinkEnd
+from model.switch import PortWire, connect_ends, wire_fault_notes
+
+
+class Pair:
+    """Two Python link ends joined by a wire, with message streams both ways."""
+
+    def __init__(self, seed=1, latency=10, config=None, strict=True):
+        self.rng = random.Random(seed)
+        cfg = config or LinkConfig(replay_tmo=400, param_interval=64)
+        self.got = {"a": [], "b": []}
+        self.a = LinkEnd("a", cfg, random.Random(seed + 1), lambda m: self._got("a", m), strict)
+        self.b = LinkEnd("b", cfg, random.Random(seed + 2), lambda m: self._got("b", m), strict)
+        self.wire = PortWire(latency, random.Random(seed + 3))
+        wire_fault_notes(self.wire, self.a, self.b)
+        self.cycle = 0
+        self.free_queue = []
+        self.ready = {"a": 1.0, "b": 1.0}
+        self.free_delay = 3
+
+    def _got(self, name, msg):
+        self.got[name].append(msg)
+        end = self.a if name == "a" else self.b
+        self.free_queue.append((self.cycle + self.free_delay, end, msg.vc))
+
+    def run(self, cycles, until=None):
+        for _ in range(cycles):
+            self.cycle += 1
+            for item in [f for f in self.free_queue if f[0] <= self.cycle]:
+                self.free_queue.remove(item)
+                item[1].free(item[2])
+            ready_a = self.rng.random() < self.ready["a"]
+            ready_b = self.rng.random() < self.ready["b"]
+            connect_ends(self.cycle, self.a, self.b, self.wire, ready_a, ready_b)
+            if until and until():
+                return True
+        return False
+
+    def up(self):
+        return self.a.data_allowed() and self.b.data_allowed()
+
+
+def make_message(rng, i):
+    kind = i % 3
+    if kind == 0:
+        return F.Request(D.OPC_WR, 2, 1, i % 256, i % 16, 0x1000 + 256 * i + 8 * (i % 24), 64, size=6,
+                         data=bytes((i + k) % 256 for k in range(64)))
+    if kind == 1:
+        return F.Response(D.OPC_RD_RSP, 1, 2, i % 256, 0, 0, 0, bytes(8 * rng.randint(1, 32)))
+    return F.Mgt(D.OPC_MGT_REQ, 2, 1, 0, 0, 0, i % 65536, 5, 0, [], i)
+
+
+def stream(pair, count, seed=7):
+    rng = random.Random(seed)
+    sent = {"a": [], "b": []}
+    for i in range(count):
+        for name, end in (("a", pair.a), ("b", pair.b)):
+            msg = make_message(rng, i)
+            end.send(msg)
+            sent["b" if name == "a" else "a"].append(msg.quanta())
+    return sent
+
+
+def check_delivery(pair, sent):
+    for name in ("a", "b"):
+        assert not any(isinstance(m, F.MalformedMessage) for m in pair.got[name])
+        got = [m.quanta() for m in pair.got[name]]
+        for vc in D.VCS:
+            want = [q for q in sent[name] if D.opcode_vc(q[0] & 0x3F) == vc]
+            have = [q for q in got if D.opcode_vc(q[0] & 0x3F) == vc]
+            assert have == want, f"{name} {D.VC_NAMES[vc]}: {len(have)} of {len(want)}"
+
+
+def drain(pair, limit=60000):
+    return pair.run(limit, until=lambda: pair.a.quiescent() and pair.b.quiescent()
+                    and not pair.free_queue and pair.a.outstanding() == 0)
+
+
+# ----------------------------------------------------------------------------
+# Bring-up and clean traffic
+# ----------------------------------------------------------------------------
+def test_bring_up():
+    pair = Pair()
+    assert pair.run(2000, until=pair.up)
+    assert pair.a.epoch == 1 and pair.b.peer_epoch == 1
+    assert pair.a.tx_credits == D.RX_SLOTS and pair.b.tx_credits == D.RX_SLOTS
+    assert pair.a.attach_count == 1 and pair.b.attach_count == 1
+
+
+def test_clean_stream_and_credit_conservation():
+    pair = Pair()
+    pair.run(2000, until=pair.up)
+    sent = stream(pair, 600)
+    assert drain(pair)
+    pair.run(50)
+    check_delivery(pair, sent)
+    assert pair.a.check_credits_conserved() == []
+    assert pair.b.check_credits_conserved() == []
+    assert pair.a.stats["replays"] == 0 and pair.b.stats["rx_bad"] == 0
+
+
+def test_one_way_stream_acked_promptly():
+    pair = Pair(latency=4)
+    pair.run(2000, until=pair.up)
+    for i in range(50):
+        pair.a.send(F.Response(D.OPC_RD_RSP, 1, 2, i, 0, 0, 0, bytes(256)))
+    drain(pair)
+    assert pair.a.outstanding() == 0
+    assert pair.a.stats["replays"] == 0
+
+
+def test_idle_link_stays_up_on_keepalive():
+    pair = Pair()
+    pair.run(2000, until=pair.up)
+    pair.run(6000)
+    assert pair.up() and pair.a.detach_count == 0 and pair.b.detach_count == 0
+    assert pair.a.stats["tx_ctrl"] >= 6000 // D.KEEPALIVE_IDLE
+
+
+# ----------------------------------------------------------------------------
+# Faults
+# ----------------------------------------------------------------------------
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_stream_under_random_faults(seed):
+    pair = Pair(seed=seed)
+    pair.run(2000, until=pair.up)
+    for channel in (pair.wire.to_far, pair.wire.from_far):
+        channel.corrupt_rate = 0.02
+        channel.drop_rate = 0.01
+        channel.uncorr_rate = 0.01
+        channel.delay_max = 0
+    pair.ready = {"a": 0.8, "b": 0.9}
+    sent = stream(pair, 500, seed)
+    for channel in (pair.wire.to_far, pair.wire.from_far):
+        pass
+    pair.run(40000, until=lambda: len(pair.got["a"]) + len(pair.got["b"]) == 1000)
+    for channel in (pair.wire.to_far, pair.wire.from_far):
+        channel.clear_knobs()
+    assert drain(pair)
+    check_delivery(pair, sent)
+    assert pair.a.stats["replays"] + pair.b.stats["replays"] > 0
+    assert pair.a.check_credits_conserved() == [] and pair.b.check_credits_conserved() == []
+    assert pair.a.detach_count == 0
+
+
+def test_crc_error_on_the_only_ack():
+    pair = Pair(latency=6)
+    pair.run(2000, until=pair.up)
+    pair.a.send(F.Request(D.OPC_RD, 2, 1, 1, 0, 0x100, 8))
+    pair.run(40, until=lambda: pair.got["b"])
+    # the next flit from b carries the only ack for a's DATA flit
+    pair.wire.from_far.corrupt_when.append(lambda flit: True)
+    pair.run(3000, until=lambda: pair.a.outstanding() == 0)
+    assert pair.a.outstanding() == 0
+    assert len(pair.got["b"]) == 1
+
+
+def test_nak_during_replay():
+    pair = Pair(latency=20)
+    pair.run(2000, until=pair.up)
+    for i in range(40):
+        pair.a.send(F.Response(D.OPC_RD_RSP, 1, 2, i, 0, 0, 0, bytes(8 * 14)))
+    pair.wire.to_far.corrupt_when += [lambda f: F.Header.decode(int.from_bytes(f[:4], "little")).seq == 3]
+    pair.run(30)
+    pair.wire.to_far.corrupt_when += [lambda f: F.Header.decode(int.from_bytes(f[:4], "little")).seq == 8]
+    assert drain(pair)
+    assert [m.tag for m in pair.got["b"]] == list(range(40))
+
+
+def test_lost_nak_repaired_by_timer():
+    pair = Pair(latency=10)
+    pair.run(2000, until=pair.up)
+    pair.wire.to_far.drop_when.append(lambda f: F.Header.decode(int.from_bytes(f[:4], "little")).kind == 0)
+    pair.wire.from_far.drop_when.append(lambda f: F.Header.decode(int.from_bytes(f[:4], "little")).nak == 1)
+    for i in range(5):
+        pair.a.send(F.Request(D.OPC_RD, 2, 1, i, 0, 0x100, 8))
+    assert drain(pair)
+    assert [m.tag for m in pair.got["b"]] == list(range(5))
+    assert pair.a.stats["replays"] >= 1
+
+
+def test_retrain_keeps_session():
+    pair = Pair(latency=10)
+    pair.run(2000, until=pair.up)
+    sent = stream(pair, 200)
+    pair.run(300)
+    pair.wire.pcs.cut(pair.cycle, 500)
+    pair.run(200)
+    assert pair.a.state == D.LST_RETRAIN and pair.b.state == D.LST_RETRAIN
+    assert drain(pair)
+    check_delivery(pair, sent)
+    assert pair.a.epoch == 1 and pair.a.detach_count == 0
+
+
+def test_replay_run_requests_retrain():
+    pair = Pair(latency=10, config=LinkConfig(replay_tmo=100, retrain_limit=3, param_interval=64))
+    pair.run(2000, until=pair.up)
+    pair.wire.to_far.drop_rate = 1.0
+    pair.a.send(F.Request(D.OPC_RD, 2, 1, 9, 0, 0x100, 8))
+    pair.run(1000, until=lambda: pair.a.state == D.LST_RETRAIN)
+    assert pair.a.state == D.LST_RETRAIN
+    pair.wire.to_far.drop_rate = 0
+    assert drain(pair)
+    assert [m.tag for m in pair.got["b"]] == [9]
+
+
+def test_long_cut_is_a_loss():
+    pair = Pair(config=LinkConfig(retrain_tmo=2000, param_interval=64, replay_tmo=400))
+    pair.run(2000, until=pair.up)
+    pair.wire.pcs.cut(pair.cycle, 3000)
+    pair.run(3500)
+    assert pair.a.detach_count == 1 and pair.b.detach_count == 1
+    assert pair.run(3000, until=pair.up)
+    assert pair.a.epoch == 2
+
+
+def test_one_sided_restart_forces_loss():
+    """The far end re-enters PARAM with a new epoch while the near end is UP."""
+    pair = Pair()
+    pair.run(2000, until=pair.up)
+    pair.b.declare_loss("test restart")
+    assert pair.run(3000, until=pair.up)
+    assert pair.a.detach_count == 1
+    assert pair.a.peer_epoch == pair.b.epoch == 2
+
+
+def test_one_way_corruption_past_loss_limit():
+    pair = Pair()
+    pair.run(2000, until=pair.up)
+    pair.wire.to_far.corrupt_rate = 1.0
+    pair.run(1500)
+    assert pair.b.detach_count == 1
+    pair.wire.to_far.corrupt_rate = 0
+    assert pair.run(4000, until=pair.up)
+    assert pair.a.detach_count == 1
+
+
+def test_lost_param_and_up_flits():
+    pair = Pair()
+    ctrl_type = lambda f: F.Ctrl.decode(F.split_flit(f)[1])  # noqa: E731
+    pair.wire.to_far.drop_when += [lambda f: ctrl_type(f) and ctrl_type(f).type == D.CTRL_PARAM] * 2
+    pair.wire.from_far.drop_when += [lambda f: ctrl_type(f) and ctrl_type(f).state == D.LST_UP]
+    assert pair.run(4000, until=pair.up)
+
+
+def test_credits_changing_after_loss():
+    """Second review case 1: advertisements after a loss while writes drain."""
+    pair = Pair()
+    pair.run(2000, until=pair.up)
+    pair.free_delay = 3000
+    for i in range(20):
+        pair.a.send(F.Request(D.OPC_WR, 2, 1, i, 0, 0x1000, 8, size=3, data=bytes(8)))
+    pair.run(60)
+    pair.wire.pcs.cut(pair.cycle, 100)
+    pair.b.declare_loss("test")
+    pair.run(3000, until=pair.up)
+    captured = pair.b.adv_captured[D.VC_REQ]
+    assert captured < D.REQ_SLOTS
+    assert pair.a.tx_credits[D.VC_REQ] == captured
+    assert drain(pair)
+    pair.run(6000)
+    assert pair.a.check_credits_conserved() == []

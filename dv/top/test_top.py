@@ -1,0 +1,59 @@
+# ============================================================================
+# test_top.py : pytest entry points of the top-level tests
+# ============================================================================
+from pathlib import Path
+
+import pytest
+from sim import BuildError, build_and_test, read_filelist
+
+from status import EXPECTED_FAIL
+
+HERE = Path(__file__).resolve().parent
+FILELIST = "rtl/dsl_top.f"
+BENCH = "dv/top/tb_dual.sv"
+
+TESTS = [
+    "bringup_switch",
+    "bringup_peers",
+    "bringup_direct",
+    "rw_directed",
+    "atomics_all",
+    "errors_local",
+    "errors_target",
+    "management",
+    "random_traffic",
+    "link_faults",
+    "reset_mid_traffic",
+    "short_reset_peer_loss",
+    "credits_after_loss",
+    "same_id_reads_monotonic",
+    "tag_behind_responses",
+    "target_write_stream",
+    "target_read_stream",
+    "target_idle_latency",
+]
+
+
+def _params():
+    for name in TESTS:
+        marks = []
+        if name in EXPECTED_FAIL:
+            marks.append(pytest.mark.xfail(reason=EXPECTED_FAIL[name], strict=True))
+        yield pytest.param(name, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("testcase", list(_params()))
+def test_top(testcase):
+    try:
+        sources, includes, defines = read_filelist(FILELIST)
+        build_and_test(
+            toplevel="tb_dual",
+            sources=[str(s) for s in sources] + [BENCH],
+            defines=defines,
+            extra_args=[f"-I{d}" for d in includes] + ["-Wno-fatal"],
+            test_module="top_tests",
+            test_dir=HERE,
+            testcase=testcase,
+        )
+    except BuildError as error:
+        pytest.fail(f"top-level bench did not build: {error}", pytrace=False)
