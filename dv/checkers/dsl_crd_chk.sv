@@ -1,0 +1,205 @@
+// ============================================================================
+// dsl_crd_chk.sv : credit bounds and conservation for dsl_crd
+// ============================================================================
+
+module dsl_crd_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       lnk_loss,
+    input logic       lnk_crd_capture,
+    input logic [8:0] crd_lnk_adv_req,
+    input logic [8:0] crd_lnk_adv_rsp,
+    input logic [8:0] crd_lnk_adv_mgt,
+    input logic       lnk_crd_peer_valid,
+    input logic [8:0] lnk_crd_peer_req,
+    input logic [8:0] lnk_crd_peer_rsp,
+    input logic [8:0] lnk_crd_peer_mgt,
+    input logic [2:0] crd_pack_avail,
+    input logic [2:0] pack_crd_consume,
+    input logic       crd_pack_ret_valid,
+    input logic [1:0] crd_pack_ret_vc,
+    input logic [7:0] crd_pack_ret_cnt,
+    input logic       pack_crd_ret_taken,
+    input logic       unpk_crd_ret_valid,
+    input logic [1:0] unpk_crd_ret_vc,
+    input logic [7:0] unpk_crd_ret_cnt,
+    input logic [2:0] unpk_crd_msg,
+    input logic [2:0] free,
+    input logic [8:0] tx_count          [3],
+    input logic [8:0] occupied          [3],
+    input logic [8:0] pending           [3]
+);
+
+  localparam int CAPACITY[3] = '{128, 256, 4};
+
+  // Assertions start with the first reset, so random power-up state before
+  // it is not checked
+  logic reset_seen;
+  logic armed;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  assign armed = rst_n && reset_seen;
+
+  logic [8:0] adv [3];
+  logic [8:0] peer[3];
+  assign adv[0]  = crd_lnk_adv_req;
+  assign adv[1]  = crd_lnk_adv_rsp;
+  assign adv[2]  = crd_lnk_adv_mgt;
+  assign peer[0] = lnk_crd_peer_req;
+  assign peer[1] = lnk_crd_peer_rsp;
+  assign peer[2] = lnk_crd_peer_mgt;
+
+  // Session bookkeeping: the peer's advertisement, messages sent against it
+  // and credits it returned; likewise for this side's own advertisement
+  int session_adv[3];
+  int consumed[3];
+  int returned[3];
+  bit in_session;
+  int received[3];
+  int taken[3];
+  bit captured;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_session <= 1'b0;
+      captured   <= 1'b0;
+      for (int v = 0; v < 3; v++) begin
+        session_adv[v] <= 0;
+        consumed[v]    <= 0;
+        returned[v]    <= 0;
+        received[v]    <= 0;
+        taken[v]       <= 0;
+      end
+    end else begin
+      if (lnk_loss) begin
+        in_session <= 1'b0;
+      end else if (lnk_crd_peer_valid) begin
+        in_session <= 1'b1;
+      end
+      if (lnk_crd_capture) begin
+        captured <= 1'b1;
+      end
+      for (int v = 0; v < 3; v++) begin
+        if (lnk_crd_peer_valid) begin
+          session_adv[v] <= int'(peer[v]);
+          consumed[v]    <= 0;
+          returned[v]    <= 0;
+        end else begin
+          consumed[v] <= consumed[v] + int'(pack_crd_consume[v]);
+          if (unpk_crd_ret_valid && unpk_crd_ret_vc == 2'(v + 1)) begin
+            returned[v] <= returned[v] + int'(unpk_crd_ret_cnt);
+          end
+        end
+        if (lnk_crd_capture) begin
+          received[v] <= int'(unpk_crd_msg[v]);
+          taken[v]    <= 0;
+        end else begin
+          received[v] <= received[v] + int'(unpk_crd_msg[v]);
+          if (pack_crd_ret_taken && crd_pack_ret_vc == 2'(v + 1)) begin
+            taken[v] <= taken[v] + int'(crd_pack_ret_cnt);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar v = 0; v < 3; v++) begin : g_vc
+    // Transmit credits
+    assert property (@(posedge clk) disable iff (!armed) pack_crd_consume[v] |-> crd_pack_avail[v])
+    else $error("dsl_crd: VC %0d consumed a credit it does not have", v + 1);
+
+    assert property (@(posedge clk) disable iff (!armed) crd_pack_avail[v] == (tx_count[v] != 0))
+    else $error("dsl_crd: VC %0d avail flag disagrees with its counter", v + 1);
+
+    assert property (@(posedge clk) disable iff (!armed)
+                     in_session |-> int'(tx_count[v]) <= session_adv[v])
+    else $error("dsl_crd: VC %0d holds more credits than the peer advertised", v + 1);
+
+    assert property (@(posedge clk) disable iff (!armed)
+                     in_session |->
+                     int'(tx_count[v]) + consumed[v] - returned[v] == session_adv[v])
+    else $error("dsl_crd: VC %0d transmit credits not conserved", v + 1);
+
+    assert property (@(posedge clk) disable iff (!armed) !in_session |-> tx_count[v] == 9'd0)
+    else $error("dsl_crd: VC %0d credits outside a session", v + 1);
+
+    // Receive slots
+    assert property (@(posedge clk) disable iff (!armed) int'(occupied[v]) <= CAPACITY[v])
+    else $error("dsl_crd: VC %0d more slots occupied than exist", v + 1);
+
+    assert property (@(posedge clk) disable iff (!armed)
+                     free[v] && !unpk_crd_msg[v] |-> occupied[v] != 9'd0)
+    else $error("dsl_crd: VC %0d slot freed while none is occupied", v + 1);
+
+    assert property (@(posedge clk) disable iff (!armed)
+                     captured |-> int'(adv[v]) <= CAPACITY[v] &&
+                     int'(pending[v]) + int'(occupied[v]) <= CAPACITY[v])
+    else $error("dsl_crd: VC %0d advertises or returns more than its capacity", v + 1);
+
+    // Free slots = advertised - received + returned + pending, within an epoch
+    assert property (@(posedge clk) disable iff (!armed)
+                     captured |->
+                     CAPACITY[v] - int'(occupied[v]) ==
+                     int'(adv[v]) - received[v] + taken[v] + int'(pending[v]))
+    else $error("dsl_crd: VC %0d receive credits not conserved", v + 1);
+  end
+
+  assert property (@(posedge clk) disable iff (!armed) !lnk_crd_capture |=> $stable(
+      {crd_lnk_adv_mgt, crd_lnk_adv_rsp, crd_lnk_adv_req}
+  ))
+  else $error("dsl_crd: advertisement changed without a capture");
+
+  // Returns offered
+  logic [8:0] pending_offered;
+  always_comb begin
+    case (crd_pack_ret_vc)
+      2'd1:    pending_offered = pending[0];
+      2'd2:    pending_offered = pending[1];
+      default: pending_offered = pending[2];
+    endcase
+  end
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   crd_pack_ret_valid |-> crd_pack_ret_vc != 2'd0 && crd_pack_ret_cnt != 8'd0 &&
+                   {1'b0, crd_pack_ret_cnt} <= pending_offered)
+  else $error("dsl_crd: return offered beyond the pending count");
+
+  assert property (@(posedge clk) disable iff (!armed) pack_crd_ret_taken |-> crd_pack_ret_valid)
+  else $error("dsl_crd: return taken while none is offered");
+
+  cover property (@(posedge clk) crd_pack_ret_valid && crd_pack_ret_cnt == 8'd255);
+  cover property (@(posedge clk) lnk_crd_capture && free != 3'b000);
+
+endmodule
+
+bind dsl_crd dsl_crd_chk u_dsl_crd_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .lnk_loss          (lnk_loss),
+    .lnk_crd_capture   (lnk_crd_capture),
+    .crd_lnk_adv_req   (crd_lnk_adv_req),
+    .crd_lnk_adv_rsp   (crd_lnk_adv_rsp),
+    .crd_lnk_adv_mgt   (crd_lnk_adv_mgt),
+    .lnk_crd_peer_valid(lnk_crd_peer_valid),
+    .lnk_crd_peer_req  (lnk_crd_peer_req),
+    .lnk_crd_peer_rsp  (lnk_crd_peer_rsp),
+    .lnk_crd_peer_mgt  (lnk_crd_peer_mgt),
+    .crd_pack_avail    (crd_pack_avail),
+    .pack_crd_consume  (pack_crd_consume),
+    .crd_pack_ret_valid(crd_pack_ret_valid),
+    .crd_pack_ret_vc   (crd_pack_ret_vc),
+    .crd_pack_ret_cnt  (crd_pack_ret_cnt),
+    .pack_crd_ret_taken(pack_crd_ret_taken),
+    .unpk_crd_ret_valid(unpk_crd_ret_valid),
+    .unpk_crd_ret_vc   (unpk_crd_ret_vc),
+    .unpk_crd_ret_cnt  (unpk_crd_ret_cnt),
+    .unpk_crd_msg      (unpk_crd_msg),
+    .free              (free),
+    .tx_count          (tx_count_q),
+    .occupied          (occupied_q),
+    .pending           (pending_q)
+);

@@ -1,0 +1,237 @@
+// ============================================================================
+// dsl_tx_pack_chk.sv : assertions for dsl_tx_pack
+// ============================================================================
+
+module dsl_tx_pack_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         lnk_up,
+    input logic         lnk_loss,
+    input logic         pack_lnk_ready,
+    input logic         trk_pack_req_valid,
+    input logic         trk_pack_req_ready,
+    input logic [127:0] trk_pack_req_hdr,
+    input logic         pack_axi_rd_valid,
+    input logic         pack_axi_rd_ready,
+    input logic [  5:0] pack_axi_rd_line,
+    input logic         axi_pack_rd_data_valid,
+    input logic         exe_pack_rsp_valid,
+    input logic         exe_pack_rsp_ready,
+    input logic [ 63:0] exe_pack_rsp_hdr,
+    input logic [  2:0] crd_pack_avail,
+    input logic [  2:0] pack_crd_consume,
+    input logic         crd_pack_ret_valid,
+    input logic         pack_crd_ret_taken,
+    input logic         pack_trk_start,
+    input logic         pack_trk_drop,
+    input logic         pack_rply_valid,
+    input logic         pack_rply_ready,
+    input logic [959:0] pack_rply_body,
+    input logic [  1:0] pack_rply_cvc,
+    input logic [  7:0] pack_rply_ccnt,
+    // Internal state
+    input logic [  5:0] cont_rem,
+    input logic         plan_valid,
+    input logic [  2:0] plan_start,
+    input logic [ 11:0] plan_pos,
+    input logic         read_pipe1,
+    input logic         req_empty,
+    input logic         mgt_empty,
+    input logic         drain,
+    input logic         sent_push,
+    input logic         sent_push_ready
+);
+
+  localparam logic [5:0] OPC_RD = 6'h10;
+
+  // Assertions start with the first reset, so random power-up state before
+  // it is not checked
+  logic reset_seen;
+  logic armed;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  assign armed = rst_n && reset_seen;
+  localparam logic [5:0] OPC_WRP = 6'h12;
+  localparam logic [5:0] OPC_WR_RSP = 6'h21;
+
+  // --------------------------------------------------------------------------
+  // Handshakes driven here
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!armed)
+                   pack_rply_valid && !pack_rply_ready && !lnk_loss |=>
+                   !lnk_up || lnk_loss ||
+                   (pack_rply_valid && $stable(
+      pack_rply_body
+  ) && $stable(
+      pack_rply_cvc
+  ) && $stable(
+      pack_rply_ccnt
+  )))
+  else $error("dsl_tx_pack: body withdrawn or changed while waiting for ready");
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   pack_axi_rd_valid && !pack_axi_rd_ready |=>
+                   pack_axi_rd_valid && $stable(
+      pack_axi_rd_line
+  ))
+  else $error("dsl_tx_pack: line read withdrawn or changed while waiting for ready");
+
+  assert property (@(posedge clk) disable iff (!armed) pack_rply_valid |-> lnk_up)
+  else $error("dsl_tx_pack: body offered while the link is not up");
+
+  // --------------------------------------------------------------------------
+  // Credits
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!armed) (pack_crd_consume & ~crd_pack_avail) == 3'b000)
+  else $error("dsl_tx_pack: credit consumed on a VC without credit");
+
+  assert property (@(posedge clk) disable iff (!armed) pack_crd_ret_taken |-> crd_pack_ret_valid)
+  else $error("dsl_tx_pack: credit return taken while none is offered");
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   !lnk_up || lnk_loss |-> pack_crd_consume == 3'b000 && !pack_crd_ret_taken)
+  else $error("dsl_tx_pack: fill decision while the link is not up");
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   pack_rply_valid && pack_rply_cvc == 2'd0 |-> pack_rply_ccnt == 8'd0)
+  else $error("dsl_tx_pack: credit count without a credit VC");
+
+  // --------------------------------------------------------------------------
+  // Fill invariants
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!armed) cont_rem <= 6'd36)
+  else $error("dsl_tx_pack: message in progress longer than any message");
+
+  // Header fit: request by quantum 13, response 14, management 11
+  assert property (@(posedge clk) disable iff (!armed)
+                   plan_valid && plan_start[0] |-> plan_pos[3:0] <= 4'd13)
+  else $error("dsl_tx_pack: request header does not fit its body");
+  assert property (@(posedge clk) disable iff (!armed)
+                   plan_valid && plan_start[1] |-> plan_pos[7:4] <= 4'd14)
+  else $error("dsl_tx_pack: response header does not fit its body");
+  assert property (@(posedge clk) disable iff (!armed)
+                   plan_valid && plan_start[2] |-> plan_pos[11:8] <= 4'd11)
+  else $error("dsl_tx_pack: management header does not fit its body");
+
+  // Segments of one body never overlap, and follow the priority order when
+  // all three start
+  assert property (@(posedge clk) disable iff (!armed)
+                   plan_valid && plan_start[0] && plan_start[1] |->
+                   plan_pos[3:0] != plan_pos[7:4])
+  else $error("dsl_tx_pack: request and response placed at one position");
+  assert property (@(posedge clk) disable iff (!armed)
+                   plan_valid && plan_start[2] && plan_start[1] |->
+                   plan_pos[11:8] != plan_pos[7:4])
+  else $error("dsl_tx_pack: management and response placed at one position");
+
+  // --------------------------------------------------------------------------
+  // Line reads and clean-up
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!armed) axi_pack_rd_data_valid |-> read_pipe1)
+  else $error("dsl_tx_pack: line data arrived without a read two cycles before");
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   pack_lnk_ready |-> req_empty && mgt_empty && cont_rem == 6'd0 && !drain)
+  else $error("dsl_tx_pack: link ready with queued requests or a message in progress");
+
+  assert property (@(posedge clk) disable iff (!armed) sent_push |-> sent_push_ready)
+  else $error("dsl_tx_pack: more requests placed and unsent than the sent queue holds");
+
+  assert property (@(posedge clk) disable iff (!armed) pack_trk_drop |-> drain || $past(drain))
+  else $error("dsl_tx_pack: request dropped outside a loss clean-up");
+
+  // --------------------------------------------------------------------------
+  // Well-formed messages from the neighbours
+  // --------------------------------------------------------------------------
+  logic [5:0] req_len, req_nq, rsp_len;
+  logic [5:0] req_first, rsp_first;
+  always_comb begin
+    req_len   = trk_pack_req_hdr[11:6];
+    req_first = {1'b0, trk_pack_req_hdr[71:67]};
+    req_nq    = req_len - ((trk_pack_req_hdr[5:0] == OPC_WRP) ? 6'd6 : 6'd2);
+    rsp_len   = exe_pack_rsp_hdr[11:6];
+    rsp_first = {1'b0, exe_pack_rsp_hdr[53:49]};
+  end
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   trk_pack_req_valid && trk_pack_req_hdr[5:0] == OPC_RD |-> req_len == 6'd2)
+  else $error("dsl_tx_pack: read request with a data length");
+  assert property (@(posedge clk) disable iff (!armed)
+                   trk_pack_req_valid && trk_pack_req_hdr[5:0] != OPC_RD |->
+                   trk_pack_req_hdr[5:2] == 4'b0100 && req_nq != 6'd0 &&
+                   {1'b0, req_first} + {1'b0, req_nq} <= 7'd32)
+  else $error("dsl_tx_pack: request data outside its 256-byte block");
+  assert property (@(posedge clk) disable iff (!armed)
+                   exe_pack_rsp_valid |-> exe_pack_rsp_hdr[5:4] == 2'b10 && rsp_len != 6'd0 &&
+                   {1'b0, rsp_first} + {1'b0, rsp_len} <= 7'd33)
+  else $error("dsl_tx_pack: response data outside its 256-byte block");
+  assert property (@(posedge clk) disable iff (!armed)
+                   exe_pack_rsp_valid && exe_pack_rsp_hdr[5:0] == OPC_WR_RSP |-> rsp_len == 6'd1)
+  else $error("dsl_tx_pack: write response with data");
+
+  // Input handshakes held until taken, outside a loss
+  assert property (@(posedge clk) disable iff (!armed)
+                   trk_pack_req_valid && !trk_pack_req_ready && lnk_up |=>
+                   trk_pack_req_valid && $stable(
+      trk_pack_req_hdr
+  ))
+  else $error("dsl_tx_pack: request withdrawn by its source");
+  assert property (@(posedge clk) disable iff (!armed)
+                   exe_pack_rsp_valid && !exe_pack_rsp_ready && lnk_up |=>
+                   exe_pack_rsp_valid && $stable(
+      exe_pack_rsp_hdr
+  ))
+  else $error("dsl_tx_pack: response withdrawn by its source");
+
+  // Coverage of the packing corners
+  cover property (@(posedge clk) plan_valid && plan_start == 3'b111);
+  cover property (@(posedge clk) plan_valid && plan_start[0] && plan_pos[3:0] == 4'd13);
+  cover property (@(posedge clk) plan_valid && plan_start[1] && plan_pos[7:4] == 4'd14);
+  cover property (@(posedge clk) plan_valid && plan_start[2] && plan_pos[11:8] == 4'd11);
+  cover property (@(posedge clk) pack_trk_drop);
+  cover property (@(posedge clk) pack_rply_valid && pack_rply_ready && pack_rply_body == '0);
+
+endmodule
+
+bind dsl_tx_pack dsl_tx_pack_chk u_dsl_tx_pack_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .lnk_up                (lnk_up),
+    .lnk_loss              (lnk_loss),
+    .pack_lnk_ready        (pack_lnk_ready),
+    .trk_pack_req_valid    (trk_pack_req_valid),
+    .trk_pack_req_ready    (trk_pack_req_ready),
+    .trk_pack_req_hdr      (trk_pack_req_hdr),
+    .pack_axi_rd_valid     (pack_axi_rd_valid),
+    .pack_axi_rd_ready     (pack_axi_rd_ready),
+    .pack_axi_rd_line      (pack_axi_rd_line),
+    .axi_pack_rd_data_valid(axi_pack_rd_data_valid),
+    .exe_pack_rsp_valid    (exe_pack_rsp_valid),
+    .exe_pack_rsp_ready    (exe_pack_rsp_ready),
+    .exe_pack_rsp_hdr      (exe_pack_rsp_hdr),
+    .crd_pack_avail        (crd_pack_avail),
+    .pack_crd_consume      (pack_crd_consume),
+    .crd_pack_ret_valid    (crd_pack_ret_valid),
+    .pack_crd_ret_taken    (pack_crd_ret_taken),
+    .pack_trk_start        (pack_trk_start),
+    .pack_trk_drop         (pack_trk_drop),
+    .pack_rply_valid       (pack_rply_valid),
+    .pack_rply_ready       (pack_rply_ready),
+    .pack_rply_body        (pack_rply_body),
+    .pack_rply_cvc         (pack_rply_cvc),
+    .pack_rply_ccnt        (pack_rply_ccnt),
+    .cont_rem              (u_fill.cont_rem_q),
+    .plan_valid            (u_fill.plan_valid_q),
+    .plan_start            (u_fill.plan_start_q),
+    .plan_pos              (u_fill.plan_pos_q),
+    .read_pipe1            (u_req.read_pipe1_q),
+    .req_empty             (req_empty),
+    .mgt_empty             (mgt_empty),
+    .drain                 (drain_q),
+    .sent_push             (claim[0]),
+    .sent_push_ready       (sent_push_ready)
+);

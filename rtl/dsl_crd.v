@@ -1,0 +1,208 @@
+// ============================================================================
+// dsl_crd.v : link credit counters per virtual channel
+// ============================================================================
+
+module dsl_crd (
+    input  wire       clk,
+    input  wire       rst_n,
+    input  wire       lnk_up,
+    input  wire       lnk_loss,
+    input  wire       lnk_crd_capture,
+    output wire [8:0] crd_lnk_adv_req,
+    output wire [8:0] crd_lnk_adv_rsp,
+    output wire [8:0] crd_lnk_adv_mgt,
+    input  wire       lnk_crd_peer_valid,
+    input  wire [8:0] lnk_crd_peer_req,
+    input  wire [8:0] lnk_crd_peer_rsp,
+    input  wire [8:0] lnk_crd_peer_mgt,
+    output wire [2:0] crd_pack_avail,
+    input  wire [2:0] pack_crd_consume,
+    output wire       crd_pack_ret_valid,
+    output wire [1:0] crd_pack_ret_vc,
+    output wire [7:0] crd_pack_ret_cnt,
+    input  wire       pack_crd_ret_taken,
+    input  wire       unpk_crd_ret_valid,
+    input  wire [1:0] unpk_crd_ret_vc,
+    input  wire [7:0] unpk_crd_ret_cnt,
+    input  wire [2:0] unpk_crd_msg,
+    input  wire       exe_crd_free,
+    input  wire       trk_crd_free,
+    input  wire       mgt_crd_free
+);
+
+  // Shared table, most entries unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer VCS = 3;
+  localparam integer SUM_W = ADV_W + 1;
+  localparam [CCNT_W-1:0] CCNT_MAX = {CCNT_W{1'b1}};
+
+  // Receive capacities, index = VC - 1
+  function automatic [ADV_W-1:0] capacity;
+    input integer index;
+    begin
+      case (index)
+        0:       capacity = REQ_SLOTS[ADV_W-1:0];
+        1:       capacity = RSP_SLOTS[ADV_W-1:0];
+        default: capacity = MGT_SLOTS[ADV_W-1:0];
+      endcase
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Transmit counters
+  // --------------------------------------------------------------------------
+  reg  [ADV_W-1:0] tx_count_q[0:VCS-1];
+  reg  [  VCS-1:0] avail_q;
+  wire [ADV_W-1:0] peer_adv  [0:VCS-1];
+
+  assign peer_adv[0] = lnk_crd_peer_req;
+  assign peer_adv[1] = lnk_crd_peer_rsp;
+  assign peer_adv[2] = lnk_crd_peer_mgt;
+
+  // Returns and the consume are applied together. The avail flag of the next
+  // cycle is chosen by the consume at the end, so it is exact every cycle.
+  reg [SUM_W-1:0] tx_base[0:VCS-1];
+  reg [SUM_W-1:0] tx_next[0:VCS-1];
+  integer v, t;
+
+  always @(*) begin
+    for (t = 0; t < VCS; t = t + 1) begin
+      tx_base[t] = {1'b0, tx_count_q[t]};
+      if (unpk_crd_ret_valid && (unpk_crd_ret_vc == t[VC_W-1:0] + 2'd1)) begin
+        tx_base[t] = tx_base[t] + {{(SUM_W - CCNT_W) {1'b0}}, unpk_crd_ret_cnt};
+      end
+      tx_next[t] = pack_crd_consume[t] ? tx_base[t] - 1'b1 : tx_base[t];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (v = 0; v < VCS; v = v + 1) begin
+        tx_count_q[v] <= {ADV_W{1'b0}};
+      end
+      avail_q <= {VCS{1'b0}};
+    end else begin
+      for (v = 0; v < VCS; v = v + 1) begin
+        if (lnk_loss) begin
+          tx_count_q[v] <= {ADV_W{1'b0}};
+          avail_q[v]    <= 1'b0;
+        end else if (lnk_crd_peer_valid) begin
+          tx_count_q[v] <= peer_adv[v];
+          avail_q[v]    <= (peer_adv[v] != {ADV_W{1'b0}});
+        end else begin
+          tx_count_q[v] <= tx_next[v][ADV_W-1:0];
+          avail_q[v]    <= (tx_next[v] != {SUM_W{1'b0}});
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Receive slots and pending returns
+  // --------------------------------------------------------------------------
+  reg  [ ADV_W-1:0] occupied_q   [0:VCS-1];
+  reg  [ ADV_W-1:0] adv_q        [0:VCS-1];
+  reg  [ ADV_W-1:0] pending_q    [0:VCS-1];
+  reg               ret_valid_q;
+  reg  [  VC_W-1:0] ret_vc_q;
+  reg  [CCNT_W-1:0] ret_cnt_q;
+  reg  [       1:0] turn_q;
+  wire [   VCS-1:0] free;
+
+  reg  [ ADV_W-1:0] occupied_next[0:VCS-1];
+  reg  [ ADV_W-1:0] pending_next [0:VCS-1];
+  reg  [   VCS-1:0] has_pending;
+  reg  [       1:0] offer;
+  reg               offer_valid;
+  reg  [       2:0] candidate;
+  reg  [       1:0] turn_next;
+  integer i, n, u;
+
+  assign free = {mgt_crd_free, trk_crd_free, exe_crd_free};
+
+  always @(*) begin
+    for (i = 0; i < VCS; i = i + 1) begin
+      occupied_next[i] = occupied_q[i];
+      if (unpk_crd_msg[i] && !free[i]) begin
+        occupied_next[i] = occupied_q[i] + 1'b1;
+      end else if (!unpk_crd_msg[i] && free[i]) begin
+        occupied_next[i] = occupied_q[i] - 1'b1;
+      end
+
+      // Frees in the capture cycle are part of the advertisement
+      pending_next[i] = pending_q[i];
+      if (lnk_crd_capture) begin
+        pending_next[i] = {ADV_W{1'b0}};
+      end else begin
+        if (pack_crd_ret_taken && (ret_vc_q == i[VC_W-1:0] + 2'd1)) begin
+          pending_next[i] = pending_next[i] - {{(ADV_W - CCNT_W) {1'b0}}, ret_cnt_q};
+        end
+        if (free[i]) begin
+          pending_next[i] = pending_next[i] + 1'b1;
+        end
+      end
+      has_pending[i] = (pending_next[i] != {ADV_W{1'b0}});
+    end
+
+    // Round robin from the VC after the last one returned
+    turn_next = turn_q;
+    if (pack_crd_ret_taken) begin
+      turn_next = (ret_vc_q == VC_MGT) ? 2'd0 : ret_vc_q;
+    end
+    offer_valid = 1'b0;
+    offer       = 2'd0;
+    for (n = 2; n >= 0; n = n - 1) begin
+      candidate = {1'b0, turn_next} + n[2:0];
+      if (candidate >= 3'd3) begin
+        candidate = candidate - 3'd3;
+      end
+      if (has_pending[candidate[1:0]]) begin
+        offer_valid = 1'b1;
+        offer       = candidate[1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (u = 0; u < VCS; u = u + 1) begin
+        occupied_q[u] <= {ADV_W{1'b0}};
+        adv_q[u]      <= {ADV_W{1'b0}};
+        pending_q[u]  <= {ADV_W{1'b0}};
+      end
+      ret_valid_q <= 1'b0;
+      ret_vc_q    <= VC_NONE;
+      ret_cnt_q   <= {CCNT_W{1'b0}};
+      turn_q      <= 2'd0;
+    end else begin
+      for (u = 0; u < VCS; u = u + 1) begin
+        occupied_q[u] <= occupied_next[u];
+        pending_q[u]  <= pending_next[u];
+        if (lnk_crd_capture) begin
+          adv_q[u] <= capacity(u) - occupied_next[u];
+        end
+      end
+
+      ret_valid_q <= lnk_up && offer_valid;
+      ret_vc_q    <= offer + 2'd1;
+      if (pending_next[offer] > {{(ADV_W - CCNT_W) {1'b0}}, CCNT_MAX}) begin
+        ret_cnt_q <= CCNT_MAX;
+      end else begin
+        ret_cnt_q <= pending_next[offer][CCNT_W-1:0];
+      end
+      turn_q <= turn_next;
+    end
+  end
+
+  assign crd_pack_avail     = avail_q;
+  assign crd_lnk_adv_req    = adv_q[0];
+  assign crd_lnk_adv_rsp    = adv_q[1];
+  assign crd_lnk_adv_mgt    = adv_q[2];
+  assign crd_pack_ret_valid = ret_valid_q;
+  assign crd_pack_ret_vc    = ret_vc_q;
+  assign crd_pack_ret_cnt   = ret_cnt_q;
+
+endmodule

@@ -1,0 +1,320 @@
+// ============================================================================
+// dsl_tx_pack.v : transmit packer, VC queues and flit body filling
+// ============================================================================
+
+module dsl_tx_pack (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          lnk_up,
+    input  wire          lnk_loss,
+    output wire          pack_lnk_ready,
+    input  wire          trk_pack_req_valid,
+    output wire          trk_pack_req_ready,
+    input  wire [ 127:0] trk_pack_req_hdr,
+    input  wire [   5:0] trk_pack_req_line,
+    output wire          pack_trk_start,
+    output wire          pack_trk_start_write,
+    output wire [   7:0] pack_trk_start_tag,
+    output wire          pack_trk_drop,
+    output wire          pack_trk_drop_write,
+    output wire [   7:0] pack_trk_drop_tag,
+    output wire          pack_axi_rd_valid,
+    input  wire          pack_axi_rd_ready,
+    output wire [   5:0] pack_axi_rd_line,
+    input  wire          axi_pack_rd_data_valid,
+    input  wire [2303:0] axi_pack_rd_data,
+    output wire          pack_axi_line_free,
+    output wire [   5:0] pack_axi_line_idx,
+    input  wire          exe_pack_rsp_valid,
+    output wire          exe_pack_rsp_ready,
+    input  wire [  63:0] exe_pack_rsp_hdr,
+    input  wire [2047:0] exe_pack_rsp_data,
+    input  wire          mgt_pack_valid,
+    output wire          mgt_pack_ready,
+    input  wire [ 319:0] mgt_pack_msg,
+    input  wire [   2:0] crd_pack_avail,
+    output wire [   2:0] pack_crd_consume,
+    input  wire          crd_pack_ret_valid,
+    input  wire [   1:0] crd_pack_ret_vc,
+    input  wire [   7:0] crd_pack_ret_cnt,
+    output wire          pack_crd_ret_taken,
+    output wire          pack_rply_valid,
+    input  wire          pack_rply_ready,
+    output wire [ 959:0] pack_rply_body,
+    output wire [   1:0] pack_rply_cvc,
+    output wire [   7:0] pack_rply_ccnt
+);
+
+  // Shared tables, most entries unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsl_defs.vh"
+  `include "dsl_tx_pack.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // --------------------------------------------------------------------------
+  // Link control
+  // --------------------------------------------------------------------------
+  reg                     accept_en_q;
+  reg                     drain_q;
+  reg                     drop_q;
+  reg                     drop_write_q;
+  reg  [       TAG_W-1:0] drop_tag_q;
+
+  wire                    req_empty;
+  wire                    rsp_empty;
+  wire                    mgt_empty;
+  wire                    req_drop_valid;
+  wire                    req_drop_grant;
+  wire [       TAG_W-1:0] req_drop_tag;
+  wire                    req_drop_write;
+  wire                    drain_done;
+  wire                    fill_enable;
+
+  // Fill stage
+  wire [      PK_VCS-1:0] head_ready;
+  wire [      PK_VCS-1:0] head_slot;
+  wire [      QLEN_W-1:0] req_len;
+  wire [      QPOS_W-1:0] req_ncmin;
+  wire [      QLEN_W-1:0] rsp_len;
+  wire [      QPOS_W-1:0] rsp_ncmin;
+  wire [       TAG_W-1:0] req_tag;
+  wire                    req_write;
+  wire [      PK_VCS-1:0] claim;
+  wire                    plan_valid;
+  wire [      PK_VCS-1:0] plan_start;
+  wire [PK_VCS*POS_W-1:0] plan_pos;
+  wire [      PK_VCS-1:0] plan_slot;
+  wire                    plan_spill;
+  wire [        VC_W-1:0] plan_spill_vc;
+  wire [        VC_W-1:0] plan_cvc;
+  wire [      CCNT_W-1:0] plan_ccnt;
+  wire                    plan_req_done;
+  wire                    cont_active;
+  wire                    out_req_done;
+  wire                    sent_valid;
+  wire                    sent_pop;
+  wire [         TAG_W:0] sent_head;
+  // Both are for the bound checker, the queue cannot overflow
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             2:0] sent_count;
+  wire                    sent_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    advance;
+  wire [      PK_VCS-1:0] release_valid;
+
+  // Streams
+  wire [REQ_STREAM_W-1:0] req_slot0;
+  wire [REQ_STREAM_W-1:0] req_slot1;
+  wire [RSP_STREAM_W-1:0] rsp_slot0;
+  wire [RSP_STREAM_W-1:0] rsp_slot1;
+  wire [MGT_STREAM_W-1:0] mgt_slot0;
+  wire [MGT_STREAM_W-1:0] mgt_slot1;
+
+  // Loss clean-up: the requests placed but not yet sent whole go first,
+  // then every staged and queued request, one drop per cycle
+  assign req_drop_grant = !sent_valid;
+  assign drain_done = req_empty && !sent_valid;
+  assign fill_enable = lnk_up && !lnk_loss && !drain_q && (!plan_valid || advance);
+  assign release_valid = advance ? plan_start : {PK_VCS{1'b0}};
+  assign sent_pop = (pack_rply_valid && pack_rply_ready && out_req_done) || (drain_q && sent_valid);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_en_q  <= 1'b0;
+      drain_q      <= 1'b0;
+      drop_q       <= 1'b0;
+      drop_write_q <= 1'b0;
+      drop_tag_q   <= {TAG_W{1'b0}};
+    end else begin
+      accept_en_q <= lnk_up && !lnk_loss && !drain_q;
+
+      if (lnk_loss) begin
+        drain_q <= 1'b1;
+      end else if (drain_done) begin
+        drain_q <= 1'b0;
+      end
+
+      drop_q <= drain_q && (sent_valid || req_drop_valid);
+      if (sent_valid) begin
+        drop_write_q <= sent_head[TAG_W];
+        drop_tag_q   <= sent_head[TAG_W-1:0];
+      end else if (req_drop_valid) begin
+        drop_write_q <= req_drop_write;
+        drop_tag_q   <= req_drop_tag;
+      end
+    end
+  end
+
+  // Requests whose first quantum is placed, until their last quantum leaves.
+  // A body completes at most one request and bodies leave in order, so four
+  // entries cover the plan, skid and output registers and one in progress.
+  dsl_fifo #(
+      .WIDTH(TAG_W + 1),
+      .DEPTH(4)
+  ) u_sent (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(claim[PK_REQ]),
+      .push_ready(sent_push_ready),
+      .push_data ({req_write, req_tag}),
+      .pop_valid (sent_valid),
+      .pop_ready (sent_pop),
+      .pop_data  (sent_head),
+      .count     (sent_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Queues
+  // --------------------------------------------------------------------------
+  dsl_tx_pack_req u_req (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept_en    (accept_en_q),
+      .flush        (lnk_loss),
+      .drain        (drain_q),
+      .in_valid     (trk_pack_req_valid),
+      .in_ready     (trk_pack_req_ready),
+      .in_hdr       (trk_pack_req_hdr),
+      .in_line      (trk_pack_req_line),
+      .rd_valid     (pack_axi_rd_valid),
+      .rd_ready     (pack_axi_rd_ready),
+      .rd_line      (pack_axi_rd_line),
+      .rd_data_valid(axi_pack_rd_data_valid),
+      .rd_data      (axi_pack_rd_data),
+      .line_free    (pack_axi_line_free),
+      .line_idx     (pack_axi_line_idx),
+      .head_ready   (head_ready[PK_REQ]),
+      .head_len     (req_len),
+      .head_ncmin   (req_ncmin),
+      .head_slot    (head_slot[PK_REQ]),
+      .head_tag     (req_tag),
+      .head_write   (req_write),
+      .claim        (claim[PK_REQ]),
+      .release_valid(release_valid[PK_REQ]),
+      .release_slot (plan_slot[PK_REQ]),
+      .slot0_stream (req_slot0),
+      .slot1_stream (req_slot1),
+      .drop_grant   (req_drop_grant),
+      .drop_valid   (req_drop_valid),
+      .drop_tag     (req_drop_tag),
+      .drop_write   (req_drop_write),
+      .empty        (req_empty)
+  );
+
+  dsl_tx_pack_rsp u_rsp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept_en    (accept_en_q),
+      .flush        (lnk_loss),
+      .in_valid     (exe_pack_rsp_valid),
+      .in_ready     (exe_pack_rsp_ready),
+      .in_hdr       (exe_pack_rsp_hdr),
+      .in_data      (exe_pack_rsp_data),
+      .head_ready   (head_ready[PK_RSP]),
+      .head_len     (rsp_len),
+      .head_ncmin   (rsp_ncmin),
+      .head_slot    (head_slot[PK_RSP]),
+      .claim        (claim[PK_RSP]),
+      .release_valid(release_valid[PK_RSP]),
+      .release_slot (plan_slot[PK_RSP]),
+      .slot0_stream (rsp_slot0),
+      .slot1_stream (rsp_slot1),
+      .empty        (rsp_empty)
+  );
+
+  dsl_tx_pack_mgt u_mgt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept_en    (accept_en_q),
+      .flush        (lnk_loss),
+      .in_valid     (mgt_pack_valid),
+      .in_ready     (mgt_pack_ready),
+      .in_msg       (mgt_pack_msg),
+      .head_ready   (head_ready[PK_MGT]),
+      .head_slot    (head_slot[PK_MGT]),
+      .claim        (claim[PK_MGT]),
+      .release_valid(release_valid[PK_MGT]),
+      .release_slot (plan_slot[PK_MGT]),
+      .slot0_stream (mgt_slot0),
+      .slot1_stream (mgt_slot1),
+      .empty        (mgt_empty)
+  );
+
+  // --------------------------------------------------------------------------
+  // Fill plan
+  // --------------------------------------------------------------------------
+  dsl_tx_pack_fill u_fill (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (lnk_loss),
+      .enable       (fill_enable),
+      .advance      (advance),
+      .head_ready   (head_ready),
+      .avail        (crd_pack_avail),
+      .req_len      (req_len),
+      .req_ncmin    (req_ncmin),
+      .rsp_len      (rsp_len),
+      .rsp_ncmin    (rsp_ncmin),
+      .head_slot    (head_slot),
+      .req_tag      (req_tag),
+      .req_write    (req_write),
+      .ret_valid    (crd_pack_ret_valid),
+      .ret_vc       (crd_pack_ret_vc),
+      .ret_cnt      (crd_pack_ret_cnt),
+      .claim        (claim),
+      .ret_taken    (pack_crd_ret_taken),
+      .start        (pack_trk_start),
+      .start_write  (pack_trk_start_write),
+      .start_tag    (pack_trk_start_tag),
+      .plan_valid   (plan_valid),
+      .plan_start   (plan_start),
+      .plan_pos     (plan_pos),
+      .plan_slot    (plan_slot),
+      .plan_spill   (plan_spill),
+      .plan_spill_vc(plan_spill_vc),
+      .plan_cvc     (plan_cvc),
+      .plan_ccnt    (plan_ccnt),
+      .plan_req_done(plan_req_done),
+      .cont_active  (cont_active)
+  );
+
+  // --------------------------------------------------------------------------
+  // Placement and output
+  // --------------------------------------------------------------------------
+  dsl_tx_pack_place u_place (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (lnk_loss),
+      .lnk_up       (lnk_up),
+      .plan_valid   (plan_valid),
+      .plan_start   (plan_start),
+      .plan_pos     (plan_pos),
+      .plan_slot    (plan_slot),
+      .plan_spill   (plan_spill),
+      .plan_spill_vc(plan_spill_vc),
+      .plan_cvc     (plan_cvc),
+      .plan_ccnt    (plan_ccnt),
+      .plan_req_done(plan_req_done),
+      .req_slot0    (req_slot0),
+      .req_slot1    (req_slot1),
+      .rsp_slot0    (rsp_slot0),
+      .rsp_slot1    (rsp_slot1),
+      .mgt_slot0    (mgt_slot0),
+      .mgt_slot1    (mgt_slot1),
+      .advance      (advance),
+      .out_valid    (pack_rply_valid),
+      .out_ready    (pack_rply_ready),
+      .out_body     (pack_rply_body),
+      .out_cvc      (pack_rply_cvc),
+      .out_ccnt     (pack_rply_ccnt),
+      .out_req_done (out_req_done)
+  );
+
+  assign pack_crd_consume = claim;
+  assign pack_trk_drop = drop_q;
+  assign pack_trk_drop_write = drop_write_q;
+  assign pack_trk_drop_tag = drop_tag_q;
+  assign pack_lnk_ready      = !drain_q && req_empty && rsp_empty && mgt_empty && !cont_active &&
+      !sent_valid;
+
+endmodule

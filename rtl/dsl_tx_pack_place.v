@@ -1,0 +1,154 @@
+// ============================================================================
+// dsl_tx_pack_place.v : segment rotators, continuation and body output
+// ============================================================================
+
+module dsl_tx_pack_place (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          flush,
+    input  wire          lnk_up,
+    input  wire          plan_valid,
+    input  wire [   2:0] plan_start,
+    input  wire [  11:0] plan_pos,
+    input  wire [   2:0] plan_slot,
+    input  wire          plan_spill,
+    input  wire [   1:0] plan_spill_vc,
+    input  wire [   1:0] plan_cvc,
+    input  wire [   7:0] plan_ccnt,
+    input  wire          plan_req_done,
+    input  wire [2431:0] req_slot0,
+    input  wire [2431:0] req_slot1,
+    input  wire [2111:0] rsp_slot0,
+    input  wire [2111:0] rsp_slot1,
+    input  wire [ 319:0] mgt_slot0,
+    input  wire [ 319:0] mgt_slot1,
+    output wire          advance,
+    output wire          out_valid,
+    input  wire          out_ready,
+    output wire [ 959:0] out_body,
+    output wire [   1:0] out_cvc,
+    output wire [   7:0] out_ccnt,
+    output wire          out_req_done
+);
+
+  // Shared tables, most entries unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsl_defs.vh"
+  `include "dsl_tx_pack.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SHIFT_Q = BODY_QUANTA - 1;
+  // A request header never starts past quantum 13
+  localparam integer REQ_X_W = REQ_STREAM_W + (SHIFT_Q - 1) * QUANT_W;
+  localparam integer RSP_X_W = RSP_STREAM_W + SHIFT_Q * QUANT_W;
+  localparam integer MGT_X_W = MGT_STREAM_W + SHIFT_Q * QUANT_W;
+  localparam integer OUT_W = BODY_W + VC_W + CCNT_W + 1;
+
+  // --------------------------------------------------------------------------
+  // Rotators, one per VC
+  // --------------------------------------------------------------------------
+  // Each stream is zero past its message, so segments merge by OR. The part
+  // shifted beyond the body is the remainder of a message that spills.
+  wire [REQ_STREAM_W-1:0] req_stream;
+  wire [RSP_STREAM_W-1:0] rsp_stream;
+  wire [MGT_STREAM_W-1:0] mgt_stream;
+  wire [     REQ_X_W-1:0] req_placed;
+  wire [     RSP_X_W-1:0] rsp_placed;
+  wire [     MGT_X_W-1:0] mgt_placed;
+  wire [      QPOS_W+5:0] req_shift;
+  wire [      QPOS_W+5:0] rsp_shift;
+  wire [      QPOS_W+5:0] mgt_shift;
+
+  assign req_stream = plan_start[PK_REQ] ? (plan_slot[PK_REQ] ? req_slot1 : req_slot0) :
+      {REQ_STREAM_W{1'b0}};
+  assign rsp_stream = plan_start[PK_RSP] ? (plan_slot[PK_RSP] ? rsp_slot1 : rsp_slot0) :
+      {RSP_STREAM_W{1'b0}};
+  assign mgt_stream = plan_start[PK_MGT] ? (plan_slot[PK_MGT] ? mgt_slot1 : mgt_slot0) :
+      {MGT_STREAM_W{1'b0}};
+
+  assign req_shift = {plan_pos[PK_REQ*POS_W+:POS_W], 6'd0};
+  assign rsp_shift = {plan_pos[PK_RSP*POS_W+:POS_W], 6'd0};
+  assign mgt_shift = {plan_pos[PK_MGT*POS_W+:POS_W], 6'd0};
+
+  assign req_placed = {{((SHIFT_Q - 1) * QUANT_W) {1'b0}}, req_stream} << req_shift;
+  assign rsp_placed = {{(SHIFT_Q * QUANT_W) {1'b0}}, rsp_stream} << rsp_shift;
+  assign mgt_placed = {{(SHIFT_Q * QUANT_W) {1'b0}}, mgt_stream} << mgt_shift;
+
+  // --------------------------------------------------------------------------
+  // Continuation register
+  // --------------------------------------------------------------------------
+  reg  [CONT_W-1:0] cont_q;
+  reg  [CONT_W-1:0] cont_spill;
+  wire [BODY_W-1:0] body;
+
+  always @(*) begin
+    case (plan_spill_vc)
+      VC_REQ:  cont_spill = req_placed[BODY_W+:CONT_W];
+      VC_RSP:  cont_spill = {{(CONT_W - (RSP_X_W - BODY_W)) {1'b0}}, rsp_placed[RSP_X_W-1:BODY_W]};
+      default: cont_spill = {{(CONT_W - (MGT_X_W - BODY_W)) {1'b0}}, mgt_placed[MGT_X_W-1:BODY_W]};
+    endcase
+  end
+
+  assign body = cont_q[BODY_W-1:0] | req_placed[BODY_W-1:0] | rsp_placed[BODY_W-1:0] |
+      mgt_placed[BODY_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cont_q <= {CONT_W{1'b0}};
+    end else if (flush) begin
+      cont_q <= {CONT_W{1'b0}};
+    end else if (advance) begin
+      cont_q <= plan_spill ? cont_spill : (cont_q >> BODY_W);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output register with skid
+  // --------------------------------------------------------------------------
+  // The skid register loads whenever it is empty, so the ready input reaches
+  // only the output register enable.
+  reg              out_valid_q;
+  reg  [OUT_W-1:0] out_q;
+  reg              skid_valid_q;
+  reg  [OUT_W-1:0] skid_q;
+  wire [OUT_W-1:0] in_data;
+  wire             out_load;
+
+  assign advance  = plan_valid && !skid_valid_q;
+  assign in_data  = {plan_req_done, plan_ccnt, plan_cvc, body};
+  assign out_load = !out_valid_q || (out_ready && lnk_up);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (flush) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q  <= skid_valid_q || advance;
+      skid_valid_q <= 1'b0;
+    end else if (advance) begin
+      skid_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!skid_valid_q) begin
+      skid_q <= in_data;
+    end
+    if (out_load) begin
+      out_q <= skid_valid_q ? skid_q : in_data;
+    end
+  end
+
+  // Nothing leaves while the link is not up
+  assign out_valid = out_valid_q && lnk_up;
+  assign out_body = out_q[BODY_W-1:0];
+  assign out_cvc = out_q[BODY_W+:VC_W];
+  assign out_ccnt = out_q[BODY_W+VC_W+:CCNT_W];
+
+  // The request completing in this body, for the sent-request queue
+  assign out_req_done = out_q[OUT_W-1];
+
+endmodule

@@ -1,0 +1,329 @@
+// ============================================================================
+// dsl_tx_pack_req.v : request queue, line reads and staging slots
+// ============================================================================
+
+module dsl_tx_pack_req (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          accept_en,
+    input  wire          flush,
+    input  wire          drain,
+    input  wire          in_valid,
+    output wire          in_ready,
+    input  wire [ 127:0] in_hdr,
+    input  wire [   5:0] in_line,
+    output wire          rd_valid,
+    input  wire          rd_ready,
+    output wire [   5:0] rd_line,
+    input  wire          rd_data_valid,
+    input  wire [2303:0] rd_data,
+    output wire          line_free,
+    output wire [   5:0] line_idx,
+    output wire          head_ready,
+    output wire [   5:0] head_len,
+    output wire [   3:0] head_ncmin,
+    output wire          head_slot,
+    output wire [   7:0] head_tag,
+    output wire          head_write,
+    input  wire          claim,
+    input  wire          release_valid,
+    input  wire          release_slot,
+    output wire [2431:0] slot0_stream,
+    output wire [2431:0] slot1_stream,
+    input  wire          drop_grant,
+    output wire          drop_valid,
+    output wire [   7:0] drop_tag,
+    output wire          drop_write,
+    output wire          empty
+);
+
+  // Shared tables, most entries unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsl_defs.vh"
+  `include "dsl_tx_pack.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ENTRY_W = REQ_HDR_W + OWL_IDX_W;
+  localparam integer DATA_W = REQ_DATA_Q * QUANT_W;
+  localparam integer FIFO_COUNT_W = $clog2(PK_REQ_FIFO + 1);
+
+  // --------------------------------------------------------------------------
+  // Header decode
+  // --------------------------------------------------------------------------
+  function automatic needs_line;
+    input [MQ_OPC_W-1:0] opcode;
+    begin
+      needs_line = (opcode != OPC_RD);
+    end
+  endfunction
+
+  // WR, WRP and AtomicStore carry a write tag
+  function automatic is_write;
+    input [MQ_OPC_W-1:0] opcode;
+    input [1:0] atop_class;
+    begin
+      is_write = (opcode == OPC_WR) || (opcode == OPC_WRP) ||
+          ((opcode == OPC_ATM) && (atop_class == ATOP_STORE));
+    end
+  endfunction
+
+  // Positions from which the message no longer completes in the flit
+  function automatic [QPOS_W-1:0] no_complete_min;
+    input [QLEN_W-1:0] len;
+    begin
+      if (len >= 6'd16) begin
+        no_complete_min = 4'd0;
+      end else begin
+        no_complete_min = 4'd15 - len[QPOS_W-1:0] + 4'd1;
+      end
+    end
+  endfunction
+
+  // Data quanta from the line at addr[7:3], then the WRP mask, then zeros
+  function automatic [DATA_W-1:0] linearize;
+    input [MQ_OPC_W-1:0] opcode;
+    input [QLEN_W-1:0] len;
+    input [4:0] offset;
+    input [LINE_MASK_W-1:0] line;
+    reg partial;
+    reg [QLEN_W-1:0] data_quanta;
+    reg [4:0] index;
+    reg [DATA_W-1:0] data_part;
+    reg [DATA_W-1:0] mask_part;
+    integer i;
+    begin
+      partial     = (opcode == OPC_WRP);
+      data_quanta = partial ? len - 6'd6 : len - 6'd2;
+      data_part   = {DATA_W{1'b0}};
+      for (i = 0; i < LINE_QUANTA; i = i + 1) begin
+        index = offset + i[4:0];
+        if (i < data_quanta) begin
+          data_part[i*QUANT_W+:QUANT_W] = line[index*QUANT_W+:QUANT_W];
+        end
+      end
+      mask_part = {{(DATA_W - MASK_W) {1'b0}}, line[LINE_W+:MASK_W]} << (data_quanta * QUANT_W);
+      linearize = partial ? (data_part | mask_part) : data_part;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Queue
+  // --------------------------------------------------------------------------
+  wire                    fifo_push_valid;
+  wire                    fifo_push_ready;
+  wire                    fifo_pop_valid;
+  wire                    fifo_pop_ready;
+  wire [     ENTRY_W-1:0] fifo_pop_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Occupancy is not needed, the queue flags suffice
+  wire [FIFO_COUNT_W-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   REQ_HDR_W-1:0] fifo_hdr;
+  wire [   OWL_IDX_W-1:0] fifo_line;
+  wire                    fifo_needs_line;
+
+  // Slot state
+  reg  [PK_SLOT_ST_W-1:0] state_q           [0:PK_SLOTS-1];
+  reg  [   REQ_HDR_W-1:0] hdr_q             [0:PK_SLOTS-1];
+  reg  [   OWL_IDX_W-1:0] line_q            [0:PK_SLOTS-1];
+  reg  [      QLEN_W-1:0] len_q             [0:PK_SLOTS-1];
+  reg  [      QPOS_W-1:0] ncmin_q           [0:PK_SLOTS-1];
+  reg                     load_ptr_q;
+  reg                     head_ptr_q;
+
+  // Line read pipeline, data two cycles after the accepted request
+  reg                     read_pipe0_q;
+  reg                     read_pipe0_slot_q;
+  reg                     read_pipe1_q;
+  reg                     read_pipe1_slot_q;
+  reg                     line_free_q;
+  reg  [   OWL_IDX_W-1:0] line_idx_q;
+
+  wire [    PK_SLOTS-1:0] loadable;
+  wire                    target;
+  wire                    bypass;
+  wire                    pop_direct;
+  wire                    read_fire;
+  wire                    load_fire;
+  wire [   REQ_HDR_W-1:0] load_hdr;
+  wire [   OWL_IDX_W-1:0] load_line;
+  wire                    load_needs_line;
+  wire                    arrive;
+  wire                    drop_fire;
+  wire                    claim_fire;
+
+  assign fifo_hdr        = fifo_pop_data[REQ_HDR_W-1:0];
+  assign fifo_line       = fifo_pop_data[REQ_HDR_W+:OWL_IDX_W];
+  assign fifo_needs_line = needs_line(fifo_hdr[MQ_OPC_LSB+:MQ_OPC_W]);
+
+  // A slot takes a new entry when free or when the assembly stage reads its
+  // message for the last time in this cycle
+  genvar s;
+  generate
+    for (s = 0; s < PK_SLOTS; s = s + 1) begin : g_loadable
+      assign loadable[s] = (state_q[s] == SLOT_FREE) ||
+          ((state_q[s] == SLOT_CLAIMED) && release_valid && (release_slot == s));
+    end
+  endgenerate
+
+  assign target = load_ptr_q;
+
+  // Reads bypass the empty queue
+  assign bypass = in_valid && in_ready && !fifo_pop_valid && !needs_line(
+      in_hdr[MQ_OPC_LSB+:MQ_OPC_W]
+  ) && loadable[target];
+
+  assign fifo_push_valid = in_valid && accept_en && !bypass;
+  assign in_ready = accept_en && fifo_push_ready;
+
+  // Queue head to a slot
+  assign rd_valid = fifo_pop_valid && fifo_needs_line && loadable[target];
+  assign rd_line = fifo_line;
+  assign read_fire = rd_valid && rd_ready;
+  assign pop_direct = fifo_pop_valid && !fifo_needs_line && loadable[target];
+  assign fifo_pop_ready = read_fire || pop_direct;
+
+  assign load_fire = read_fire || pop_direct || bypass;
+  assign load_hdr = bypass ? in_hdr : fifo_hdr;
+  assign load_line = bypass ? in_line : fifo_line;
+  assign load_needs_line = !bypass && fifo_needs_line;
+
+  assign arrive = rd_data_valid && read_pipe1_q;
+  assign claim_fire = claim && head_ready;
+  assign drop_valid = drain && (state_q[head_ptr_q] == SLOT_READY);
+  assign drop_fire = drop_valid && drop_grant;
+
+  dsl_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(PK_REQ_FIFO)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fifo_push_valid),
+      .push_ready(fifo_push_ready),
+      .push_data ({in_line, in_hdr}),
+      .pop_valid (fifo_pop_valid),
+      .pop_ready (fifo_pop_ready),
+      .pop_data  (fifo_pop_data),
+      .count     (fifo_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Slot control
+  // --------------------------------------------------------------------------
+  integer k;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < PK_SLOTS; k = k + 1) begin
+        state_q[k] <= SLOT_FREE;
+      end
+      load_ptr_q        <= 1'b0;
+      head_ptr_q        <= 1'b0;
+      read_pipe0_q      <= 1'b0;
+      read_pipe0_slot_q <= 1'b0;
+      read_pipe1_q      <= 1'b0;
+      read_pipe1_slot_q <= 1'b0;
+      line_free_q       <= 1'b0;
+      line_idx_q        <= {OWL_IDX_W{1'b0}};
+    end else begin
+      // Release, then loss flush of claimed slots
+      for (k = 0; k < PK_SLOTS; k = k + 1) begin
+        if ((state_q[k] == SLOT_CLAIMED) && (flush || (release_valid && (release_slot == k[0])))) begin
+          state_q[k] <= SLOT_FREE;
+        end
+      end
+
+      // Line arrival
+      if (arrive) begin
+        state_q[read_pipe1_slot_q] <= SLOT_READY;
+      end
+
+      // Claim by the fill stage, or drop during clean-up
+      if (claim_fire || drop_fire) begin
+        state_q[head_ptr_q] <= drop_fire ? SLOT_FREE : SLOT_CLAIMED;
+        head_ptr_q          <= ~head_ptr_q;
+      end
+
+      // Load
+      if (load_fire) begin
+        state_q[target] <= load_needs_line ? SLOT_WAIT : SLOT_READY;
+        load_ptr_q      <= ~load_ptr_q;
+      end
+
+      read_pipe0_q      <= read_fire;
+      read_pipe0_slot_q <= target;
+      read_pipe1_q      <= read_pipe0_q;
+      read_pipe1_slot_q <= read_pipe0_slot_q;
+
+      line_free_q       <= arrive;
+      if (arrive) begin
+        line_idx_q <= line_q[read_pipe1_slot_q];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Slot contents
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (load_fire) begin
+      hdr_q[target]   <= load_hdr;
+      line_q[target]  <= load_line;
+      len_q[target]   <= load_hdr[MQ_LEN_LSB+:QLEN_W];
+      ncmin_q[target] <= no_complete_min(load_hdr[MQ_LEN_LSB+:QLEN_W]);
+    end
+  end
+
+  wire [MQ_OPC_W-1:0] arrive_opcode;
+  wire [  QLEN_W-1:0] arrive_len;
+  wire [         4:0] arrive_offset;
+
+  assign arrive_opcode = hdr_q[read_pipe1_slot_q][MQ_OPC_LSB+:MQ_OPC_W];
+  assign arrive_len    = len_q[read_pipe1_slot_q];
+  assign arrive_offset = hdr_q[read_pipe1_slot_q][RQ_ADDR_LSB+3+:5];
+
+  // Two staging lines in flops, one per slot, both read by the assembly
+  // stage in every cycle. Data quanta are zero for reads, so the placed
+  // stream ends with its message.
+  reg  [DATA_W-1:0] data0_q;
+  reg  [DATA_W-1:0] data1_q;
+  wire [DATA_W-1:0] arrive_data;
+
+  assign arrive_data = linearize(arrive_opcode, arrive_len, arrive_offset, rd_data);
+
+  always @(posedge clk) begin
+    if ((load_fire && !load_needs_line && !target) || (arrive && !read_pipe1_slot_q)) begin
+      data0_q <= (arrive && !read_pipe1_slot_q) ? arrive_data : {DATA_W{1'b0}};
+    end
+    if ((load_fire && !load_needs_line && target) || (arrive && read_pipe1_slot_q)) begin
+      data1_q <= (arrive && read_pipe1_slot_q) ? arrive_data : {DATA_W{1'b0}};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  // A line arriving in this cycle counts as staged, because the assembly
+  // stage reads the slot one cycle after the claim
+  assign head_ready = (state_q[head_ptr_q] == SLOT_READY) ||
+      ((state_q[head_ptr_q] == SLOT_WAIT) && arrive && (read_pipe1_slot_q == head_ptr_q));
+  assign head_len = len_q[head_ptr_q];
+  assign head_ncmin = ncmin_q[head_ptr_q];
+  assign head_slot = head_ptr_q;
+  assign head_tag = hdr_q[head_ptr_q][RQ_TAG_LSB+:TAG_W];
+  assign head_write = is_write(
+      hdr_q[head_ptr_q][MQ_OPC_LSB+:MQ_OPC_W], hdr_q[head_ptr_q][RQ_ATOP_LSB+4+:2]
+  );
+  assign drop_tag = head_tag;
+  assign drop_write = head_write;
+
+  assign slot0_stream = {data0_q, hdr_q[0]};
+  assign slot1_stream = {data1_q, hdr_q[1]};
+
+  assign line_free = line_free_q;
+  assign line_idx = line_idx_q;
+
+  assign empty = !fifo_pop_valid && (state_q[0] == SLOT_FREE) && (state_q[1] == SLOT_FREE) &&
+      !read_pipe0_q && !read_pipe1_q;
+
+endmodule
