@@ -1,0 +1,244 @@
+// ============================================================================
+// dsl_ob_axi_chk.sv : assertions for dsl_ob_axi
+// ============================================================================
+
+module dsl_ob_axi_chk (
+    input logic          clk,
+    input logic          rst_n,
+    // AXI port
+    input logic          awvalid,
+    input logic          awready,
+    input logic [   7:0] awlen,
+    input logic          wvalid,
+    input logic          wready,
+    input logic          wlast,
+    input logic          arvalid,
+    input logic          arready,
+    input logic          rvalid,
+    input logic          rready,
+    input logic [1034:0] r_payload,
+    input logic          bvalid,
+    input logic          bready,
+    input logic [   9:0] b_payload,
+    // Pieces
+    input logic          pc_valid,
+    input logic          pc_ready,
+    input logic [ 129:0] pc_payload,
+    input logic          pc_write,
+    input logic          pc_atomic,
+    input logic [  47:0] pc_addr,
+    input logic [   7:0] pc_nbm1,
+    input logic [   5:0] pc_line,
+    input logic [   1:0] pc_err,
+    input logic          pc_last,
+    input logic [   7:0] pc_wrap_mask,
+    // Lines and SRAM port
+    input logic          trk_free,
+    input logic [   5:0] trk_idx,
+    input logic          pack_free,
+    input logic [   5:0] pack_idx,
+    input logic          rd_valid,
+    input logic          rd_ready,
+    input logic          rd_data_valid,
+    input logic [  63:0] free_map,
+    input logic          res_valid,
+    input logic [   5:0] res_line,
+    input logic          ram_write,
+    // Write assembly
+    input logic          go,
+    input logic          ctx_valid,
+    input logic [   2:0] wq_space,
+    input logic [   2:0] wq_count,
+    input logic          wq_push_valid,
+    input logic          wq_push_ready,
+    input logic          desc_push_valid,
+    input logic          desc_push_ready,
+    // Events
+    input logic          evt_decerr,
+    input logic          evt_slverr
+);
+
+  localparam int WQ_DEPTH = 4;
+
+  // State is random until the first reset, so checks start after it
+  logic armed = 1'b0;
+
+  always @(negedge rst_n) armed <= 1'b1;
+
+  default disable iff (!rst_n || !armed);
+
+  // --------------------------------------------------------------------------
+  // Output handshakes
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) pc_valid && !pc_ready |=> pc_valid && $stable(pc_payload))
+  else $error("dsl_ob_axi: piece dropped or changed while stalled");
+
+  assert property (@(posedge clk) rvalid && !rready |=> rvalid && $stable(r_payload))
+  else $error("dsl_ob_axi: R dropped or changed while stalled");
+
+  assert property (@(posedge clk) bvalid && !bready |=> bvalid && $stable(b_payload))
+  else $error("dsl_ob_axi: B dropped or changed while stalled");
+
+  // --------------------------------------------------------------------------
+  // AXI manager behaviour the unit relies on
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) awvalid && !awready |=> awvalid)
+  else $error("dsl_ob_axi: AWVALID withdrawn");
+  assert property (@(posedge clk) wvalid && !wready |=> wvalid)
+  else $error("dsl_ob_axi: WVALID withdrawn");
+  assert property (@(posedge clk) arvalid && !arready |=> arvalid)
+  else $error("dsl_ob_axi: ARVALID withdrawn");
+
+  // Nothing is accepted while in reset
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |-> !awready && !wready && !arready)
+  else $error("dsl_ob_axi: AXI input ready during reset");
+
+  // WLAST against AWLEN. W may lead AW, so both sides queue up.
+  logic [7:0] aw_lens [$];
+  logic       w_lasts [$];
+  int         w_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_lens.delete();
+      w_lasts.delete();
+      w_count = 0;
+    end else begin
+      if (awvalid && awready) aw_lens.push_back(awlen);
+      if (wvalid && wready) w_lasts.push_back(wlast);
+      while (aw_lens.size() > 0 && w_lasts.size() > 0) begin
+        if (w_count == int'(aw_lens[0])) begin
+          assert (w_lasts[0])
+          else $error("dsl_ob_axi: WLAST missing on beat %0d", w_count);
+          void'(aw_lens.pop_front());
+          w_count = 0;
+        end else begin
+          assert (!w_lasts[0])
+          else $error("dsl_ob_axi: WLAST early on beat %0d of %0d", w_count, aw_lens[0] + 1);
+          w_count++;
+        end
+        void'(w_lasts.pop_front());
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outbound write SRAM port
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) ram_write |-> !rd_ready)
+  else $error("dsl_ob_axi: packer read offered during a line write");
+
+  assert property (@(posedge clk) rd_data_valid == $past(rd_valid && rd_ready, 2))
+  else $error("dsl_ob_axi: read data not exactly two cycles after the request");
+
+  // --------------------------------------------------------------------------
+  // Line map
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) res_valid |-> !free_map[res_line])
+  else $error("dsl_ob_axi: reserved line %0d still marked free", res_line);
+
+  assert property (@(posedge clk)
+                   trk_free |-> !free_map[trk_idx] && !(res_valid && res_line == trk_idx))
+  else $error("dsl_ob_axi: tracker frees line %0d that is not in use", trk_idx);
+
+  assert property (@(posedge clk)
+                   pack_free |-> !free_map[pack_idx] && !(res_valid && res_line == pack_idx))
+  else $error("dsl_ob_axi: packer frees line %0d that is not in use", pack_idx);
+
+  assert property (@(posedge clk) trk_free && pack_free |-> trk_idx != pack_idx)
+  else $error("dsl_ob_axi: line %0d freed twice in one cycle", trk_idx);
+
+  assert property (@(posedge clk) pc_valid && pc_write && pc_err == 2'd0 |-> !free_map[pc_line])
+  else $error("dsl_ob_axi: write piece carries free line %0d", pc_line);
+
+  // --------------------------------------------------------------------------
+  // Write assembly and queues
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) go == (ctx_valid && res_valid && wq_space != 3'd0))
+  else $error("dsl_ob_axi: W enable out of step with its conditions");
+
+  assert property (@(posedge clk) int'(wq_space) + int'(wq_count) + int'(wq_push_valid) == WQ_DEPTH)
+  else
+    $error(
+        "dsl_ob_axi: write queue space %0d, count %0d, push %0b", wq_space, wq_count, wq_push_valid
+    );
+
+  assert property (@(posedge clk) wq_push_valid |-> wq_push_ready)
+  else $error("dsl_ob_axi: write piece pushed into a full queue");
+
+  // --------------------------------------------------------------------------
+  // Piece fields
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk)
+                   pc_valid && pc_err == 2'd0 && !pc_atomic |->
+                   {1'b0, pc_addr[7:0]} + {1'b0, pc_nbm1} <= 9'd255)
+  else $error("dsl_ob_axi: piece %0h + %0d crosses a 256-byte block", pc_addr, pc_nbm1);
+
+  assert property (@(posedge clk) pc_valid |-> ((pc_wrap_mask + 8'd1) & pc_wrap_mask) == 8'd0)
+  else $error("dsl_ob_axi: wrap mask %0h is not a container mask", pc_wrap_mask);
+
+  assert property (@(posedge clk) pc_valid && pc_err != 2'd0 |-> pc_last)
+  else $error("dsl_ob_axi: error piece is not the last of its burst");
+
+  assert property (@(posedge clk) pc_valid |-> pc_err != 2'd1)
+  else $error("dsl_ob_axi: piece with EXOKAY status");
+
+  assert property (@(posedge clk) !(evt_decerr && evt_slverr))
+  else $error("dsl_ob_axi: two error events in one cycle");
+
+  // The descriptor FIFO is pushed only when it has room
+  assert property (@(posedge clk) desc_push_valid && !desc_push_ready |=> desc_push_valid)
+  else $error("dsl_ob_axi: write piece descriptor withdrawn");
+
+endmodule
+
+bind dsl_ob_axi dsl_ob_axi_chk u_dsl_ob_axi_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .awvalid        (s_axi_awvalid),
+    .awready        (s_axi_awready),
+    .awlen          (s_axi_awlen),
+    .wvalid         (s_axi_wvalid),
+    .wready         (s_axi_wready),
+    .wlast          (s_axi_wlast),
+    .arvalid        (s_axi_arvalid),
+    .arready        (s_axi_arready),
+    .rvalid         (s_axi_rvalid),
+    .rready         (s_axi_rready),
+    .r_payload      ({s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}),
+    .bvalid         (s_axi_bvalid),
+    .bready         (s_axi_bready),
+    .b_payload      ({s_axi_bid, s_axi_bresp}),
+    .pc_valid       (axi_trk_pc_valid),
+    .pc_ready       (axi_trk_pc_ready),
+    .pc_payload     (pc_out_piece),
+    .pc_write       (axi_trk_pc_write),
+    .pc_atomic      (axi_trk_pc_atomic),
+    .pc_addr        (axi_trk_pc_addr),
+    .pc_nbm1        (axi_trk_pc_nbm1),
+    .pc_line        (axi_trk_pc_line),
+    .pc_err         (axi_trk_pc_err),
+    .pc_last        (axi_trk_pc_last),
+    .pc_wrap_mask   (axi_trk_pc_wrap_mask),
+    .trk_free       (trk_axi_line_free),
+    .trk_idx        (trk_axi_line_idx),
+    .pack_free      (pack_axi_line_free),
+    .pack_idx       (pack_axi_line_idx),
+    .rd_valid       (pack_axi_rd_valid),
+    .rd_ready       (pack_axi_rd_ready),
+    .rd_data_valid  (axi_pack_rd_data_valid),
+    .free_map       (u_wbuf.free_map_q),
+    .res_valid      (u_wbuf.res_valid_q),
+    .res_line       (u_wbuf.res_line_q),
+    .ram_write      (u_wbuf.done_write_q),
+    .go             (u_wbuf.go_q),
+    .ctx_valid      (u_wbuf.ctx_valid_q),
+    .wq_space       (u_wbuf.wq_space_q),
+    .wq_count       (u_wbuf.wq_count),
+    .wq_push_valid  (u_wbuf.done_valid_q),
+    .wq_push_ready  (u_wbuf.wq_push_ready),
+    .desc_push_valid(aw_piece_valid),
+    .desc_push_ready(aw_piece_ready),
+    .evt_decerr     (axi_evt_decerr),
+    .evt_slverr     (axi_evt_slverr)
+);
