@@ -171,9 +171,14 @@ module dsl_ob_trk (
   wire [AXI_ATOP_W-1:0] s1_atop = s1[PC_ATOP_LSB+:AXI_ATOP_W];
   wire [    ADDR_W-1:0] s1_addr = s1[PC_ADDR_LSB+:ADDR_W];
   wire [           7:0] s1_nbm1 = s1[PC_NBM1_LSB+:8];
+  // Atomic data covers its whole container, which AtomicCompare may address
+  // at its upper half, so the span starts at the container base
+  wire [           2:0] s1_size = s1[PC_SIZE_LSB+:3];
+  wire [           2:0] s1_lane_keep = s1_atomic ? ~((3'd1 << s1_size) - 3'd1) : 3'b111;
+  wire [           2:0] s1_lane = s1_addr[2:0] & s1_lane_keep;
   // Low bits of the span are the byte offset in the last quantum
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [           8:0] s1_span = {1'b0, s1_nbm1} + {6'd0, s1_addr[2:0]} + 9'd8;
+  wire [           8:0] s1_span = {1'b0, s1_nbm1} + {6'd0, s1_lane} + 9'd8;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [      NQ_W-1:0] s1_nq = s1_span[8:3];
   reg  [  MQ_OPC_W-1:0] s1_opc;

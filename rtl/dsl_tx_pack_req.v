@@ -280,7 +280,13 @@ module dsl_tx_pack_req (
 
   assign arrive_opcode = hdr_q[read_pipe1_slot_q][MQ_OPC_LSB+:MQ_OPC_W];
   assign arrive_len    = len_q[read_pipe1_slot_q];
-  assign arrive_offset = hdr_q[read_pipe1_slot_q][RQ_ADDR_LSB+3+:5];
+  // Atomic data starts at the container base, not at the address
+  wire [4:0] arrive_addr = hdr_q[read_pipe1_slot_q][RQ_ADDR_LSB+3+:5];
+  wire [2:0] arrive_size = hdr_q[read_pipe1_slot_q][RQ_SIZE_LSB+:3];
+  wire [2:0] arrive_shift = (arrive_size > 3'd3) ? (arrive_size - 3'd3) : 3'd0;
+  wire [4:0] arrive_keep = (arrive_opcode == OPC_ATM) ? (5'h1f << arrive_shift) : 5'h1f;
+
+  assign arrive_offset = arrive_addr & arrive_keep;
 
   // Two staging lines in flops, one per slot, both read by the assembly
   // stage in every cycle. Data quanta are zero for reads, so the placed
