@@ -785,14 +785,16 @@ Loss, attach and detach
 
 A loss is declared on any of the following conditions:
 
-* 1,024 consecutive cycles without a CRC-good flit, counted in UP, and in RETRAIN while
+* 1,024 consecutive cycles without a CRC-good flit, counted in PARAM, UP, and RETRAIN while
   pcs_locked is high,
 * RETRAIN_TMO expiry,
 * LINK_CTRL.EN cleared in UP or RETRAIN,
 * a PARAM flit with a new sender epoch received in UP or RETRAIN.
 
 pcs_locked falling in PARAM is not a loss. It returns the link to WAIT_PCS without an event, and
-the next entry to PARAM takes a new epoch. A loss from UP or RETRAIN moves the link to WAIT_PCS
+the next entry to PARAM takes a new epoch. The loss limit reached in PARAM also returns the link
+to WAIT_PCS without a detach event, so a side whose peer restarted re-enters PARAM with a new
+epoch. PARAM_INTERVAL must therefore be below 1,024. A loss from UP or RETRAIN moves the link to WAIT_PCS
 (or DISABLED) and is a detach event. Entering UP from PARAM is an attach event. Both events are
 counted and can raise irq.
 

@@ -477,6 +477,7 @@ module dsl_top (
       .pcs_tx_valid        (pcs_tx_valid),
       .pcs_tx_ready        (pcs_tx_ready),
       .pcs_tx_flit         (pcs_tx_flit),
+      .pcs_locked          (pcs_locked),
       .rply_evt_replay     (rply_evt_replay),
       .rply_evt_retrain    (rply_evt_retrain)
   );
@@ -487,7 +488,8 @@ module dsl_top (
       .pcs_rx_valid      (pcs_rx_valid),
       .pcs_rx_flit       (pcs_rx_flit),
       .pcs_rx_uncorr     (pcs_rx_uncorr),
-      .lnk_up            (lnk_up),
+      .pcs_locked        (pcs_locked),
+      .lnk_state         (lnk_state),
       .lnk_loss          (lnk_loss),
       .lnk_epoch         (lnk_epoch),
       .lnk_peer_epoch    (lnk_peer_epoch),

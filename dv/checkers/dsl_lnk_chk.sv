@@ -1,0 +1,130 @@
+// ============================================================================
+// dsl_lnk_chk.sv : assertions for dsl_lnk
+// ============================================================================
+
+module dsl_lnk_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         pcs_enable,
+    input logic         pcs_retrain,
+    input logic [  2:0] lnk_state,
+    input logic         lnk_up,
+    input logic         lnk_loss,
+    input logic         lnk_attach,
+    input logic         lnk_detach,
+    input logic         lnk_resume,
+    input logic [  7:0] lnk_epoch,
+    input logic         lnk_rply_ctrl_valid,
+    input logic         lnk_rply_ctrl_ready,
+    input logic [959:0] lnk_rply_ctrl_body,
+    input logic         lnk_crd_capture,
+    input logic         lnk_crd_peer_valid,
+    input logic         quiet_done
+);
+
+  // Checks start one cycle after the first reset. The reset record is a
+  // queue because it starts empty, while a flag would start random.
+  logic reset_seen[$];
+  logic active_q;
+  logic checking;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      if (reset_seen.size() == 0) begin
+        reset_seen.push_back(1'b1);
+      end
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign checking = active_q && (reset_seen.size() != 0);
+
+  localparam logic [2:0] LST_DISABLED = 3'd0;
+  localparam logic [2:0] LST_PARAM = 3'd2;
+  localparam logic [2:0] LST_UP = 3'd3;
+  localparam logic [2:0] LST_RETRAIN = 3'd4;
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   lnk_rply_ctrl_valid && !lnk_rply_ctrl_ready |=>
+                   lnk_rply_ctrl_valid && $stable(
+      lnk_rply_ctrl_body
+  ))
+  else $error("dsl_lnk: CTRL flit withdrawn or changed while waiting for ready");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_state <= LST_RETRAIN)
+  else $error("dsl_lnk: unknown state %0d", lnk_state);
+
+  assert property (@(posedge clk) disable iff (!checking) pcs_enable == (lnk_state != LST_DISABLED))
+  else $error("dsl_lnk: pcs_enable does not follow the state");
+
+  assert property (@(posedge clk) disable iff (!checking) pcs_retrain |-> lnk_state == LST_RETRAIN)
+  else $error("dsl_lnk: pcs_retrain outside RETRAIN");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   lnk_up |-> lnk_state == LST_UP || lnk_state == LST_RETRAIN)
+  else $error("dsl_lnk: lnk_up outside UP and RETRAIN");
+
+  assert property (@(posedge clk) disable iff (!checking) $rose(lnk_up) |-> lnk_state == LST_UP)
+  else $error("dsl_lnk: session established outside UP");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_attach |-> lnk_state == LST_UP && $past(
+      lnk_state
+  ) == LST_PARAM)
+  else $error("dsl_lnk: attach without the PARAM to UP transition");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_resume |-> lnk_state == LST_UP && $past(
+      lnk_state
+  ) == LST_RETRAIN)
+  else $error("dsl_lnk: resume without the RETRAIN to UP transition");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_detach |-> lnk_loss && ($past(
+      lnk_state
+  ) == LST_UP || $past(
+      lnk_state
+  ) == LST_RETRAIN))
+  else $error("dsl_lnk: detach without leaving UP or RETRAIN");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_crd_peer_valid |-> lnk_attach)
+  else $error("dsl_lnk: peer advertisement outside the attach");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   lnk_crd_capture |-> lnk_state == LST_PARAM && $past(
+      lnk_state
+  ) != LST_PARAM)
+  else $error("dsl_lnk: capture outside the PARAM entry");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_state >= LST_PARAM |-> lnk_epoch != 8'd0)
+  else $error("dsl_lnk: no epoch in PARAM, UP or RETRAIN");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_rply_ctrl_valid |-> quiet_done)
+  else $error("dsl_lnk: CTRL flit inside the quiet period after reset");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_loss |=> !lnk_loss)
+  else $error("dsl_lnk: lnk_loss longer than one cycle");
+
+  cover property (@(posedge clk) lnk_resume);
+  cover property (@(posedge clk) lnk_detach);
+
+endmodule
+
+bind dsl_lnk dsl_lnk_chk u_dsl_lnk_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .pcs_enable         (pcs_enable),
+    .pcs_retrain        (pcs_retrain),
+    .lnk_state          (lnk_state),
+    .lnk_up             (lnk_up),
+    .lnk_loss           (lnk_loss),
+    .lnk_attach         (lnk_attach),
+    .lnk_detach         (lnk_detach),
+    .lnk_resume         (lnk_resume),
+    .lnk_epoch          (lnk_epoch),
+    .lnk_rply_ctrl_valid(lnk_rply_ctrl_valid),
+    .lnk_rply_ctrl_ready(lnk_rply_ctrl_ready),
+    .lnk_rply_ctrl_body (lnk_rply_ctrl_body),
+    .lnk_crd_capture    (lnk_crd_capture),
+    .lnk_crd_peer_valid (lnk_crd_peer_valid),
+    .quiet_done         (quiet_done_q)
+);

@@ -1,0 +1,185 @@
+// ============================================================================
+// dsl_tx_rply_chk.sv : assertions for dsl_tx_rply
+// ============================================================================
+
+module dsl_tx_rply_chk (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          lnk_up,
+    input logic          lnk_loss,
+    input logic          pcs_tx_valid,
+    input logic          pcs_tx_ready,
+    input logic [1023:0] pcs_tx_flit,
+    input logic          pack_rply_valid,
+    input logic          pack_rply_ready,
+    input logic          lnk_rply_ctrl_valid,
+    input logic          lnk_rply_ctrl_ready,
+    // Internal state
+    input logic [   9:0] next_seq,
+    input logic [   9:0] ack_seq,
+    input logic [   9:0] read_seq,
+    input logic          rply_active,
+    input logic          retrain_req,
+    input logic          state_up,
+    input logic          locked,
+    input logic          sel_new,
+    input logic          sel_rply,
+    input logic          sel_any,
+    input logic          s0_valid,
+    input logic          s0_rply,
+    input logic [   9:0] s0_seq,
+    input logic [   9:0] ram_seq,
+    input logic          crc_s1,
+    input logic          crc_s2,
+    input logic          crc_valid,
+    input logic          fifo_push_ready,
+    input logic [   2:0] fifo_count,
+    input logic [   2:0] occ
+);
+
+  // Checks start one cycle after the first reset. The reset record is a
+  // queue because it starts empty, while a flag would start random.
+  logic reset_seen[$];
+  logic active_q;
+  logic checking;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      if (reset_seen.size() == 0) begin
+        reset_seen.push_back(1'b1);
+      end
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign checking = active_q && (reset_seen.size() != 0);
+
+  localparam logic [9:0] WINDOW = 10'd256;
+  localparam logic [2:0] DEPTH = 3'd5;
+
+  logic [9:0] outstanding;
+  logic [9:0] read_dist;
+
+  assign outstanding = next_seq - ack_seq;
+  assign read_dist   = read_seq - ack_seq;
+
+  // --------------------------------------------------------------------------
+  // PCS transmit handshake
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!checking)
+                   pcs_tx_valid && !pcs_tx_ready |=> pcs_tx_valid && $stable(
+      pcs_tx_flit
+  ))
+  else $error("dsl_tx_rply: flit withdrawn or changed while waiting for pcs_tx_ready");
+
+  // --------------------------------------------------------------------------
+  // Window and replay pointers
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!checking) outstanding <= WINDOW)
+  else $error("dsl_tx_rply: %0d flits unacknowledged, above the window", outstanding);
+
+  assert property (@(posedge clk) disable iff (!checking) sel_new |-> outstanding < WINDOW)
+  else $error("dsl_tx_rply: replay entry overwritten while unacknowledged");
+
+  assert property (@(posedge clk) disable iff (!checking) rply_active |-> read_dist < outstanding)
+  else $error("dsl_tx_rply: replay read pointer outside the window");
+
+  assert property (@(posedge clk) disable iff (!checking) sel_rply |-> rply_active && read_dist < outstanding)
+  else $error("dsl_tx_rply: acknowledged or freed entry replayed");
+
+  assert property (@(posedge clk) disable iff (!checking) retrain_req |-> !rply_active)
+  else $error("dsl_tx_rply: replay active while a retrain is requested");
+
+  assert property (@(posedge clk) disable iff (!checking) s0_valid && s0_rply |-> ram_seq == s0_seq)
+  else $error("dsl_tx_rply: replay SRAM returned the entry of seq %0d for %0d", ram_seq, s0_seq);
+
+  // Go-back-N: a replay selection follows the previous DATA selection or
+  // starts a round at the oldest unacknowledged flit
+  logic [9:0] last_data;
+  logic       last_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid <= 1'b0;
+    end else if (lnk_loss) begin
+      last_valid <= 1'b0;
+    end else if (sel_new) begin
+      last_valid <= 1'b1;
+      last_data  <= next_seq;
+    end else if (sel_rply) begin
+      last_valid <= 1'b1;
+      last_data  <= read_seq;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   sel_new && last_valid |-> next_seq == last_data + 10'd1 || !rply_active)
+  else $error("dsl_tx_rply: new DATA out of sequence");
+
+  // --------------------------------------------------------------------------
+  // DATA only in UP with the peer known UP and no retrain pending
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!checking)
+                   sel_new || sel_rply |-> lnk_up && state_up && locked && !retrain_req)
+  else $error("dsl_tx_rply: DATA selected while the link does not allow it");
+
+  assert property (@(posedge clk) disable iff (!checking) pack_rply_ready |-> lnk_up && state_up)
+  else $error("dsl_tx_rply: body accepted while the link does not allow DATA");
+
+  // --------------------------------------------------------------------------
+  // Credit-gated pipeline and output FIFO
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!checking)
+                   occ == 3'(s0_valid) + 3'(crc_s1) + 3'(crc_s2) + fifo_count)
+  else $error("dsl_tx_rply: credit count %0d differs from the flits in flight", occ);
+
+  assert property (@(posedge clk) disable iff (!checking) occ <= DEPTH)
+  else $error("dsl_tx_rply: more flits in flight than FIFO entries");
+
+  assert property (@(posedge clk) disable iff (!checking) crc_valid |-> fifo_push_ready)
+  else $error("dsl_tx_rply: output FIFO overflow");
+
+  assert property (@(posedge clk) disable iff (!checking) sel_any |-> occ < DEPTH)
+  else $error("dsl_tx_rply: flit selected without a FIFO credit");
+
+  cover property (@(posedge clk) sel_rply && sel_any);
+  cover property (@(posedge clk) outstanding == WINDOW);
+  cover property (@(posedge clk) sel_new && next_seq == 10'd1023);
+
+endmodule
+
+bind dsl_tx_rply dsl_tx_rply_chk u_dsl_tx_rply_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .lnk_up             (lnk_up),
+    .lnk_loss           (lnk_loss),
+    .pcs_tx_valid       (pcs_tx_valid),
+    .pcs_tx_ready       (pcs_tx_ready),
+    .pcs_tx_flit        (pcs_tx_flit),
+    .pack_rply_valid    (pack_rply_valid),
+    .pack_rply_ready    (pack_rply_ready),
+    .lnk_rply_ctrl_valid(lnk_rply_ctrl_valid),
+    .lnk_rply_ctrl_ready(lnk_rply_ctrl_ready),
+    .next_seq           (next_seq_q),
+    .ack_seq            (ack_seq_q),
+    .read_seq           (read_seq_q),
+    .rply_active        (rply_active_q),
+    .retrain_req        (retrain_req_q),
+    .state_up           (state_up_q),
+    .locked             (locked_q),
+    .sel_new            (sel_new),
+    .sel_rply           (sel_rply),
+    .sel_any            (sel_any),
+    .s0_valid           (s0_valid_q),
+    .s0_rply            (s0_rply_q),
+    .s0_seq             (s0_seq_q),
+    .ram_seq            (ram_rdata[979:970]),
+    .crc_s1             (u_crc.valid_s1),
+    .crc_s2             (u_crc.valid_s2),
+    .crc_valid          (crc_valid),
+    .fifo_push_ready    (fifo_push_ready),
+    .fifo_count         (fifo_count),
+    .occ                (occ_q)
+);

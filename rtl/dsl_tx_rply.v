@@ -1,0 +1,444 @@
+// ============================================================================
+// dsl_tx_rply.v : sequence numbers, replay buffer, header and CRC
+// ============================================================================
+
+module dsl_tx_rply (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [  15:0] cfg_replay_tmo,
+    input  wire [   3:0] cfg_retrain_limit,
+    input  wire [   7:0] cfg_ack_count,
+    input  wire [   7:0] cfg_ack_timer,
+    input  wire          lnk_up,
+    input  wire          lnk_loss,
+    input  wire          lnk_resume,
+    input  wire [  63:0] lnk_ctrl_q0,
+    input  wire          lnk_rply_ctrl_valid,
+    output wire          lnk_rply_ctrl_ready,
+    input  wire [ 959:0] lnk_rply_ctrl_body,
+    output wire          rply_lnk_retrain_req,
+    input  wire          pack_rply_valid,
+    output wire          pack_rply_ready,
+    input  wire [ 959:0] pack_rply_body,
+    input  wire [   1:0] pack_rply_cvc,
+    input  wire [   7:0] pack_rply_ccnt,
+    input  wire          chk_rply_ack_valid,
+    input  wire [   9:0] chk_rply_ack_seq,
+    input  wire          chk_rply_nak,
+    input  wire [   9:0] chk_rply_rx_ack,
+    input  wire          chk_rply_nak_req,
+    input  wire          chk_rply_ack_req,
+    input  wire          pcs_locked,
+    output wire          pcs_tx_valid,
+    input  wire          pcs_tx_ready,
+    output wire [1023:0] pcs_tx_flit,
+    output wire          rply_evt_replay,
+    output wire          rply_evt_retrain
+);
+
+  // Shared table, most entries unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Output FIFO depth. The select stage, two CRC stages and one FIFO entry
+  // in flight at full rate take four credits, so a fifth keeps the rate.
+  localparam integer OUT_DEPTH = 5;
+  localparam integer OCC_W = 3;
+  localparam [OCC_W-1:0] OCC_LIMIT = OUT_DEPTH[OCC_W-1:0];
+
+  localparam integer TMR_W = 16;
+  localparam integer KEEP_W = 9;
+  localparam integer AGE_W = 8;
+  localparam integer FAIL_W = 4;
+
+  // Replay SRAM word: body, credit field and the sequence number
+  localparam integer RW_CVC_LSB = BODY_W;
+  localparam integer RW_CCNT_LSB = RW_CVC_LSB + VC_W;
+  localparam integer RW_SEQ_LSB = RW_CCNT_LSB + CCNT_W;
+  localparam integer RW_USED = RW_SEQ_LSB + SEQ_W;
+  localparam integer RW_COLS = FLIT_W / 256;
+
+  localparam [SEQ_W-1:0] SEQ_LAST = SEQ_MOD[SEQ_W-1:0] - 1'b1;
+  localparam [SEQ_W-1:0] WINDOW_SEQ = RPLY_DEPTH[SEQ_W-1:0];
+  localparam [KEEP_W-1:0] KEEP_LIMIT = KEEPALIVE_IDLE[KEEP_W-1:0];
+
+  // ==========================================================================
+  // Registered inputs
+  // ==========================================================================
+  reg locked_q;
+  reg state_up_q;
+  reg ctrl_seen_q;
+  reg tx_hold_q;
+
+  // ==========================================================================
+  // Pointers and replay control
+  // ==========================================================================
+  reg [SEQ_W-1:0] next_seq_q;
+  reg [SEQ_W-1:0] ack_seq_q;
+  reg [SEQ_W-1:0] read_seq_q;
+  reg rply_active_q;
+  reg [FAIL_W-1:0] rply_fails_q;
+  reg retrain_req_q;
+
+  reg ack_valid_q;
+  reg [SEQ_W-1:0] ack_value_q;
+  reg ack_nak_q;
+
+  reg [TMR_W-1:0] tmr_q;
+  reg tmr_expire_q;
+
+  // Ack and keepalive scheduling
+  reg nak_pend_q;
+  reg ack_req_q;
+  reg [SEQ_W-1:0] ack_last_q;
+  reg [AGE_W-1:0] ack_age_q;
+  reg ack_force_q;
+  reg [KEEP_W-1:0] keep_q;
+  reg [OCC_W-1:0] occ_q;
+
+  reg evt_replay_q;
+  reg evt_retrain_q;
+
+  // ==========================================================================
+  // Select stage
+  // ==========================================================================
+  wire [SEQ_W-1:0] outstanding = next_seq_q - ack_seq_q;
+  wire window_full = (outstanding >= WINDOW_SEQ);
+  wire credit_ok = (occ_q < OCC_LIMIT);
+  wire own_ok = lnk_up & locked_q;
+  wire data_ok = own_ok & state_up_q & ~retrain_req_q;
+
+  wire nak_first = nak_pend_q & own_ok;
+  wire urgent = nak_first | ctrl_seen_q;
+  wire rply_go = rply_active_q & data_ok;
+
+  reg s0_valid_q;
+  wire ack_dirty = (chk_rply_rx_ack != ack_last_q) | ack_req_q;
+  wire ack_forced = ack_force_q & own_ok & ~s0_valid_q;
+  wire keep_due = keep_q[KEEP_W-1] & (occ_q == {OCC_W{1'b0}}) & own_ok;
+
+  wire new_ok = credit_ok & ~urgent & ~rply_active_q & data_ok & ~window_full & ~ack_forced;
+
+  wire sel_nak = credit_ok & nak_first;
+  wire sel_ctrl = credit_ok & ~nak_first & ctrl_seen_q & lnk_rply_ctrl_valid;
+  wire sel_rply = credit_ok & ~urgent & rply_go;
+  wire sel_ackf = credit_ok & ~urgent & ~rply_go & ack_forced;
+  wire sel_new = new_ok & pack_rply_valid;
+  wire sel_idle = credit_ok & ~urgent & ~rply_go & ~ack_forced & ~sel_new & own_ok &
+                  ((~s0_valid_q & ack_dirty) | keep_due);
+  wire sel_own = sel_nak | sel_ackf | sel_idle;
+  wire sel_any = sel_own | sel_ctrl | sel_rply | sel_new;
+
+  assign lnk_rply_ctrl_ready = credit_ok & ~nak_first & ctrl_seen_q;
+  assign pack_rply_ready = new_ok;
+
+  // --------------------------------------------------------------------------
+  // Replay SRAM, written by new DATA and read by replay, never both
+  // --------------------------------------------------------------------------
+  wire [FLIT_W-1:0] ram_wdata;
+  wire [FLIT_W-1:0] ram_rdata;
+
+  assign ram_wdata = {
+    {(FLIT_W - RW_USED) {1'b0}}, next_seq_q, pack_rply_ccnt, pack_rply_cvc, pack_rply_body
+  };
+
+  dsl_ram_1p #(
+      .WIDTH    (FLIT_W),
+      .DEPTH    (RPLY_DEPTH),
+      .COL_WIDTH(256),
+      .MACRO    ("fakeram7_256x256")
+  ) u_ram (
+      .clk   (clk),
+      .en    (sel_new | sel_rply),
+      .we    (sel_new),
+      .addr  (sel_new ? next_seq_q[RPLY_IDX_W-1:0] : read_seq_q[RPLY_IDX_W-1:0]),
+      .col_we({RW_COLS{1'b1}}),
+      .wdata (ram_wdata),
+      .rdata (ram_rdata)
+  );
+
+  // --------------------------------------------------------------------------
+  // Select register
+  // --------------------------------------------------------------------------
+  reg s0_kind_q;
+  reg s0_rply_q;
+  reg s0_nak_q;
+  reg [SEQ_W-1:0] s0_seq_q;
+  reg [VC_W-1:0] s0_cvc_q;
+  reg [CCNT_W-1:0] s0_ccnt_q;
+  reg [BODY_W-1:0] s0_body_q;
+
+  wire [QUANT_W-1:0] idle_q0 = {lnk_ctrl_q0[QUANT_W-1:CQ_TYPE_LSB+4], CTRL_IDLE};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_valid_q <= 1'b0;
+    end else begin
+      s0_valid_q <= sel_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sel_any) begin
+      s0_kind_q <= ~(sel_new | sel_rply);
+      s0_rply_q <= sel_rply;
+      s0_nak_q  <= sel_nak;
+      s0_seq_q  <= sel_rply ? read_seq_q : sel_new ? next_seq_q : {SEQ_W{1'b0}};
+      s0_cvc_q  <= sel_new ? pack_rply_cvc : {VC_W{1'b0}};
+      s0_ccnt_q <= sel_new ? pack_rply_ccnt : {CCNT_W{1'b0}};
+    end
+    if (sel_new) begin
+      s0_body_q <= pack_rply_body;
+    end else if (sel_ctrl) begin
+      s0_body_q <= lnk_rply_ctrl_body;
+    end else if (sel_own) begin
+      s0_body_q <= {{(BODY_W - QUANT_W) {1'b0}}, idle_q0};
+    end
+  end
+
+  // ==========================================================================
+  // Header insertion and CRC
+  // ==========================================================================
+  // The ack goes into the header here, one stage after the select, so a
+  // replayed flit and every CTRL flit carry the ack of this cycle.
+  wire [BODY_W-1:0] ins_body = s0_rply_q ? ram_rdata[BODY_W-1:0] : s0_body_q;
+  wire [VC_W-1:0] ins_cvc = s0_rply_q ? ram_rdata[RW_CVC_LSB+:VC_W] : s0_cvc_q;
+  wire [CCNT_W-1:0] ins_ccnt = s0_rply_q ? ram_rdata[RW_CCNT_LSB+:CCNT_W] : s0_ccnt_q;
+  wire [HDR_W-1:0] ins_hdr = {ins_ccnt, ins_cvc, s0_nak_q, chk_rply_rx_ack, s0_seq_q, s0_kind_q};
+
+  wire crc_valid;
+  wire [CRC_W-1:0] crc_value;
+  wire [CRC_DATA_W-1:0] crc_flit;
+
+  dsl_crc32 #(
+      .DATA_WIDTH(CRC_DATA_W),
+      .SIDE_WIDTH(CRC_DATA_W)
+  ) u_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s0_valid_q),
+      .in_data  ({ins_body, ins_hdr}),
+      .in_side  ({ins_body, ins_hdr}),
+      .out_valid(crc_valid),
+      .out_crc  (crc_value),
+      .out_side (crc_flit)
+  );
+
+  // ==========================================================================
+  // Output FIFO
+  // ==========================================================================
+  wire fifo_push_ready;
+  wire fifo_pop_valid;
+  wire [FLIT_W-1:0] fifo_pop_data;
+  wire [$clog2(OUT_DEPTH+1)-1:0] fifo_count;
+  wire tx_take;
+
+  // A flit already presented stays presented when the lock drops, but no
+  // new one is started without lock.
+  assign pcs_tx_valid = fifo_pop_valid & (locked_q | tx_hold_q);
+  assign pcs_tx_flit  = fifo_pop_data;
+  assign tx_take      = pcs_tx_valid & pcs_tx_ready;
+
+  dsl_fifo #(
+      .WIDTH(FLIT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(crc_valid),
+      .push_ready(fifo_push_ready),
+      .push_data ({crc_value, crc_flit}),
+      .pop_valid (fifo_pop_valid),
+      .pop_ready (tx_take),
+      .pop_data  (fifo_pop_data),
+      .count     (fifo_count)
+  );
+
+  // ==========================================================================
+  // Apply stage
+  // ==========================================================================
+  // All distances are taken from ack_seq_q, so every compare works on
+  // registered values in parallel.
+  wire [SEQ_W-1:0] ack_next = ack_value_q + 1'b1;
+  wire [SEQ_W-1:0] dist_ack = ack_next - ack_seq_q;
+  wire [SEQ_W-1:0] dist_read = read_seq_q - ack_seq_q;
+  wire ack_ok = ack_valid_q & (dist_ack <= outstanding);
+  wire [SEQ_W-1:0] ack_new = ack_ok ? ack_next : ack_seq_q;
+  wire [SEQ_W-1:0] dist_new = ack_ok ? dist_ack : {SEQ_W{1'b0}};
+  wire progress = ack_ok & (dist_ack != {SEQ_W{1'b0}});
+  wire remain = (dist_new != outstanding);
+
+  // Read pointer after this cycle's select, then the catch-up
+  wire rply_last = (read_seq_q + 1'b1 == next_seq_q);
+  wire act_after_sel = rply_active_q & ~(sel_rply & rply_last);
+  wire read_behind = sel_rply ? (dist_read + 1'b1 < dist_new) : (dist_read < dist_new);
+  wire catch_up = act_after_sel & read_behind;
+
+  // Triggers, ignored outside UP because the resume replays anyway
+  wire resent = rply_active_q & (dist_read > dist_new);
+  wire nak_start = ack_ok & ack_nak_q & remain & (~rply_active_q | resent);
+  wire tmr_start = tmr_expire_q & remain;
+  wire start = (nak_start | tmr_start) & state_up_q & ~retrain_req_q;
+
+  wire [FAIL_W-1:0] fails_base = progress ? {FAIL_W{1'b0}} : rply_fails_q;
+  wire fails_full = (fails_base == {FAIL_W{1'b1}});
+  wire [FAIL_W-1:0] fails_inc = fails_full ? fails_base : fails_base + 1'b1;
+  wire to_retrain = start & (cfg_retrain_limit != {FAIL_W{1'b0}}) &
+                    (fails_base + 1'b1 == cfg_retrain_limit);
+
+  wire tmr_run = (outstanding != {SEQ_W{1'b0}}) & state_up_q & ~retrain_req_q;
+  wire tmr_restart = progress | start | lnk_resume | ~tmr_run;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_seq_q    <= {SEQ_W{1'b0}};
+      ack_seq_q     <= {SEQ_W{1'b0}};
+      read_seq_q    <= {SEQ_W{1'b0}};
+      rply_active_q <= 1'b0;
+      rply_fails_q  <= {FAIL_W{1'b0}};
+      retrain_req_q <= 1'b0;
+      ack_valid_q   <= 1'b0;
+      ack_value_q   <= SEQ_LAST;
+      ack_nak_q     <= 1'b0;
+      tmr_q         <= {TMR_W{1'b0}};
+      tmr_expire_q  <= 1'b0;
+      evt_replay_q  <= 1'b0;
+      evt_retrain_q <= 1'b0;
+    end else if (lnk_loss) begin
+      next_seq_q    <= {SEQ_W{1'b0}};
+      ack_seq_q     <= {SEQ_W{1'b0}};
+      read_seq_q    <= {SEQ_W{1'b0}};
+      rply_active_q <= 1'b0;
+      rply_fails_q  <= {FAIL_W{1'b0}};
+      retrain_req_q <= 1'b0;
+      ack_valid_q   <= 1'b0;
+      ack_nak_q     <= 1'b0;
+      tmr_q         <= {TMR_W{1'b0}};
+      tmr_expire_q  <= 1'b0;
+      evt_replay_q  <= 1'b0;
+      evt_retrain_q <= 1'b0;
+    end else begin
+      // Ack register, applied next cycle
+      ack_valid_q <= chk_rply_ack_valid;
+      if (chk_rply_ack_valid) begin
+        ack_value_q <= chk_rply_ack_seq;
+        ack_nak_q   <= chk_rply_nak;
+      end
+
+      if (sel_new) begin
+        next_seq_q <= next_seq_q + 1'b1;
+      end
+      ack_seq_q <= ack_new;
+
+      // Resume: replay from the oldest unacknowledged flit in the cycle
+      // the request clears, so no new DATA overtakes it
+      evt_replay_q <= 1'b0;
+      evt_retrain_q <= 1'b0;
+      if (lnk_resume) begin
+        retrain_req_q <= 1'b0;
+        rply_fails_q  <= {FAIL_W{1'b0}};
+        rply_active_q <= remain;
+        read_seq_q    <= ack_new;
+      end else if (start & to_retrain) begin
+        retrain_req_q <= 1'b1;
+        rply_fails_q  <= fails_base;
+        rply_active_q <= 1'b0;
+        evt_retrain_q <= 1'b1;
+      end else if (start) begin
+        rply_fails_q  <= fails_inc;
+        rply_active_q <= 1'b1;
+        read_seq_q    <= ack_new;
+        evt_replay_q  <= 1'b1;
+      end else begin
+        rply_fails_q  <= fails_base;
+        rply_active_q <= act_after_sel & ~(catch_up & ~remain);
+        if (catch_up) begin
+          read_seq_q <= ack_new;
+        end else if (sel_rply) begin
+          read_seq_q <= read_seq_q + 1'b1;
+        end
+      end
+
+      // Replay timer
+      if (tmr_restart) begin
+        tmr_q <= {TMR_W{1'b0}};
+      end else if (tmr_q != {TMR_W{1'b1}}) begin
+        tmr_q <= tmr_q + 1'b1;
+      end
+      tmr_expire_q <= ~tmr_restart & (tmr_q >= cfg_replay_tmo);
+    end
+  end
+
+  assign rply_lnk_retrain_req = evt_retrain_q;
+  assign rply_evt_retrain     = evt_retrain_q;
+  assign rply_evt_replay      = evt_replay_q;
+
+  // ==========================================================================
+  // Ack, NAK and keepalive scheduling
+  // ==========================================================================
+  wire [SEQ_W-1:0] ack_unsent = chk_rply_rx_ack - ack_last_q;
+  wire ack_count_hit = ({{(SEQ_W - 8) {1'b0}}, cfg_ack_count} <= ack_unsent);
+  wire ack_timer_hit = (cfg_ack_timer <= ack_age_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q    <= 1'b0;
+      state_up_q  <= 1'b0;
+      ctrl_seen_q <= 1'b0;
+      tx_hold_q   <= 1'b0;
+      nak_pend_q  <= 1'b0;
+      ack_req_q   <= 1'b0;
+      ack_last_q  <= SEQ_LAST;
+      ack_age_q   <= {AGE_W{1'b0}};
+      ack_force_q <= 1'b0;
+      keep_q      <= {KEEP_W{1'b0}};
+      occ_q       <= {OCC_W{1'b0}};
+    end else begin
+      locked_q    <= pcs_locked;
+      state_up_q  <= (lnk_ctrl_q0[CQ_STATE_LSB+:LST_W] == LST_UP);
+      ctrl_seen_q <= lnk_rply_ctrl_valid & ~sel_ctrl;
+      tx_hold_q   <= pcs_tx_valid & ~pcs_tx_ready;
+      occ_q       <= occ_q + {{(OCC_W - 1) {1'b0}}, sel_any} - {{(OCC_W - 1) {1'b0}}, tx_take};
+
+      if (tx_take) begin
+        keep_q <= {KEEP_W{1'b0}};
+      end else if (keep_q != KEEP_LIMIT) begin
+        keep_q <= keep_q + 1'b1;
+      end
+
+      if (lnk_loss) begin
+        nak_pend_q  <= 1'b0;
+        ack_req_q   <= 1'b0;
+        ack_last_q  <= SEQ_LAST;
+        ack_age_q   <= {AGE_W{1'b0}};
+        ack_force_q <= 1'b0;
+      end else begin
+        if (chk_rply_nak_req) begin
+          nak_pend_q <= 1'b1;
+        end else if (sel_nak) begin
+          nak_pend_q <= 1'b0;
+        end
+
+        // Every flit carries the ack of its insertion cycle
+        if (s0_valid_q) begin
+          ack_last_q <= chk_rply_rx_ack;
+          ack_req_q  <= 1'b0;
+        end else if (chk_rply_ack_req) begin
+          ack_req_q <= 1'b1;
+        end
+
+        if (s0_valid_q | ~ack_dirty) begin
+          ack_age_q <= {AGE_W{1'b0}};
+        end else if (ack_age_q != {AGE_W{1'b1}}) begin
+          ack_age_q <= ack_age_q + 1'b1;
+        end
+        ack_force_q <= ~s0_valid_q & ~sel_any & ack_dirty & (ack_count_hit | ack_timer_hit);
+      end
+    end
+  end
+
+  // Only the checker reads these
+  wire unused_ok = &{1'b0, lnk_ctrl_q0[CQ_TYPE_LSB+:4], fifo_push_ready, fifo_count, ram_rdata[FLIT_W-1:RW_SEQ_LSB]};
+
+endmodule
