@@ -585,7 +585,7 @@ enable bit LINK_CTRL.EN set. Clearing it moves the link from any state to DISABL
 ===========  ===========  ======================================================================
 From         To           Condition
 ===========  ===========  ======================================================================
-DISABLED     WAIT_PCS     LINK_CTRL.EN is set (its reset value is 0)
+DISABLED     WAIT_PCS     LINK_CTRL.EN is set (its reset value is 1)
 WAIT_PCS     PARAM        pcs_locked is high and, after reset, the quiet period (section 4.11)
                           has ended
 PARAM        WAIT_PCS     pcs_locked falls
@@ -1260,8 +1260,9 @@ An access in the first cycle after reset is handled as follows.
 * APB: the access is accepted normally and sees the reset values.
 * AXI5 subordinate: the request is accepted and answered with SLVERR, because the link is not UP.
 * AXI5 manager: nothing is issued until the link has been UP and a peer has sent a request.
-* PCS: pcs_enable stays low until software sets LINK_CTRL.EN, and no flit is sent before the
-  end of the quiet period.
+* PCS: pcs_enable rises because LINK_CTRL.EN resets to 1, and no flit is sent before the end
+  of the quiet period. A node therefore brings its link up without local software, and a
+  fabric manager can discover it.
 
 ===========================
 Management

@@ -273,6 +273,9 @@ class Env:
         for side in self.sides.values():
             self._release(side)
         await self.cycles(4)
+        # LINK_CTRL.EN resets to 1; every test enables the links it uses
+        for name in self.sides:
+            await self.link_enable(name, False)
 
     def _release(self, side):
         side.rst.value = 1
