@@ -186,7 +186,7 @@ module dsl_csr (
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  function [REG_DATA_W-1:0] merge;
+  function automatic [REG_DATA_W-1:0] merge;
     input [REG_DATA_W-1:0] old_value;
     input [REG_DATA_W-1:0] new_value;
     input [REG_DATA_W-1:0] mask;
@@ -195,10 +195,11 @@ module dsl_csr (
     end
   endfunction
 
-  function [REG_DATA_W-1:0] strobe_mask;
+  function automatic [REG_DATA_W-1:0] strobe_mask;
     input [STRB_W-1:0] strobe;
     integer b;
     begin
+      strobe_mask = {REG_DATA_W{1'b0}};
       for (b = 0; b < STRB_W; b = b + 1) begin
         strobe_mask[b*8+:8] = {8{strobe[b]}};
       end
@@ -207,7 +208,7 @@ module dsl_csr (
 
   // Only the word address of the base and the low bits of the count matter
   /* verilator lint_off UNUSEDSIGNAL */
-  function in_group;
+  function automatic in_group;
     input [REG_ADDR_W-1:0] addr;
     input [REG_ADDR_W-1:0] base;
     input integer words;
@@ -219,19 +220,19 @@ module dsl_csr (
   endfunction
 
   // Register attributes: mapped, access type and reset value
-  function [ATTR_W-1:0] reg_attr;
+  function automatic [ATTR_W-1:0] reg_attr;
     input [REG_ADDR_W-1:0] addr;
     reg                  mapped;
     reg [     ACC_W-1:0] access;
     reg [REG_DATA_W-1:0] reset_value;
-    reg [NTF_PART_W-1:0] ntf_part;
+    reg [NTF_PART_W-1:0] ntf_slot;
     reg [OBW_PART_W-1:0] obw_part;
     reg [IBW_PART_W-1:0] ibw_part;
     begin
       mapped      = 1'b1;
       access      = ACC_RW;
       reset_value = {REG_DATA_W{1'b0}};
-      ntf_part    = addr[2+:NTF_PART_W];
+      ntf_slot    = addr[2+:NTF_PART_W];
       obw_part    = addr[2+:OBW_PART_W];
       ibw_part    = addr[2+:IBW_PART_W];
       case (addr)
@@ -260,11 +261,11 @@ module dsl_csr (
         REG_FW_CMD:         access = ACC_FWCMD;
         default: begin
           if ((addr[REG_ADDR_W-1:NTF_REGION_LSB] == NTF_REGION) && (addr[1:0] == 2'b00) &&
-              ({1'b0, ntf_part} < REG_NTF_WORDS[NTF_PART_W:0])) begin
-            if (ntf_part == NTF_PART_REG) begin
+              ({1'b0, ntf_slot} < REG_NTF_WORDS[NTF_PART_W:0])) begin
+            if (ntf_slot == NTF_PART_REG) begin
               access      = ACC_CLAIM;
               reset_value = RST_NTF_REG;
-            end else if (ntf_part == NTF_PART_TIMING) begin
+            end else if (ntf_slot == NTF_PART_TIMING) begin
               reset_value = RST_NTF_TIMING;
             end else begin
               reset_value = RST_NTF_ROUTE;
@@ -478,7 +479,7 @@ module dsl_csr (
   assign sw_wdata    = sw_from_mgt ? mgt_value : apb_wdata_q;
   assign sw_wmask    = sw_from_mgt ? ALL_ONES : strobe_mask(apb_strb_q);
 
-  function sw_hit;
+  function automatic sw_hit;
     input [REG_ADDR_W-1:0] addr;
     begin
       sw_hit = sw_we && (sw_addr == addr);

@@ -39,7 +39,7 @@ module dsl_csr_rd (
   // Word offset of the address from a group base, and group membership. Only
   // the word address of the base and the low bits of the count matter.
   /* verilator lint_off UNUSEDSIGNAL */
-  function [WORD_W-1:0] word_offset;
+  function automatic [WORD_W-1:0] word_offset;
     input [REG_ADDR_W-1:0] addr;
     input [REG_ADDR_W-1:0] base;
     begin
@@ -47,7 +47,7 @@ module dsl_csr_rd (
     end
   endfunction
 
-  function in_group;
+  function automatic in_group;
     input [REG_ADDR_W-1:0] addr;
     input [REG_ADDR_W-1:0] base;
     input integer words;

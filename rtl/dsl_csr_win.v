@@ -69,10 +69,11 @@ module dsl_csr_win #(
 
   // Mask of a 2^size byte window, bit b covers address bit 12 + b. Sizes
   // outside 12..47 act as the nearest bound.
-  function [BASE_W-1:0] size_mask;
+  function automatic [BASE_W-1:0] size_mask;
     input [SIZE_W-1:0] size;
     integer b;
     begin
+      size_mask = {BASE_W{1'b0}};
       for (b = 0; b < BASE_W; b = b + 1) begin
         size_mask[b] = (b == BASE_W - 1) || (size <= b[SIZE_W-1:0] + WIN_SIZE_MIN[SIZE_W-1:0]);
       end

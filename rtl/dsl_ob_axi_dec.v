@@ -45,7 +45,7 @@ module dsl_ob_axi_dec #(
   localparam integer BLK_W = 4;
 
   // Byte mask of one beat of 2^size bytes
-  function [7:0] size_mask;
+  function automatic [7:0] size_mask;
     input [2:0] size;
     begin
       case (size)
@@ -62,7 +62,7 @@ module dsl_ob_axi_dec #(
   endfunction
 
   // Next 256-byte block, wrapping inside the container
-  function [BLK_W-1:0] next_block;
+  function automatic [BLK_W-1:0] next_block;
     input [BLK_W-1:0] block;
     input [BLK_W-1:0] wrap;
     reg [BLK_W-1:0] incremented;

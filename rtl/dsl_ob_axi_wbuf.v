@@ -47,7 +47,7 @@ module dsl_ob_axi_wbuf #(
   localparam [OBA_WQ_CNT_W-1:0] WQ_SLOTS = OBA_WQ_DEPTH[OBA_WQ_CNT_W-1:0];
 
   // Byte mask of one beat of 2^size bytes
-  function [7:0] size_mask;
+  function automatic [7:0] size_mask;
     input [2:0] size;
     begin
       case (size)

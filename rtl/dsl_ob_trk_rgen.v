@@ -66,7 +66,7 @@ module dsl_ob_trk_rgen (
   localparam integer HALF_W = LINE_W / 2;
 
   // The wrap mask is 2^k - 1 with k in 1..8, kept as k - 1
-  function [WRAP_CODE_W-1:0] wrap_code;
+  function automatic [WRAP_CODE_W-1:0] wrap_code;
     input [7:0] mask;
     begin
       case (mask)
@@ -82,10 +82,11 @@ module dsl_ob_trk_rgen (
     end
   endfunction
 
-  function [7:0] wrap_mask;
+  function automatic [7:0] wrap_mask;
     input [WRAP_CODE_W-1:0] code;
     integer k;
     begin
+      wrap_mask = 8'd0;
       for (k = 0; k < 8; k = k + 1) begin
         wrap_mask[k] = (k <= code);
       end

@@ -129,6 +129,7 @@ module dsl_ob_trk_tags (
 
   integer                  i;
   integer                  q;
+  integer                  qn;
 
   // --------------------------------------------------------------------------
   // Lookups
@@ -246,9 +247,9 @@ module dsl_ob_trk_tags (
         link_q[i] <= i[TAG_W-1:0] + 1'b1;
       end
     end else begin
-      for (q = 0; q < NUM_QUEUES; q = q + 1) begin
-        if (q_link_we[q]) begin
-          link_q[q_tail_q[q]] <= q_push_tag[q];
+      for (qn = 0; qn < NUM_QUEUES; qn = qn + 1) begin
+        if (q_link_we[qn]) begin
+          link_q[q_tail_q[qn]] <= q_push_tag[qn];
         end
       end
     end

@@ -3,121 +3,124 @@
 // ============================================================================
 
 module dsl_top (
-    input  wire                  clk,
-    input  wire                  rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // PCS transmit
-    output wire                  pcs_tx_valid,
-    input  wire                  pcs_tx_ready,
-    output wire [        1023:0] pcs_tx_flit,
+    output wire          pcs_tx_valid,
+    input  wire          pcs_tx_ready,
+    output wire [1023:0] pcs_tx_flit,
 
     // PCS receive
-    input  wire                  pcs_rx_valid,
-    input  wire [        1023:0] pcs_rx_flit,
-    input  wire                  pcs_rx_uncorr,
+    input wire          pcs_rx_valid,
+    input wire [1023:0] pcs_rx_flit,
+    input wire          pcs_rx_uncorr,
 
     // PCS control
-    output wire                  pcs_enable,
-    output wire                  pcs_retrain,
-    input  wire                  pcs_locked,
+    output wire pcs_enable,
+    output wire pcs_retrain,
+    input  wire pcs_locked,
 
     // AXI5 subordinate
-    input  wire [           7:0] s_axi_awid,
-    input  wire [          47:0] s_axi_awaddr,
-    input  wire [           7:0] s_axi_awlen,
-    input  wire [           2:0] s_axi_awsize,
-    input  wire [           1:0] s_axi_awburst,
-    input  wire                  s_axi_awlock,
-    input  wire [           3:0] s_axi_awcache,
-    input  wire [           2:0] s_axi_awprot,
-    input  wire [           3:0] s_axi_awqos,
-    input  wire [           5:0] s_axi_awatop,
-    input  wire                  s_axi_awvalid,
-    output wire                  s_axi_awready,
-    input  wire [        1023:0] s_axi_wdata,
-    input  wire [         127:0] s_axi_wstrb,
-    input  wire                  s_axi_wlast,
-    input  wire                  s_axi_wvalid,
-    output wire                  s_axi_wready,
-    output wire [           7:0] s_axi_bid,
-    output wire [           1:0] s_axi_bresp,
-    output wire                  s_axi_bvalid,
-    input  wire                  s_axi_bready,
-    input  wire [           7:0] s_axi_arid,
-    input  wire [          47:0] s_axi_araddr,
-    input  wire [           7:0] s_axi_arlen,
-    input  wire [           2:0] s_axi_arsize,
-    input  wire [           1:0] s_axi_arburst,
-    input  wire                  s_axi_arlock,
-    input  wire [           3:0] s_axi_arcache,
-    input  wire [           2:0] s_axi_arprot,
-    input  wire [           3:0] s_axi_arqos,
-    input  wire                  s_axi_arvalid,
-    output wire                  s_axi_arready,
-    output wire [           7:0] s_axi_rid,
-    output wire [        1023:0] s_axi_rdata,
-    output wire [           1:0] s_axi_rresp,
-    output wire                  s_axi_rlast,
-    output wire                  s_axi_rvalid,
-    input  wire                  s_axi_rready,
+    input  wire [   7:0] s_axi_awid,
+    input  wire [  47:0] s_axi_awaddr,
+    input  wire [   7:0] s_axi_awlen,
+    input  wire [   2:0] s_axi_awsize,
+    input  wire [   1:0] s_axi_awburst,
+    input  wire          s_axi_awlock,
+    input  wire [   3:0] s_axi_awcache,
+    input  wire [   2:0] s_axi_awprot,
+    input  wire [   3:0] s_axi_awqos,
+    input  wire [   5:0] s_axi_awatop,
+    input  wire          s_axi_awvalid,
+    output wire          s_axi_awready,
+    input  wire [1023:0] s_axi_wdata,
+    input  wire [ 127:0] s_axi_wstrb,
+    input  wire          s_axi_wlast,
+    input  wire          s_axi_wvalid,
+    output wire          s_axi_wready,
+    output wire [   7:0] s_axi_bid,
+    output wire [   1:0] s_axi_bresp,
+    output wire          s_axi_bvalid,
+    input  wire          s_axi_bready,
+    input  wire [   7:0] s_axi_arid,
+    input  wire [  47:0] s_axi_araddr,
+    input  wire [   7:0] s_axi_arlen,
+    input  wire [   2:0] s_axi_arsize,
+    input  wire [   1:0] s_axi_arburst,
+    input  wire          s_axi_arlock,
+    input  wire [   3:0] s_axi_arcache,
+    input  wire [   2:0] s_axi_arprot,
+    input  wire [   3:0] s_axi_arqos,
+    input  wire          s_axi_arvalid,
+    output wire          s_axi_arready,
+    output wire [   7:0] s_axi_rid,
+    output wire [1023:0] s_axi_rdata,
+    output wire [   1:0] s_axi_rresp,
+    output wire          s_axi_rlast,
+    output wire          s_axi_rvalid,
+    input  wire          s_axi_rready,
 
     // AXI5 manager
-    output wire [           7:0] m_axi_awid,
-    output wire [          47:0] m_axi_awaddr,
-    output wire [           7:0] m_axi_awlen,
-    output wire [           2:0] m_axi_awsize,
-    output wire [           1:0] m_axi_awburst,
-    output wire                  m_axi_awlock,
-    output wire [           3:0] m_axi_awcache,
-    output wire [           2:0] m_axi_awprot,
-    output wire [           3:0] m_axi_awqos,
-    output wire [           5:0] m_axi_awatop,
-    output wire                  m_axi_awvalid,
-    input  wire                  m_axi_awready,
-    output wire [        1023:0] m_axi_wdata,
-    output wire [         127:0] m_axi_wstrb,
-    output wire                  m_axi_wlast,
-    output wire                  m_axi_wvalid,
-    input  wire                  m_axi_wready,
-    input  wire [           7:0] m_axi_bid,
-    input  wire [           1:0] m_axi_bresp,
-    input  wire                  m_axi_bvalid,
-    output wire                  m_axi_bready,
-    output wire [           7:0] m_axi_arid,
-    output wire [          47:0] m_axi_araddr,
-    output wire [           7:0] m_axi_arlen,
-    output wire [           2:0] m_axi_arsize,
-    output wire [           1:0] m_axi_arburst,
-    output wire                  m_axi_arlock,
-    output wire [           3:0] m_axi_arcache,
-    output wire [           2:0] m_axi_arprot,
-    output wire [           3:0] m_axi_arqos,
-    output wire                  m_axi_arvalid,
-    input  wire                  m_axi_arready,
-    input  wire [           7:0] m_axi_rid,
-    input  wire [        1023:0] m_axi_rdata,
-    input  wire [           1:0] m_axi_rresp,
-    input  wire                  m_axi_rlast,
-    input  wire                  m_axi_rvalid,
-    output wire                  m_axi_rready,
+    output wire [   7:0] m_axi_awid,
+    output wire [  47:0] m_axi_awaddr,
+    output wire [   7:0] m_axi_awlen,
+    output wire [   2:0] m_axi_awsize,
+    output wire [   1:0] m_axi_awburst,
+    output wire          m_axi_awlock,
+    output wire [   3:0] m_axi_awcache,
+    output wire [   2:0] m_axi_awprot,
+    output wire [   3:0] m_axi_awqos,
+    output wire [   5:0] m_axi_awatop,
+    output wire          m_axi_awvalid,
+    input  wire          m_axi_awready,
+    output wire [1023:0] m_axi_wdata,
+    output wire [ 127:0] m_axi_wstrb,
+    output wire          m_axi_wlast,
+    output wire          m_axi_wvalid,
+    input  wire          m_axi_wready,
+    input  wire [   7:0] m_axi_bid,
+    input  wire [   1:0] m_axi_bresp,
+    input  wire          m_axi_bvalid,
+    output wire          m_axi_bready,
+    output wire [   7:0] m_axi_arid,
+    output wire [  47:0] m_axi_araddr,
+    output wire [   7:0] m_axi_arlen,
+    output wire [   2:0] m_axi_arsize,
+    output wire [   1:0] m_axi_arburst,
+    output wire          m_axi_arlock,
+    output wire [   3:0] m_axi_arcache,
+    output wire [   2:0] m_axi_arprot,
+    output wire [   3:0] m_axi_arqos,
+    output wire          m_axi_arvalid,
+    input  wire          m_axi_arready,
+    input  wire [   7:0] m_axi_rid,
+    input  wire [1023:0] m_axi_rdata,
+    input  wire [   1:0] m_axi_rresp,
+    input  wire          m_axi_rlast,
+    input  wire          m_axi_rvalid,
+    output wire          m_axi_rready,
 
     // APB4 registers
-    input  wire                  apb_psel,
-    input  wire                  apb_penable,
-    input  wire                  apb_pwrite,
-    input  wire [          15:0] apb_paddr,
-    input  wire [          31:0] apb_pwdata,
-    input  wire [           3:0] apb_pstrb,
-    input  wire [           2:0] apb_pprot,
-    output wire                  apb_pready,
-    output wire [          31:0] apb_prdata,
-    output wire                  apb_pslverr,
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [15:0] apb_paddr,
+    input  wire [31:0] apb_pwdata,
+    input  wire [ 3:0] apb_pstrb,
+    input  wire [ 2:0] apb_pprot,
+    output wire        apb_pready,
+    output wire [31:0] apb_prdata,
+    output wire        apb_pslverr,
 
     // Interrupt
-    output wire                  irq
+    output wire irq
 );
 
-`include "dsl_defs.vh"
+  // Shared definitions, most of them used in the units
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // ==========================================================================
   // Reset
@@ -133,204 +136,204 @@ module dsl_top (
   // ==========================================================================
   // Configuration from dsl_csr
   // ==========================================================================
-  wire [                  NODE_W-1:0] cfg_node_id;
-  wire                                cfg_id_set;
-  wire                                cfg_link_en;
-  wire [              NUM_OB_WIN-1:0] cfg_obw_en;
-  wire [       NUM_OB_WIN*WIN_W-1:0] cfg_obw_base;
-  wire [       NUM_OB_WIN*WIN_W-1:0] cfg_obw_mask;
-  wire [      NUM_OB_WIN*NODE_W-1:0] cfg_obw_dst;
-  wire [       NUM_OB_WIN*WIN_W-1:0] cfg_obw_rbase;
-  wire [              NUM_IB_WIN-1:0] cfg_ibw_en;
-  wire [       NUM_IB_WIN*WIN_W-1:0] cfg_ibw_base;
-  wire [       NUM_IB_WIN*WIN_W-1:0] cfg_ibw_mask;
-  wire [                        23:0] cfg_tmo_tick;
-  wire [                        23:0] cfg_abort_bound;
-  wire [                        15:0] cfg_quarantine;
-  wire [                        15:0] cfg_replay_tmo;
-  wire [                         3:0] cfg_retrain_limit;
-  wire [                         7:0] cfg_ack_count;
-  wire [                         7:0] cfg_ack_timer;
-  wire [                        11:0] cfg_param_interval;
-  wire [                        23:0] cfg_retrain_tmo;
+  wire [           NODE_W-1:0] cfg_node_id;
+  wire                         cfg_id_set;
+  wire                         cfg_link_en;
+  wire [       NUM_OB_WIN-1:0] cfg_obw_en;
+  wire [ NUM_OB_WIN*WIN_W-1:0] cfg_obw_base;
+  wire [ NUM_OB_WIN*WIN_W-1:0] cfg_obw_mask;
+  wire [NUM_OB_WIN*NODE_W-1:0] cfg_obw_dst;
+  wire [ NUM_OB_WIN*WIN_W-1:0] cfg_obw_rbase;
+  wire [       NUM_IB_WIN-1:0] cfg_ibw_en;
+  wire [ NUM_IB_WIN*WIN_W-1:0] cfg_ibw_base;
+  wire [ NUM_IB_WIN*WIN_W-1:0] cfg_ibw_mask;
+  wire [                 23:0] cfg_tmo_tick;
+  wire [                 23:0] cfg_abort_bound;
+  wire [                 15:0] cfg_quarantine;
+  wire [                 15:0] cfg_replay_tmo;
+  wire [                  3:0] cfg_retrain_limit;
+  wire [                  7:0] cfg_ack_count;
+  wire [                  7:0] cfg_ack_timer;
+  wire [                 11:0] cfg_param_interval;
+  wire [                 23:0] cfg_retrain_tmo;
 
   // Firewall indirect access
-  wire                                csr_exe_fw_req;
-  wire                                csr_exe_fw_we;
-  wire [                         9:0] csr_exe_fw_row;
-  wire [                FW_ROW_W-1:0] csr_exe_fw_wdata;
-  wire                                exe_csr_fw_done;
-  wire [                FW_ROW_W-1:0] exe_csr_fw_rdata;
+  wire                         csr_exe_fw_req;
+  wire                         csr_exe_fw_we;
+  wire [                  9:0] csr_exe_fw_row;
+  wire [         FW_ROW_W-1:0] csr_exe_fw_wdata;
+  wire                         exe_csr_fw_done;
+  wire [         FW_ROW_W-1:0] exe_csr_fw_rdata;
 
   // Management compare-and-write port
-  wire                                mgt_csr_req_valid;
-  wire                                mgt_csr_req_ready;
-  wire [                         2:0] mgt_csr_req_op;
-  wire [                        15:0] mgt_csr_req_addr;
-  wire [                        31:0] mgt_csr_req_wdata;
-  wire [                MG_MGR_W-1:0] mgt_csr_req_mgr;
-  wire                                csr_mgt_rsp_valid;
-  wire [                         1:0] csr_mgt_rsp_status;
-  wire [                        31:0] csr_mgt_rsp_rdata;
+  wire                         mgt_csr_req_valid;
+  wire                         mgt_csr_req_ready;
+  wire [                  2:0] mgt_csr_req_op;
+  wire [                 15:0] mgt_csr_req_addr;
+  wire [                 31:0] mgt_csr_req_wdata;
+  wire [         MG_MGR_W-1:0] mgt_csr_req_mgr;
+  wire                         csr_mgt_rsp_valid;
+  wire [                  1:0] csr_mgt_rsp_status;
+  wire [                 31:0] csr_mgt_rsp_rdata;
 
   // ==========================================================================
   // Link control
   // ==========================================================================
-  wire [                   LST_W-1:0] lnk_state;
-  wire                                lnk_up;
-  wire                                lnk_loss;
-  wire                                lnk_attach;
-  wire                                lnk_detach;
-  wire                                lnk_resume;
-  wire [                 QUANT_W-1:0] lnk_ctrl_q0;
-  wire [                 EPOCH_W-1:0] lnk_epoch;
-  wire [                 EPOCH_W-1:0] lnk_peer_epoch;
-  wire                                lnk_rply_ctrl_valid;
-  wire                                lnk_rply_ctrl_ready;
-  wire [                  BODY_W-1:0] lnk_rply_ctrl_body;
-  wire                                rply_lnk_retrain_req;
-  wire                                exe_lnk_ready;
-  wire                                pack_lnk_ready;
+  wire [            LST_W-1:0] lnk_state;
+  wire                         lnk_up;
+  wire                         lnk_loss;
+  wire                         lnk_attach;
+  wire                         lnk_detach;
+  wire                         lnk_resume;
+  wire [          QUANT_W-1:0] lnk_ctrl_q0;
+  wire [          EPOCH_W-1:0] lnk_epoch;
+  wire [          EPOCH_W-1:0] lnk_peer_epoch;
+  wire                         lnk_rply_ctrl_valid;
+  wire                         lnk_rply_ctrl_ready;
+  wire [           BODY_W-1:0] lnk_rply_ctrl_body;
+  wire                         rply_lnk_retrain_req;
+  wire                         exe_lnk_ready;
+  wire                         pack_lnk_ready;
 
   // ==========================================================================
   // Credits
   // ==========================================================================
-  wire                                lnk_crd_capture;
-  wire [                   ADV_W-1:0] crd_lnk_adv_req;
-  wire [                   ADV_W-1:0] crd_lnk_adv_rsp;
-  wire [                   ADV_W-1:0] crd_lnk_adv_mgt;
-  wire                                lnk_crd_peer_valid;
-  wire [                   ADV_W-1:0] lnk_crd_peer_req;
-  wire [                   ADV_W-1:0] lnk_crd_peer_rsp;
-  wire [                   ADV_W-1:0] lnk_crd_peer_mgt;
-  wire [                         2:0] crd_pack_avail;
-  wire [                         2:0] pack_crd_consume;
-  wire                                crd_pack_ret_valid;
-  wire [                    VC_W-1:0] crd_pack_ret_vc;
-  wire [                  CCNT_W-1:0] crd_pack_ret_cnt;
-  wire                                pack_crd_ret_taken;
-  wire                                unpk_crd_ret_valid;
-  wire [                    VC_W-1:0] unpk_crd_ret_vc;
-  wire [                  CCNT_W-1:0] unpk_crd_ret_cnt;
-  wire [                         2:0] unpk_crd_msg;
-  wire                                exe_crd_free;
-  wire                                trk_crd_free;
-  wire                                mgt_crd_free;
+  wire                         lnk_crd_capture;
+  wire [            ADV_W-1:0] crd_lnk_adv_req;
+  wire [            ADV_W-1:0] crd_lnk_adv_rsp;
+  wire [            ADV_W-1:0] crd_lnk_adv_mgt;
+  wire                         lnk_crd_peer_valid;
+  wire [            ADV_W-1:0] lnk_crd_peer_req;
+  wire [            ADV_W-1:0] lnk_crd_peer_rsp;
+  wire [            ADV_W-1:0] lnk_crd_peer_mgt;
+  wire [                  2:0] crd_pack_avail;
+  wire [                  2:0] pack_crd_consume;
+  wire                         crd_pack_ret_valid;
+  wire [             VC_W-1:0] crd_pack_ret_vc;
+  wire [           CCNT_W-1:0] crd_pack_ret_cnt;
+  wire                         pack_crd_ret_taken;
+  wire                         unpk_crd_ret_valid;
+  wire [             VC_W-1:0] unpk_crd_ret_vc;
+  wire [           CCNT_W-1:0] unpk_crd_ret_cnt;
+  wire [                  2:0] unpk_crd_msg;
+  wire                         exe_crd_free;
+  wire                         trk_crd_free;
+  wire                         mgt_crd_free;
 
   // ==========================================================================
   // Outbound path
   // ==========================================================================
-  wire                                axi_trk_pc_valid;
-  wire                                axi_trk_pc_ready;
-  wire                                axi_trk_pc_write;
-  wire                                axi_trk_pc_atomic;
-  wire [               AXI_SID_W-1:0] axi_trk_pc_id;
-  wire [                  NODE_W-1:0] axi_trk_pc_dst;
-  wire [                  ADDR_W-1:0] axi_trk_pc_addr;
-  wire [                         7:0] axi_trk_pc_nbm1;
-  wire                                axi_trk_pc_full;
-  wire [               OWL_IDX_W-1:0] axi_trk_pc_line;
-  wire [                         1:0] axi_trk_pc_err;
-  wire                                axi_trk_pc_last;
-  wire [                         7:0] axi_trk_pc_beat_addr;
-  wire [                         2:0] axi_trk_pc_size;
-  wire [                         7:0] axi_trk_pc_beats_m1;
-  wire [                         7:0] axi_trk_pc_wrap_mask;
-  wire [              AXI_ATOP_W-1:0] axi_trk_pc_atop;
-  wire [                         2:0] axi_trk_pc_prot;
-  wire [                         3:0] axi_trk_pc_cache;
-  wire [                         3:0] axi_trk_pc_qos;
+  wire                         axi_trk_pc_valid;
+  wire                         axi_trk_pc_ready;
+  wire                         axi_trk_pc_write;
+  wire                         axi_trk_pc_atomic;
+  wire [        AXI_SID_W-1:0] axi_trk_pc_id;
+  wire [           NODE_W-1:0] axi_trk_pc_dst;
+  wire [           ADDR_W-1:0] axi_trk_pc_addr;
+  wire [                  7:0] axi_trk_pc_nbm1;
+  wire                         axi_trk_pc_full;
+  wire [        OWL_IDX_W-1:0] axi_trk_pc_line;
+  wire [                  1:0] axi_trk_pc_err;
+  wire                         axi_trk_pc_last;
+  wire [                  7:0] axi_trk_pc_beat_addr;
+  wire [                  2:0] axi_trk_pc_size;
+  wire [                  7:0] axi_trk_pc_beats_m1;
+  wire [                  7:0] axi_trk_pc_wrap_mask;
+  wire [       AXI_ATOP_W-1:0] axi_trk_pc_atop;
+  wire [                  2:0] axi_trk_pc_prot;
+  wire [                  3:0] axi_trk_pc_cache;
+  wire [                  3:0] axi_trk_pc_qos;
 
-  wire                                trk_axi_line_free;
-  wire [               OWL_IDX_W-1:0] trk_axi_line_idx;
-  wire                                pack_axi_line_free;
-  wire [               OWL_IDX_W-1:0] pack_axi_line_idx;
-  wire                                pack_axi_rd_valid;
-  wire                                pack_axi_rd_ready;
-  wire [               OWL_IDX_W-1:0] pack_axi_rd_line;
-  wire                                axi_pack_rd_data_valid;
-  wire [             LINE_MASK_W-1:0] axi_pack_rd_data;
+  wire                         trk_axi_line_free;
+  wire [        OWL_IDX_W-1:0] trk_axi_line_idx;
+  wire                         pack_axi_line_free;
+  wire [        OWL_IDX_W-1:0] pack_axi_line_idx;
+  wire                         pack_axi_rd_valid;
+  wire                         pack_axi_rd_ready;
+  wire [        OWL_IDX_W-1:0] pack_axi_rd_line;
+  wire                         axi_pack_rd_data_valid;
+  wire [      LINE_MASK_W-1:0] axi_pack_rd_data;
 
-  wire                                trk_axi_r_valid;
-  wire                                trk_axi_r_ready;
-  wire [               AXI_SID_W-1:0] trk_axi_r_id;
-  wire [              AXI_DATA_W-1:0] trk_axi_r_data;
-  wire [                         1:0] trk_axi_r_resp;
-  wire                                trk_axi_r_last;
-  wire                                trk_axi_b_valid;
-  wire                                trk_axi_b_ready;
-  wire [               AXI_SID_W-1:0] trk_axi_b_id;
-  wire [                         1:0] trk_axi_b_resp;
+  wire                         trk_axi_r_valid;
+  wire                         trk_axi_r_ready;
+  wire [        AXI_SID_W-1:0] trk_axi_r_id;
+  wire [       AXI_DATA_W-1:0] trk_axi_r_data;
+  wire [                  1:0] trk_axi_r_resp;
+  wire                         trk_axi_r_last;
+  wire                         trk_axi_b_valid;
+  wire                         trk_axi_b_ready;
+  wire [        AXI_SID_W-1:0] trk_axi_b_id;
+  wire [                  1:0] trk_axi_b_resp;
 
-  wire                                trk_pack_req_valid;
-  wire                                trk_pack_req_ready;
-  wire [               REQ_HDR_W-1:0] trk_pack_req_hdr;
-  wire [               OWL_IDX_W-1:0] trk_pack_req_line;
-  wire                                pack_trk_start;
-  wire                                pack_trk_start_write;
-  wire [                   TAG_W-1:0] pack_trk_start_tag;
-  wire                                pack_trk_drop;
-  wire                                pack_trk_drop_write;
-  wire [                   TAG_W-1:0] pack_trk_drop_tag;
+  wire                         trk_pack_req_valid;
+  wire                         trk_pack_req_ready;
+  wire [        REQ_HDR_W-1:0] trk_pack_req_hdr;
+  wire [        OWL_IDX_W-1:0] trk_pack_req_line;
+  wire                         pack_trk_start;
+  wire                         pack_trk_start_write;
+  wire [            TAG_W-1:0] pack_trk_start_tag;
+  wire                         pack_trk_drop;
+  wire                         pack_trk_drop_write;
+  wire [            TAG_W-1:0] pack_trk_drop_tag;
 
-  wire                                exe_pack_rsp_valid;
-  wire                                exe_pack_rsp_ready;
-  wire [               RSP_HDR_W-1:0] exe_pack_rsp_hdr;
-  wire [                  LINE_W-1:0] exe_pack_rsp_data;
-  wire                                mgt_pack_valid;
-  wire                                mgt_pack_ready;
-  wire [               MGT_MSG_W-1:0] mgt_pack_msg;
+  wire                         exe_pack_rsp_valid;
+  wire                         exe_pack_rsp_ready;
+  wire [        RSP_HDR_W-1:0] exe_pack_rsp_hdr;
+  wire [           LINE_W-1:0] exe_pack_rsp_data;
+  wire                         mgt_pack_valid;
+  wire                         mgt_pack_ready;
+  wire [        MGT_MSG_W-1:0] mgt_pack_msg;
 
-  wire                                pack_rply_valid;
-  wire                                pack_rply_ready;
-  wire [                  BODY_W-1:0] pack_rply_body;
-  wire [                    VC_W-1:0] pack_rply_cvc;
-  wire [                  CCNT_W-1:0] pack_rply_ccnt;
+  wire                         pack_rply_valid;
+  wire                         pack_rply_ready;
+  wire [           BODY_W-1:0] pack_rply_body;
+  wire [             VC_W-1:0] pack_rply_cvc;
+  wire [           CCNT_W-1:0] pack_rply_ccnt;
 
   // ==========================================================================
   // Receive path
   // ==========================================================================
-  wire                                chk_rply_ack_valid;
-  wire [                   SEQ_W-1:0] chk_rply_ack_seq;
-  wire                                chk_rply_nak;
-  wire [                   SEQ_W-1:0] chk_rply_rx_ack;
-  wire                                chk_rply_nak_req;
-  wire                                chk_rply_ack_req;
-  wire                                chk_lnk_good;
-  wire                                chk_lnk_ctrl_valid;
-  wire [                  BODY_W-1:0] chk_lnk_ctrl_body;
-  wire                                chk_unpk_valid;
-  wire [                  CRC_LSB-1:0] chk_unpk_flit;
+  wire                         chk_rply_ack_valid;
+  wire [            SEQ_W-1:0] chk_rply_ack_seq;
+  wire                         chk_rply_nak;
+  wire [            SEQ_W-1:0] chk_rply_rx_ack;
+  wire                         chk_rply_nak_req;
+  wire                         chk_rply_ack_req;
+  wire                         chk_lnk_good;
+  wire                         chk_lnk_ctrl_valid;
+  wire [           BODY_W-1:0] chk_lnk_ctrl_body;
+  wire                         chk_unpk_valid;
+  wire [          CRC_LSB-1:0] chk_unpk_flit;
 
-  wire                                unpk_trk_valid;
-  wire [               RSP_HDR_W-1:0] unpk_trk_hdr;
-  wire [                  LINE_W-1:0] unpk_trk_data;
-  wire                                unpk_exe_valid;
-  wire                                unpk_exe_err;
-  wire [               REQ_HDR_W-1:0] unpk_exe_hdr;
-  wire [                  LINE_W-1:0] unpk_exe_data;
-  wire [                  MASK_W-1:0] unpk_exe_mask;
-  wire                                unpk_mgt_valid;
-  wire [               MGT_MSG_W-1:0] unpk_mgt_msg;
+  wire                         unpk_trk_valid;
+  wire [        RSP_HDR_W-1:0] unpk_trk_hdr;
+  wire [           LINE_W-1:0] unpk_trk_data;
+  wire                         unpk_exe_valid;
+  wire                         unpk_exe_err;
+  wire [        REQ_HDR_W-1:0] unpk_exe_hdr;
+  wire [           LINE_W-1:0] unpk_exe_data;
+  wire [           MASK_W-1:0] unpk_exe_mask;
+  wire                         unpk_mgt_valid;
+  wire [        MGT_MSG_W-1:0] unpk_mgt_msg;
 
   // ==========================================================================
   // Events for counters
   // ==========================================================================
-  wire                                chk_evt_crc;
-  wire                                chk_evt_seq;
-  wire                                chk_evt_dup;
-  wire                                rply_evt_replay;
-  wire                                rply_evt_retrain;
-  wire                                unpk_evt_malformed;
-  wire                                trk_evt_stale;
-  wire                                trk_evt_timeout;
-  wire                                exe_evt_denied;
-  wire                                exe_evt_nowin;
-  wire                                exe_evt_dstmis;
-  wire                                exe_evt_stale;
-  wire                                mgt_evt_bad;
-  wire                                axi_evt_decerr;
-  wire                                axi_evt_slverr;
+  wire                         chk_evt_crc;
+  wire                         chk_evt_seq;
+  wire                         chk_evt_dup;
+  wire                         rply_evt_replay;
+  wire                         rply_evt_retrain;
+  wire                         unpk_evt_malformed;
+  wire                         trk_evt_stale;
+  wire                         trk_evt_timeout;
+  wire                         exe_evt_denied;
+  wire                         exe_evt_nowin;
+  wire                         exe_evt_dstmis;
+  wire                         exe_evt_stale;
+  wire                         mgt_evt_bad;
+  wire                         axi_evt_decerr;
+  wire                         axi_evt_slverr;
 
   // ==========================================================================
   // Register block

@@ -12,6 +12,21 @@ import sys
 from pathlib import Path
 
 TABLE_LIMIT_BITS = 4096
+STAGING_FILE = Path(__file__).resolve().parents[1] / "syn" / "elab_staging.txt"
+
+
+def read_staging():
+    """Flop storage allowed over the limit: `name bits reason`, one a line."""
+    allowed = {}
+    for number, line in enumerate(STAGING_FILE.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        if len(fields) != 3 or not fields[1].isdigit():
+            raise SystemExit(f"elab: {STAGING_FILE.name}:{number}: cannot parse '{line}'")
+        allowed[fields[0]] = (int(fields[1]), fields[2])
+    return allowed
 
 LATCH_TYPES = re.compile(r"^\$(_?)(dlatch|adlatch|dlatchsr|sr|DLATCH|SR)")
 FLOP_TYPES = re.compile(r"^\$(_?)(dff|adff|aldff|sdff|dffe|adffe|aldffe|sdffe|sdffce|dffsr|dffsre|DFF|SDFF|ALDFF|DFFE|DFFSR)")
@@ -31,8 +46,20 @@ def source(item):
     return item.get("attributes", {}).get("src", "unknown source")
 
 
+def over_limit(allowed, name, bits):
+    """True when storage of this size is neither under the limit nor listed."""
+    if bits <= TABLE_LIMIT_BITS:
+        return False
+    listed = allowed.get(name.lstrip("\\"))
+    if listed and bits <= listed[0]:
+        print(f"elab: {name} holds {bits} bits of flops as listed: {listed[1]}")
+        return False
+    return True
+
+
 def check_netlist(path):
     errors = []
+    allowed = read_staging()
     netlist = json.loads(path.read_text())
     for module_name, module in netlist["modules"].items():
         if module.get("attributes", {}).get("blackbox"):
@@ -55,8 +82,8 @@ def check_netlist(path):
                 errors.append(f"{module_name}: latch {cell_name} ({source(cell)})")
             elif cell_type in MEMORY_TYPES:
                 bits = param(cell, "WIDTH") * param(cell, "SIZE")
-                if bits > TABLE_LIMIT_BITS:
-                    memory_id = cell["parameters"].get("MEMID", cell_name)
+                memory_id = cell["parameters"].get("MEMID", cell_name)
+                if over_limit(allowed, memory_id, bits):
                     errors.append(
                         f"{module_name}: memory {memory_id} of {bits} bits is over "
                         f"{TABLE_LIMIT_BITS} and not a macro ({source(cell)})"
@@ -67,7 +94,7 @@ def check_netlist(path):
                     flop_bits[owner] = flop_bits.get(owner, 0) + 1
 
         for owner, bits in sorted(flop_bits.items()):
-            if bits > TABLE_LIMIT_BITS:
+            if over_limit(allowed, owner, bits):
                 errors.append(
                     f"{module_name}: flop storage {owner} of {bits} bits is over "
                     f"{TABLE_LIMIT_BITS} and not a macro"

@@ -13,7 +13,7 @@ module dsl_rr_arb #(
 );
 
   // Lowest set bit, one-hot
-  function [REQUESTERS-1:0] lowest_one;
+  function automatic [REQUESTERS-1:0] lowest_one;
     input [REQUESTERS-1:0] value;
     integer i;
     reg seen;
@@ -28,7 +28,7 @@ module dsl_rr_arb #(
   endfunction
 
   // Bits strictly above the one-hot position
-  function [REQUESTERS-1:0] above_one;
+  function automatic [REQUESTERS-1:0] above_one;
     input [REQUESTERS-1:0] value;
     integer i;
     reg seen;

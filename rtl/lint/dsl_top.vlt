@@ -10,3 +10,8 @@ lint_off -rule UNDRIVEN -file "*syn/macros_bb.v"
 
 // The black boxes of all macros share one file.
 lint_off -rule DECLFILENAME -file "*syn/macros_bb.v"
+
+
+// The synchronizer's last stage drives every asynchronous reset in the block
+// while the stages feed each other as data, which is its purpose.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/dsl_rst_sync.v"
