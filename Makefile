@@ -18,13 +18,14 @@ SYN_FILELIST := $(firstword $(wildcard rtl/dsl_top_syn.f) rtl/dsl_top.f)
 MACRO_STUBS  := syn/macros_bb.v
 WAIVERS      := $(sort $(wildcard rtl/lint/*.vlt))
 
-FLOW_MAKE  = $(MAKE) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) NUM_CORES=$$(nproc)
+NUM_CORES ?= $(shell nproc)
+FLOW_MAKE  = $(MAKE) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(NUM_CORES)
 UNITS     ?= dsl_ob_axi dsl_ob_trk dsl_tx_pack dsl_tx_rply dsl_rx_chk dsl_rx_unpk \
              dsl_crd dsl_ib_exe dsl_lnk dsl_mgt dsl_csr
 FLOP_LIMIT = 85000
 
 # Targets that CI runs, in order
-CI_TARGETS := lint elab test
+CI_TARGETS := lint elab test mutants
 
 BUILD_ABS = $(abspath $(BUILD))
 
@@ -148,6 +149,8 @@ synth: filelists
 	  || { echo "error: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
 	@mkdir -p $(BUILD)/synth/$(TOP)
 	cd $(BUILD)/synth/$(TOP) && $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk synth
+	cd $(BUILD)/synth/$(TOP) && $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
 	$(PYTHON) scripts/flop_count.py --limit $(FLOP_LIMIT) \
 	  $(BUILD)/synth/$(TOP)/reports/asap7/$(TOP)/base/synth_stat.txt
 

@@ -4,21 +4,32 @@
 # ============================================================================
 """Draw RTL lines of the given units with `shuf` and append one mutant per
 line to mutants.csv. Earlier rows are never changed, and a line already in
-the table is not drawn again.
+the table, by number or by text, is not drawn again.
 
-A unit's files are the entries of rtl/dsl_top.f whose name is the unit or
-starts with the unit and an underscore, plus every .v file in
+A unit's files are the entries of the file list (rtl/dsl_top.f unless
+--filelist names another) whose name is the unit or starts with the unit and
+an underscore, plus every .v file in
 rtl/<unit without dsl_>/ if that folder exists. Lines inside `ifdef
-SYNTHESIS are skipped, because simulation never runs them.
+SYNTHESIS are skipped, because simulation never runs them. A wire declared
+with an assignment counts as logic, and ranges and part selects are never
+mutated.
 
 A line counts as control logic when it holds an if, a case item, a
 conditional operator, or an assignment to a signal whose name looks like
 control state (valid, ready, enable, state, count, pointer, full, empty,
 stall, request, grant, select, flags and the like). Every other line with an
-operator is data logic. Half of the draw is taken from each class, and a
-class that runs short is topped up from the other.
+operator is data logic. Half of the table is taken from each class: each
+unit's share is split so that the table, with this unit's rows added, is as
+close to half control as it can be, and a class that runs short is topped up
+from the other. Each unit and class draws from a random source of its own,
+made from the seed.
 
-Usage: draw.py --units dsl_tx_pack dsl_crd --count 6 [--seed 1] [--test NODE]
+A unit may carry its own count as UNIT:COUNT. Each row's test is then
+narrowed by hand to the one pytest node that must catch it, before the table
+is committed and before any run.
+
+Usage: draw.py --units dsl_tx_pack dsl_crd:2 --count 3 [--seed 1] [--test NODE]
+       [--filelist rtl/dsl_top.f]
 """
 
 import argparse
@@ -47,11 +58,13 @@ CONTROL_WORDS = {
     "hit", "match", "done", "start", "stop", "kill", "flush", "abort", "timeout", "retry",
     "nak", "lock", "we", "re", "wr", "rd", "go", "pending", "active", "hold",
 }
-ASSIGN_LHS = re.compile(r"^\s*(assign\s+)?([A-Za-z_]\w*)(\[[^\]]*\])?\s*(<=|=)(?!=)")
+ASSIGN_LHS = re.compile(
+    r"^\s*(assign\s+|wire\s+(?:signed\s+)?(?:\[[^\]]*\]\s*)?)?([A-Za-z_]\w*)(\[[^\]]*\])?\s*(<=|=)(?!=)"
+)
 SKIP_LINE = re.compile(
-    r"^\s*(input|output|inout|wire|reg|integer|genvar|localparam|parameter|module|"
+    r"^\s*(input|output|inout|wire(?![^=]*=[^=])|reg|integer|genvar|localparam|parameter|module|"
     r"endmodule|`|function|endfunction|task|endtask|generate|endgenerate|initial|"
-    r"begin|end\b|endcase|else\s*$|else\s+begin|default\s*:\s*;|\)|\);)"
+    r"begin|end\b(?!\s+else\s+if\b)|endcase|else\s*$|else\s+begin|default\s*:\s*;|\)|\);)"
 )
 
 
@@ -114,10 +127,10 @@ OPERATORS = [
 # ----------------------------------------------------------------------------
 # Candidate lines
 # ----------------------------------------------------------------------------
-def unit_files(unit):
+def unit_files(unit, filelist):
     files = set()
-    if FILELIST.is_file():
-        for raw in FILELIST.read_text().splitlines():
+    if filelist.is_file():
+        for raw in filelist.read_text().splitlines():
             entry = raw.split("//", 1)[0].strip()
             if entry and not entry.startswith("+"):
                 stem = Path(entry).stem
@@ -138,6 +151,25 @@ def classify(code):
     return "data"
 
 
+RANGE = re.compile(r"\[[^\[\]]*:[^\[\]]*\]")
+
+
+def mutate(code, function):
+    """Apply one operator with every range and part select ([msb:lsb],
+    [lsb+:width]) masked, because a changed width is no logic fault and
+    mostly fails to build."""
+    ranges = RANGE.findall(code)
+    masked = code
+    for index, text in enumerate(ranges):
+        masked = masked.replace(text, f"@{index}@", 1)
+    result = function(masked)
+    if result is None:
+        return None
+    for index, text in enumerate(ranges):
+        result = result.replace(f"@{index}@", text, 1)
+    return result
+
+
 def candidates(unit, files):
     found = []
     for name in files:
@@ -156,7 +188,7 @@ def candidates(unit, files):
                 continue
             if any(synthesis_only) or not directive or SKIP_LINE.match(code):
                 continue
-            operators = [(op, fn(code)) for op, fn in OPERATORS]
+            operators = [(op, mutate(code, fn)) for op, fn in OPERATORS]
             operators = [(op, new) for op, new in operators if new and new != code]
             if operators:
                 found.append((name, number, text, code, operators, classify(code)))
@@ -167,7 +199,7 @@ def candidates(unit, files):
 # Drawing with shuf
 # ----------------------------------------------------------------------------
 def random_source(seed, directory):
-    path = Path(directory) / "random_source"
+    path = Path(directory) / hashlib.sha256(seed.encode()).hexdigest()[:16]
     blocks = [hashlib.sha256(f"{seed}:{i}".encode()).digest() for i in range(32768)]
     path.write_bytes(b"".join(blocks))
     return path
@@ -207,33 +239,48 @@ def default_test(unit):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
     parser.add_argument("--units", nargs="+", required=True)
-    parser.add_argument("--count", type=int, required=True, help="lines per unit")
+    parser.add_argument("--count", type=int, default=3, help="lines per unit")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--test", help="pytest node that must catch the mutants")
+    parser.add_argument("--filelist", type=Path, default=FILELIST, help="RTL file list")
     args = parser.parse_args()
+    if not args.filelist.is_file():
+        sys.exit(f"draw: file list {args.filelist} is missing")
 
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
+    taken_text = {(row["file"], row["old_text"]) for row in rows}
     next_id = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)
     new_rows = []
 
+    classes = [row["class"] for row in rows]
     with tempfile.TemporaryDirectory() as directory:
-        source = random_source(args.seed, directory)
-        for unit in args.units:
-            files = unit_files(unit)
+        for item in args.units:
+            unit, _, count = item.partition(":")
+            count = int(count) if count else args.count
+            files = unit_files(unit, args.filelist)
             if not files:
                 sys.exit(f"draw: no RTL files found for {unit}")
             test = args.test or default_test(unit)
             if not test:
                 sys.exit(f"draw: no dv/unit test for {unit}; give --test")
-            pool = [c for c in candidates(unit, files) if (c[0], c[1]) not in taken]
+            pool = [
+                c
+                for c in candidates(unit, files)
+                if (c[0], c[1]) not in taken and (c[0], c[3].strip()) not in taken_text
+            ]
             control = [c for c in pool if c[5] == "control"]
             data = [c for c in pool if c[5] == "data"]
-            want_control = min(len(control), args.count // 2 + args.count % 2)
-            want_data = min(len(data), args.count - want_control)
-            want_control = min(len(control), args.count - want_data)
-            drawn = shuf(control, want_control, source) + shuf(data, want_data, source)
-            if len(drawn) < args.count:
+            half = (len(classes) + count + 1) // 2
+            want_control = max(0, min(count, half - classes.count("control")))
+            want_control = min(len(control), want_control)
+            want_data = min(len(data), count - want_control)
+            want_control = min(len(control), count - want_data)
+            drawn = shuf(
+                control, want_control, random_source(f"{args.seed}:{unit}:control", directory)
+            ) + shuf(data, want_data, random_source(f"{args.seed}:{unit}:data", directory))
+            classes += [c[5] for c in drawn]
+            if len(drawn) < count:
                 sys.exit(f"draw: {unit} has only {len(drawn)} candidate lines left")
 
             for name, number, text, code, operators, kind in drawn:

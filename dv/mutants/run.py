@@ -7,15 +7,17 @@ to its own copy of the repository under --work, and its test is run there.
 
 Outcomes: killed (the test failed, including an assertion or the cycle
 watchdog of the testbench), survived (the test passed), build error, time-out,
-line gone (the old text is no longer on that line) and error (pytest could not
-run). Only killed counts, and a survivor passes only when its row carries a
-waiver. At most two rows of the table may be waived.
+line gone (the old text is no longer on that line, nor on exactly one other
+line of the file, where edits above it would have moved it) and error (pytest
+could not run). Only killed counts, and a survivor passes only when its row
+carries a waiver. At most two rows of the table may be waived.
 """
 
 import argparse
 import csv
 import os
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -58,17 +60,26 @@ def copy_repo(destination):
 
 
 def apply_mutant(copy, row):
+    """Apply the row on its line, or on the one line that now holds its old
+    text when edits above it have moved it. Return False if the line is gone."""
     path = copy / row["file"]
     if not path.is_file():
         return False
     lines = path.read_text().split("\n")
+
+    def holds_old_text(number):
+        if not 0 <= number < len(lines):
+            return False
+        return lines[number].partition("//")[0].strip() == row["old_text"]
+
     index = int(row["line"]) - 1
-    if index >= len(lines):
-        return False
+    if not holds_old_text(index):
+        matches = [number for number in range(len(lines)) if holds_old_text(number)]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     text = lines[index]
     code, _, comment = text.partition("//")
-    if code.strip() != row["old_text"]:
-        return False
     indent = text[: len(text) - len(text.lstrip())]
     lines[index] = indent + row["new_text"] + (" //" + comment if comment else "")
     path.write_text("\n".join(lines))
@@ -77,19 +88,24 @@ def apply_mutant(copy, row):
 
 def run_test(copy, test, timeout, log_path):
     """Return killed, survived, build error, time-out or error."""
-    junit = copy / "junit.xml"
+    junit = log_path.with_suffix(".xml")
+    junit.unlink(missing_ok=True)
     environment = dict(os.environ, DSL_BUILD_DIR=str(copy / "build"), DSL_BUILD_JOBS="1")
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
                f"--junitxml={junit}", test]
+    # The simulator is a child of pytest, so a time-out ends the whole group
     with log_path.open("w") as log:
+        process = subprocess.Popen(command, cwd=copy, env=environment, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            result = subprocess.run(command, cwd=copy, env=environment, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
+            process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             return "time-out"
-    if result.returncode == 0:
+    if process.returncode == 0:
         return "survived"
-    if result.returncode != 1 or not junit.is_file():
+    if process.returncode != 1 or not junit.is_file():
         return "error"
     root = ElementTree.parse(junit).getroot()
     messages = [
@@ -128,14 +144,22 @@ def main():
     if not selected:
         sys.exit("mutants: no row of an enabled unit to run")
 
-    # Each test must pass on the unchanged design, or a kill means nothing
+    # Each test must pass on the unchanged design, or a kill means nothing.
+    # The baselines share one copy, so each configuration is built once.
     args.work.mkdir(parents=True, exist_ok=True)
-    baseline = {}
-    for index, test in enumerate(sorted({row["test"] for row in selected})):
-        copy = args.work / f"baseline{index}"
-        copy_repo(copy)
-        baseline[test] = run_test(copy, test, args.timeout, args.work / f"baseline{index}.log")
-        print(f"mutants: baseline {test}: {'passes' if baseline[test] == 'survived' else baseline[test]}")
+    tests = sorted({row["test"] for row in selected})
+    copy_repo(args.work / "baseline")
+
+    def run_baseline(indexed):
+        index, test = indexed
+        return test, run_test(args.work / "baseline", test, args.timeout,
+                              args.work / f"baseline{index}.log")
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        baseline = dict(pool.map(run_baseline, enumerate(tests)))
+    for index, test in enumerate(tests):
+        outcome = baseline[test]
+        print(f"mutants: baseline{index} {test}: {'passes' if outcome == 'survived' else outcome}")
 
     def run_row(row):
         if baseline[row["test"]] != "survived":

@@ -41,6 +41,25 @@ async def stream_one_way(dut):
     assert tb.a.replays == 0 and tb.b.crc_evt == 0
 
 
+@watchdog(40000)
+async def clean_stream_events(dut):
+    """Both directions stream over channels that inject no fault. No CRC,
+    sequence or duplicate event and no replay is reported, from the first
+    cycle after reset on."""
+    tb = LinkBench(dut, "clean")
+    await tb.start()
+    for end in (tb.a, tb.b):
+        end.ready_rate = 0.8
+        end.valid_rate = 0.9
+        end.queue_bodies(300)
+    await tb.drain()
+    assert tb.b.delivered == 300 and tb.a.delivered == 300
+    assert tb.ch["a"].faults == 0 and tb.ch["b"].faults == 0
+    for end in (tb.a, tb.b):
+        events = {"crc": end.crc_evt, "seq": end.seq_evt, "dup": end.dup, "replay": end.replays}
+        assert events == {"crc": 0, "seq": 0, "dup": 0, "replay": 0}, f"{end.p}: {events}"
+
+
 @watchdog(200000)
 async def random_faults_wrap(dut):
     """Both directions past the sequence wrap with corrupted, dropped and

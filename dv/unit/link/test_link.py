@@ -23,6 +23,7 @@ CHECKERS = ["dsl_fifo", "dsl_ram_1p", "dsl_tx_rply", "dsl_rx_chk", "dsl_lnk"]
 
 REPLAY_TESTS = [
     "stream_one_way",
+    "clean_stream_events",
     "random_faults_wrap",
     "window_stall",
     "corrupt_and_drop",
