@@ -1,0 +1,372 @@
+// ============================================================================
+// dsl_ib_exe_chk.sv : assertions for the inbound executor
+// ============================================================================
+
+module dsl_ib_exe_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       lnk_loss,
+    input logic [9:0] cfg_node_id,
+
+    // Arrivals and checks
+    input logic         unpk_exe_valid,
+    input logic [127:0] unpk_exe_hdr,
+    input logic         slot_avail,
+    input logic [  6:0] arr_slot,
+    input logic         sweep_done,
+    input logic         lk_push_ready,
+    input logic         wq_push,
+    input logic [  6:0] dec_slot,
+    input logic         rq_push,
+    input logic         rq_ready,
+    input logic         wq_ready,
+    input logic         exe_crd_free,
+
+    // Internal queues
+    input logic       ar_push,
+    input logic       ar_ready,
+    input logic       aw_push,
+    input logic       aw_ready,
+    input logic       job_push,
+    input logic       job_ready,
+    input logic       fq_push,
+    input logic       fq_ready,
+    input logic       done_push,
+    input logic       done_ready,
+    input logic       err_push,
+    input logic       err_ready,
+    input logic [6:0] aw_push_slot,
+    input logic [1:0] line_alloc,
+
+    // Firewall software port
+    input logic csr_exe_fw_req,
+    input logic exe_csr_fw_done,
+
+    // Manager port
+    input logic          m_axi_awvalid,
+    input logic          m_axi_awready,
+    input logic [   7:0] m_axi_awid,
+    input logic [  47:0] m_axi_awaddr,
+    input logic [   7:0] m_axi_awlen,
+    input logic [   2:0] m_axi_awsize,
+    input logic [   5:0] m_axi_awatop,
+    input logic          m_axi_wvalid,
+    input logic          m_axi_wready,
+    input logic [1023:0] m_axi_wdata,
+    input logic [ 127:0] m_axi_wstrb,
+    input logic          m_axi_wlast,
+    input logic          m_axi_arvalid,
+    input logic          m_axi_arready,
+    input logic [   7:0] m_axi_arid,
+    input logic [  47:0] m_axi_araddr,
+    input logic [   7:0] m_axi_arlen,
+    input logic [   2:0] m_axi_arsize,
+    input logic          m_axi_rvalid,
+    input logic          m_axi_rready,
+    input logic [   7:0] m_axi_rid,
+    input logic          m_axi_rlast,
+    input logic          m_axi_bvalid,
+    input logic          m_axi_bready,
+
+    // Responses
+    input logic          exe_pack_rsp_valid,
+    input logic          exe_pack_rsp_ready,
+    input logic [  63:0] exe_pack_rsp_hdr,
+    input logic [2047:0] exe_pack_rsp_data
+);
+
+  // Checks start one cycle after the first reset. The reset record is a
+  // queue because it starts empty, while a flag would start random.
+  logic reset_seen[$];
+  logic active_q;
+  logic checking;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      if (reset_seen.size() == 0) begin
+        reset_seen.push_back(1'b1);
+      end
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign checking = active_q && (reset_seen.size() != 0);
+
+  // ==========================================================================
+  // Handshakes held until taken
+  // ==========================================================================
+  assert property (@(posedge clk) disable iff (!checking)
+                   m_axi_awvalid && !m_axi_awready |=>
+                   m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awatop}
+  ))
+  else $error("ib_exe: AW dropped or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   m_axi_wvalid && !m_axi_wready |=>
+                   m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ))
+  else $error("ib_exe: W dropped or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   m_axi_arvalid && !m_axi_arready |=>
+                   m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize}
+  ))
+  else $error("ib_exe: AR dropped or changed while stalled");
+
+  // A response held at a link loss is dropped, so the loss cycle is exempt
+  assert property (@(posedge clk) disable iff (!checking)
+                   exe_pack_rsp_valid && !exe_pack_rsp_ready && !lnk_loss |=>
+                   exe_pack_rsp_valid && $stable(
+      {exe_pack_rsp_hdr, exe_pack_rsp_data}
+  ))
+  else $error("ib_exe: response dropped or changed while stalled");
+
+  // ==========================================================================
+  // Manager-port properties required of the network-on-chip
+  // ==========================================================================
+  logic       r_in_burst_q;
+  logic [7:0] r_burst_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_in_burst_q <= 1'b0;
+      r_burst_id_q <= 8'd0;
+    end else if (m_axi_rvalid && m_axi_rready) begin
+      r_in_burst_q <= !m_axi_rlast;
+      r_burst_id_q <= m_axi_rid;
+    end
+  end
+
+  // Read_Interleaving_Disabled: RID holds within a burst
+  assert property (@(posedge clk) disable iff (!checking)
+                   m_axi_rvalid && r_in_burst_q |-> m_axi_rid == r_burst_id_q)
+  else $error("ib_exe: RID changed inside a burst (read interleaving)");
+
+  // Atomics use IDs with bit 7 set, plain writes and reads bit 7 clear
+  assert property (@(posedge clk) disable iff (!checking)
+                   m_axi_awvalid |-> (m_axi_awatop != 6'd0) == m_axi_awid[7])
+  else $error("ib_exe: AWID range does not match the atomic type");
+  assert property (@(posedge clk) disable iff (!checking) m_axi_arvalid |-> !m_axi_arid[7])
+  else $error("ib_exe: ARID in the atomic range");
+
+  // RREADY falls only while both staging lines are taken
+  assert property (@(posedge clk) disable iff (!checking)
+                   !m_axi_rready && !r_in_burst_q |-> &line_alloc)
+  else $error("ib_exe: RREADY low with a free staging line");
+
+  assert property (@(posedge clk) disable iff (!checking) m_axi_bready)
+  else $error("ib_exe: BREADY low");
+
+  // ==========================================================================
+  // Slots, credits and queues
+  // ==========================================================================
+  assert property (@(posedge clk) disable iff (!checking) unpk_exe_valid |-> slot_avail)
+  else $error("ib_exe: request arrived with no free slot (REQ credits exceeded)");
+
+  assert property (@(posedge clk) disable iff (!checking) unpk_exe_valid |-> sweep_done)
+  else $error("ib_exe: request arrived during the firewall sweep");
+
+  assert property (@(posedge clk) disable iff (!checking) unpk_exe_valid |-> lk_push_ready)
+  else $error("ib_exe: lookup queue overflow");
+  assert property (@(posedge clk) disable iff (!checking) rq_push |-> rq_ready)
+  else $error("ib_exe: read queue overflow");
+  assert property (@(posedge clk) disable iff (!checking) wq_push |-> wq_ready)
+  else $error("ib_exe: write queue overflow");
+  assert property (@(posedge clk) disable iff (!checking) ar_push |-> ar_ready)
+  else $error("ib_exe: AR queue overflow");
+  assert property (@(posedge clk) disable iff (!checking) aw_push |-> aw_ready)
+  else $error("ib_exe: AW queue overflow");
+  assert property (@(posedge clk) disable iff (!checking) job_push |-> job_ready)
+  else $error("ib_exe: W job queue overflow");
+  assert property (@(posedge clk) disable iff (!checking) fq_push |-> fq_ready)
+  else $error("ib_exe: slot release queue overflow");
+  assert property (@(posedge clk) disable iff (!checking) done_push |-> done_ready)
+  else $error("ib_exe: completion queue overflow");
+  assert property (@(posedge clk) disable iff (!checking) err_push |-> err_ready)
+  else $error("ib_exe: error queue overflow");
+
+  // Software access answered within a bounded time after the sweep. It waits
+  // only while 14 lookups are queued, which an unbroken run of arrivals
+  // limited by the 128 REQ credits can cause.
+  assert property (@(posedge clk) disable iff (!checking)
+                   csr_exe_fw_req && sweep_done && !exe_csr_fw_done |-> ##[1:160] exe_csr_fw_done)
+  else $error("ib_exe: software firewall access starved");
+
+  // ==========================================================================
+  // Responses
+  // ==========================================================================
+  logic [5:0] rsp_opcode;
+  logic [5:0] rsp_len;
+  logic [1:0] rsp_status;
+
+  assign rsp_opcode = exe_pack_rsp_hdr[5:0];
+  assign rsp_len    = exe_pack_rsp_hdr[11:6];
+  assign rsp_status = exe_pack_rsp_hdr[45:44];
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   exe_pack_rsp_valid |->
+                   (rsp_opcode == 6'h20 || rsp_opcode == 6'h21 || rsp_opcode == 6'h22) &&
+                   exe_pack_rsp_hdr[31:22] == cfg_node_id && exe_pack_rsp_hdr[63:54] == 10'd0 &&
+                   rsp_status != 2'd1 && rsp_len >= 6'd1 && rsp_len <= 6'd34)
+  else $error("ib_exe: malformed response header");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   exe_pack_rsp_valid && (rsp_status != 2'd0 || rsp_opcode == 6'h21) |->
+                   rsp_len == 6'd1)
+  else $error("ib_exe: error or write response carries data");
+
+  // ==========================================================================
+  // Slot accounting and write order per source
+  // ==========================================================================
+  int                 slots_held;
+  int unsigned        src_of_slot      [0:127];
+  int unsigned        seq_of_slot      [0:127];
+  int unsigned        next_seq;
+  int unsigned        aw_src;
+  int unsigned        aw_seq;
+  logic        [63:0] aw_mirror_q      [    $];
+  int unsigned        order_q    [int unsigned][$];
+  int unsigned        w_beats;
+  int unsigned        aw_beats_q       [    $];
+  int unsigned        w_bursts_q       [    $];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_held = 0;
+      order_q.delete();
+      aw_beats_q.delete();
+      w_bursts_q.delete();
+      aw_mirror_q.delete();
+      next_seq = 0;
+      w_beats  = 0;
+    end else if (checking) begin
+      if (unpk_exe_valid) begin
+        slots_held++;
+        src_of_slot[arr_slot] <= int'(unpk_exe_hdr[31:22]);
+      end
+      if (exe_crd_free) begin
+        slots_held--;
+      end
+      assert (slots_held >= 0 && slots_held <= 128)
+      else $error("ib_exe: slot count %0d out of range", slots_held);
+
+      // AW order per source equals arrival order. A write's slot can be
+      // reused before its AW leaves, so the AW queue is mirrored here.
+      if (wq_push) begin
+        seq_of_slot[dec_slot] = next_seq;
+        order_q[src_of_slot[dec_slot]].push_back(next_seq);
+        next_seq++;
+      end
+      if (aw_push) begin
+        aw_mirror_q.push_back({src_of_slot[aw_push_slot], seq_of_slot[aw_push_slot]});
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        if (aw_mirror_q.size() == 0) begin
+          $error("ib_exe: AW without a queued write");
+        end else begin
+          aw_src = aw_mirror_q[0][63:32];
+          aw_seq = aw_mirror_q[0][31:0];
+          void'(aw_mirror_q.pop_front());
+          if (!order_q.exists(aw_src) || order_q[aw_src].size() == 0) begin
+            $error("ib_exe: AW of source %0d was never queued", aw_src);
+          end else begin
+            assert (order_q[aw_src][0] == aw_seq)
+            else
+              $error(
+                  "ib_exe: AW of source %0d out of arrival order (write %0d, expected %0d)",
+                  aw_src,
+                  aw_seq,
+                  order_q[aw_src][0]
+              );
+            void'(order_q[aw_src].pop_front());
+          end
+        end
+        aw_beats_q.push_back(int'(m_axi_awlen) + 1);
+      end
+
+      // W bursts match their AW lengths, in order
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_beats++;
+        if (m_axi_wlast) begin
+          w_bursts_q.push_back(w_beats);
+          w_beats = 0;
+        end
+      end
+      if (aw_beats_q.size() > 0 && w_bursts_q.size() > 0) begin
+        assert (aw_beats_q[0] == w_bursts_q[0])
+        else $error("ib_exe: W burst of %0d beats for an AW of %0d", w_bursts_q[0], aw_beats_q[0]);
+        void'(aw_beats_q.pop_front());
+        void'(w_bursts_q.pop_front());
+      end
+    end
+  end
+
+endmodule
+
+bind dsl_ib_exe dsl_ib_exe_chk u_dsl_ib_exe_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .lnk_loss          (lnk_loss),
+    .cfg_node_id       (cfg_node_id),
+    .unpk_exe_valid    (unpk_exe_valid),
+    .unpk_exe_hdr      (unpk_exe_hdr),
+    .slot_avail        (slot_avail),
+    .arr_slot          (arr_slot),
+    .sweep_done        (sweep_done),
+    .lk_push_ready     (u_fw.lk_push_ready),
+    .wq_push           (wq_push),
+    .dec_slot          (dec_slot),
+    .rq_push           (rq_push),
+    .rq_ready          (rq_ready),
+    .wq_ready          (wq_ready),
+    .exe_crd_free      (exe_crd_free),
+    .ar_push           (i1_read_ok),
+    .ar_ready          (ar_ready),
+    .aw_push           (i1_any_write),
+    .aw_ready          (aw_ready),
+    .job_push          (i1_any_write),
+    .job_ready         (u_wr.job_push_ready),
+    .fq_push           (i1_slot_done),
+    .fq_ready          (fq_ready),
+    .done_push         (u_ctx.b_done_push || u_ctx.err_valid),
+    .done_ready        (u_ctx.hq_ready),
+    .err_push          (u_ctx.fill_valid && u_ctx.fill_error),
+    .err_ready         (u_ctx.err_ready),
+    .aw_push_slot      (i1_slot_q),
+    .line_alloc        (u_ctx.line_alloc_q),
+    .csr_exe_fw_req    (csr_exe_fw_req),
+    .exe_csr_fw_done   (exe_csr_fw_done),
+    .m_axi_awvalid     (m_axi_awvalid),
+    .m_axi_awready     (m_axi_awready),
+    .m_axi_awid        (m_axi_awid),
+    .m_axi_awaddr      (m_axi_awaddr),
+    .m_axi_awlen       (m_axi_awlen),
+    .m_axi_awsize      (m_axi_awsize),
+    .m_axi_awatop      (m_axi_awatop),
+    .m_axi_wvalid      (m_axi_wvalid),
+    .m_axi_wready      (m_axi_wready),
+    .m_axi_wdata       (m_axi_wdata),
+    .m_axi_wstrb       (m_axi_wstrb),
+    .m_axi_wlast       (m_axi_wlast),
+    .m_axi_arvalid     (m_axi_arvalid),
+    .m_axi_arready     (m_axi_arready),
+    .m_axi_arid        (m_axi_arid),
+    .m_axi_araddr      (m_axi_araddr),
+    .m_axi_arlen       (m_axi_arlen),
+    .m_axi_arsize      (m_axi_arsize),
+    .m_axi_rvalid      (m_axi_rvalid),
+    .m_axi_rready      (m_axi_rready),
+    .m_axi_rid         (m_axi_rid),
+    .m_axi_rlast       (m_axi_rlast),
+    .m_axi_bvalid      (m_axi_bvalid),
+    .m_axi_bready      (m_axi_bready),
+    .exe_pack_rsp_valid(exe_pack_rsp_valid),
+    .exe_pack_rsp_ready(exe_pack_rsp_ready),
+    .exe_pack_rsp_hdr  (exe_pack_rsp_hdr),
+    .exe_pack_rsp_data (exe_pack_rsp_data)
+);

@@ -1,0 +1,654 @@
+# ============================================================================
+# ib_exe_tests.py : cocotb tests of the inbound executor
+# ============================================================================
+
+from cocotb.triggers import FallingEdge
+
+from ib_exe_bench import NODE_ID, SWEEP_CYCLES, Bench, watchdog
+from ib_exe_model import (
+    ATOP_COMPARE,
+    ATOP_LOAD_ADD,
+    ATOP_LOAD_UMAX,
+    ATOP_STORE_ADD,
+    ATOP_SWAP,
+    DECERR,
+    OKAY,
+    SLVERR,
+    D,
+    Request,
+    bucket,
+)
+
+# ----------------------------------------------------------------------------
+# Address map of the tests
+# ----------------------------------------------------------------------------
+WRITE_BASE = 0x0000_1000_0000  # window 0, 1 MB, one 4 KB page per source
+READ_BASE = 0x0000_2000_0000  # window 1, 64 KB, only read
+DISABLED_BASE = 0x0000_3000_0000  # window 2, disabled
+UNMAPPED_BASE = 0x0000_4000_0000
+ERROR_RANGES = [
+    (READ_BASE + 0x8000, READ_BASE + 0x9000),
+    (READ_BASE + 0xA040, READ_BASE + 0xA060),
+    (WRITE_BASE + 0x8_0000, WRITE_BASE + 0x8_1000),
+]
+
+
+class Tags:
+    def __init__(self):
+        self.count = 0
+
+    def next(self):
+        value = self.count
+        self.count += 1
+        return value & 0xFF, (value >> 8) & 0xF
+
+
+def configure(bench):
+    model = bench.model
+    model.set_window(0, True, WRITE_BASE, 20)
+    model.set_window(1, True, READ_BASE, 16)
+    model.set_window(2, False, DISABLED_BASE, 16)
+    bench.apply_config()
+
+
+async def grant_all(bench, sources):
+    for src in sources:
+        bench.model.grant(src, 1, True, False)
+        bench.model.grant(src, 0, True, True)
+        await bench.fw_access(src, True, bench.model.firewall[src])
+
+
+def read_req(tags, src, addr, nbytes, size=7, dst=NODE_ID):
+    tag, gen = tags.next()
+    return Request(D.OPC_RD, src, dst, tag, gen, addr, nbytes, size=size)
+
+
+def write_req(tags, rng, src, addr, nbytes, size=7, partial=False, dst=NODE_ID):
+    tag, gen = tags.next()
+    data = bytes(rng.getrandbits(8) for _ in range(nbytes))
+    strobes = [rng.random() < 0.6 for _ in range(nbytes)] if partial else []
+    opcode = D.OPC_WRP if partial else D.OPC_WR
+    return Request(opcode, src, dst, tag, gen, addr, nbytes, size=size, data=data, strobes=strobes)
+
+
+def atomic_req(tags, rng, src, addr, size, atop, dst=NODE_ID):
+    tag, gen = tags.next()
+    nbytes = 1 << size
+    data = bytes(rng.getrandbits(8) for _ in range(nbytes))
+    return Request(D.OPC_ATM, src, dst, tag, gen, addr, nbytes, size=size, atop=atop, data=data)
+
+
+def random_range(rng, base, span):
+    """(addr, nbytes, size) inside one 256-byte block of [base, base+span)."""
+    block = base + rng.randrange(span // 256) * 256
+    start = rng.randrange(256) if rng.random() < 0.5 else 0
+    nbytes = rng.randint(1, 256 - start) if rng.random() < 0.7 else 256 - start
+    size = 7 if rng.random() < 0.6 else rng.randint(0, 7)
+    return block + start, nbytes, size
+
+
+def random_atomic(tags, rng, src, page):
+    atop = rng.choice([ATOP_STORE_ADD, ATOP_LOAD_ADD, ATOP_LOAD_UMAX, ATOP_SWAP, ATOP_COMPARE])
+    size = rng.randint(1, 5) if atop == ATOP_COMPARE else rng.randint(0, 5)
+    nbytes = 1 << size
+    addr = page + rng.randrange(4096 // nbytes) * nbytes
+    if atop == ATOP_COMPARE and rng.random() < 0.5:
+        addr += nbytes // 2
+    return atomic_req(tags, rng, src, addr, size, atop)
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+@watchdog(6000)
+async def idle_latency(dut):
+    """One read on an idle unit: arrival to AR valid, and its response."""
+    bench = Bench(dut, "idle")
+    configure(bench)
+    await bench.reset()
+    await grant_all(bench, [5])
+    bench.mem.ar_ready_p = 1.0
+    bench.rsp_ready_p = 1.0
+    tags = Tags()
+    for _ in range(10):
+        await FallingEdge(dut.clk)
+    bench.submit(read_req(tags, 5, READ_BASE + 0x40, 64))
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+    sent = bench.last_send_cycle
+    seen = bench.first_arvalid_cycle
+    assert sent is not None and seen is not None, "no AR issued"
+    # Valid driven at falling edge k is taken at rising edge k+1
+    latency = seen - sent - 1
+    dut._log.info("idle latency from unpk_exe_valid to m_axi_arvalid: %d cycles", latency)
+    assert latency <= 5, f"idle latency {latency} exceeds 5 cycles"
+    await bench.drain()
+    bench.finish()
+
+
+@watchdog(20000)
+async def checks_and_errors(dut):
+    """Every check of the specified order, local SLVERR, and the events."""
+    bench = Bench(dut, "checks", ERROR_RANGES)
+    configure(bench)
+    await bench.reset()
+    rng = bench.rng
+    tags = Tags()
+    reader, writer, both, nobody = 10, 11, 12, 13
+    for src, read, write in ((reader, True, False), (writer, False, True), (both, True, True)):
+        bench.model.grant(src, 0, read, write)
+        bench.model.grant(src, 1, read, False)
+        await bench.fw_access(src, True, bench.model.firewall[src])
+    page = WRITE_BASE + 0x3000
+    cases = [
+        read_req(tags, both, READ_BASE + 0x100, 256),
+        read_req(tags, both, READ_BASE + 0x100, 16, dst=NODE_ID ^ 1),
+        write_req(tags, rng, both, page, 32, dst=NODE_ID ^ 0x200),
+        read_req(tags, both, UNMAPPED_BASE, 8),
+        write_req(tags, rng, both, DISABLED_BASE + 0x10, 8),
+        read_req(tags, nobody, READ_BASE, 8),
+        read_req(tags, writer, page, 8),
+        write_req(tags, rng, reader, page, 8),
+        atomic_req(tags, rng, reader, page, 3, ATOP_LOAD_ADD),
+        atomic_req(tags, rng, writer, page, 3, ATOP_SWAP),
+        atomic_req(tags, rng, writer, page, 2, ATOP_STORE_ADD),
+        atomic_req(tags, rng, both, page + 8, 3, ATOP_LOAD_ADD),
+        atomic_req(tags, rng, both, page + 16, 2, ATOP_STORE_ADD),
+        read_req(tags, both, READ_BASE + 0x8100, 64),
+        write_req(tags, rng, both, WRITE_BASE + 0x8_0040, 64),
+        atomic_req(tags, rng, both, WRITE_BASE + 0x8_0080, 3, ATOP_SWAP),
+        write_req(tags, rng, both, page + 0x100, 256),
+        read_req(tags, both, READ_BASE + 0x200, 1, size=0),
+        read_req(tags, both, READ_BASE + 0xA000, 256, size=5),
+        read_req(tags, both, READ_BASE + 0x8FF0, 16, size=3),
+    ]
+    malformed = read_req(tags, both, READ_BASE + 0x300, 8)
+    malformed.err = True
+    cases.append(malformed)
+    malformed_write = write_req(tags, rng, both, page + 0x200, 8)
+    malformed_write.err = True
+    cases.append(malformed_write)
+    for req in cases:
+        bench.submit(req)
+    await bench.drain()
+    statuses = [req.status for req in cases]
+    dut._log.info("statuses %s", statuses)
+    assert statuses[1] == DECERR and statuses[2] == DECERR
+    assert statuses[3] == DECERR and statuses[4] == DECERR
+    assert statuses[5:11] == [SLVERR] * 6
+    assert statuses[11] == OKAY and statuses[12] == OKAY
+    assert statuses[13:16] == [SLVERR] * 3
+    assert statuses[-4:] == [SLVERR, SLVERR, SLVERR, SLVERR]
+    bench.finish()
+
+    # An unset identifier misroutes everything
+    bench.model.id_set = False
+    bench.apply_config()
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    req = read_req(tags, both, READ_BASE, 8)
+    bench.submit(req)
+    await bench.drain()
+    assert req.status == DECERR
+    bench.finish()
+
+
+@watchdog(12000)
+async def reset_sweep(dut):
+    """After reset every firewall row is zero, so a source is denied even in
+    an enabled window, and software waits for the sweep."""
+    bench = Bench(dut, "sweep")
+    configure(bench)
+    await bench.reset(wait_sweep=False)
+    _, waited = await bench.fw_access(77, False)
+    dut._log.info("software read issued at reset completed after %d cycles", waited)
+    assert waited >= SWEEP_CYCLES - 8, f"software access completed during the sweep ({waited})"
+    await bench.wait_ready()
+    for row in (0, 1, 77, 512, 1023, bench.rng.randrange(1024)):
+        value, _ = await bench.fw_access(row, False)
+        assert value == 0, f"row {row} reads {value:#x} after the sweep"
+    tags = Tags()
+    for src in (0, 3, 1023):
+        bench.submit(read_req(tags, src, READ_BASE + 0x20, 32))
+        bench.submit(write_req(tags, bench.rng, src, WRITE_BASE + 0x20, 32))
+        bench.submit(atomic_req(tags, bench.rng, src, WRITE_BASE + 0x40, 3, ATOP_SWAP))
+    await bench.drain()
+    assert all(req.status == SLVERR for req in bench.sent)
+    bench.finish()
+
+    # A written row takes effect, read back through the software port
+    await grant_all(bench, [3])
+    value, _ = await bench.fw_access(3, False)
+    assert value == bench.model.firewall[3]
+    req = read_req(tags, 3, READ_BASE + 0x20, 32)
+    bench.submit(req)
+    await bench.drain()
+    assert req.status == OKAY
+    bench.finish()
+
+
+async def run_random(dut, salt, count, sources, knobs):
+    bench = Bench(dut, salt, ERROR_RANGES)
+    configure(bench)
+    await bench.reset()
+    rng = bench.rng
+    tags = Tags()
+    granted = sources[:-1]
+    await grant_all(bench, granted)
+    for name, value in knobs.items():
+        if hasattr(bench.mem, name):
+            setattr(bench.mem, name, value)
+        else:
+            setattr(bench, name, value)
+    for _ in range(count):
+        src = rng.choice(sources)
+        page = WRITE_BASE + (src % 64) * 0x1000
+        kind = rng.random()
+        if kind < 0.35:
+            addr, nbytes, size = random_range(rng, READ_BASE, 0x10000)
+            req = read_req(tags, src, addr, nbytes, size)
+        elif kind < 0.6:
+            addr, nbytes, size = random_range(rng, page, 0x1000)
+            req = write_req(tags, rng, src, addr, nbytes, size)
+        elif kind < 0.72:
+            addr, nbytes, size = random_range(rng, page, 0x1000)
+            req = write_req(tags, rng, src, addr, nbytes, size, partial=True)
+        elif kind < 0.87:
+            req = random_atomic(tags, rng, src, page)
+        elif kind < 0.9:
+            addr, nbytes, size = random_range(rng, WRITE_BASE + 0x8_0000, 0x1000)
+            req = write_req(tags, rng, src, addr, nbytes, size)
+        elif kind < 0.93:
+            addr, nbytes, size = random_range(rng, UNMAPPED_BASE, 0x1000)
+            req = read_req(tags, src, addr, nbytes, size)
+        elif kind < 0.96:
+            addr, nbytes, size = random_range(rng, READ_BASE, 0x1000)
+            req = read_req(tags, src, addr, nbytes, size, dst=rng.randrange(1024))
+            if req.dst == NODE_ID:
+                req.dst ^= 1
+        else:
+            addr, nbytes, size = random_range(rng, page, 0x1000)
+            req = write_req(tags, rng, src, addr, nbytes, size)
+            req.err = rng.random() < 0.5
+        req.prot = rng.randrange(8)
+        req.cache = rng.randrange(16)
+        req.qos = rng.randrange(16)
+        bench.submit(req)
+    await bench.drain(limit=count * 60 + 5000)
+    bench.finish()
+    return bench
+
+
+@watchdog(200000)
+async def random_traffic(dut):
+    """Mixed reads, writes, partial writes and atomics of several sources
+    with errors, random backpressure and latency."""
+    bench = await run_random(dut, "random", 1500, [4, 9, 130, 700, 1023, 66], {})
+    dut._log.info(
+        "%d responses, max outstanding at the manager port %d",
+        len(bench.responses),
+        bench.mem.max_outstanding,
+    )
+
+
+@watchdog(200000)
+async def random_heavy_backpressure(dut):
+    """Random traffic with slow channels, long latency and R gaps."""
+    await run_random(
+        dut,
+        "heavy",
+        800,
+        [1, 2, 3, 200],
+        {
+            "aw_ready_p": 0.3,
+            "w_ready_p": 0.4,
+            "ar_ready_p": 0.3,
+            "r_valid_p": 0.3,
+            "b_valid_p": 0.3,
+            "latency": (1, 200),
+            "rsp_ready_p": 0.3,
+        },
+    )
+
+
+@watchdog(150000)
+async def same_source_write_order(dut):
+    """Writes and atomics of one source to overlapping bytes land in arrival
+    order, also for two sources that share an AWID bucket."""
+    bench = Bench(dut, "order")
+    configure(bench)
+    await bench.reset()
+    rng = bench.rng
+    tags = Tags()
+    first, second = 5, 132
+    assert bucket(first) == bucket(second)
+    await grant_all(bench, [first, second])
+    bench.mem.latency = (1, 120)
+    for _ in range(400):
+        src = rng.choice([first, second])
+        page = WRITE_BASE + (src % 64) * 0x1000
+        if rng.random() < 0.15:
+            req = random_atomic(tags, rng, src, page)
+            req.addr = page + (req.addr & 0x3F & ~(req.nbytes - 1))
+            if req.atop == ATOP_COMPARE and rng.random() < 0.5:
+                req.addr += req.nbytes // 2
+        else:
+            addr, nbytes, size = random_range(rng, page, 0x200)
+            req = write_req(tags, rng, src, addr, nbytes, size, partial=rng.random() < 0.3)
+        bench.submit(req)
+    await bench.drain(limit=60000)
+    bench.finish()
+
+
+@watchdog(60000)
+async def outstanding_128(dut):
+    """The memory holds every response until 128 requests are outstanding."""
+    bench = Bench(dut, "outstanding")
+    configure(bench)
+    await bench.reset()
+    await grant_all(bench, [8, 9])
+    rng = bench.rng
+    tags = Tags()
+    bench.mem.hold = True
+    bench.mem.ar_ready_p = 1.0
+    bench.mem.aw_ready_p = 1.0
+    bench.mem.w_ready_p = 1.0
+    for i in range(200):
+        if i % 3 == 0:
+            bench.submit(write_req(tags, rng, 9, WRITE_BASE + 0x9000 + (i % 16) * 256, 256))
+        else:
+            bench.submit(read_req(tags, 8, READ_BASE + (i % 200) * 256, 256))
+    for _ in range(3000):
+        await FallingEdge(dut.clk)
+        if bench.mem.max_outstanding >= 128:
+            break
+    reached = bench.mem.max_outstanding
+    dut._log.info("outstanding at the manager port: %d", reached)
+    for _ in range(50):
+        await FallingEdge(dut.clk)
+    assert bench.mem.max_outstanding == 128, f"{bench.mem.max_outstanding} outstanding, not 128"
+    bench.mem.hold = False
+    await bench.drain()
+    bench.finish()
+
+
+@watchdog(60000)
+async def firewall_under_reads(dut):
+    """Software firewall accesses during a stream of small reads complete in
+    a few cycles, and a revoked permission applies as specified."""
+    bench = Bench(dut, "fwstream")
+    configure(bench)
+    await bench.reset()
+    src = 21
+    await grant_all(bench, [src])
+    rng = bench.rng
+    tags = Tags()
+    bench.mem.ar_ready_p = 1.0
+    bench.mem.latency = (1, 3)
+    bench.rsp_ready_p = 1.0
+    reads = []
+    for i in range(900):
+        req = read_req(tags, src, READ_BASE + (i % 64) * 8, 8, size=3)
+        reads.append(req)
+        bench.submit(req)
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+
+    # Software accesses to other rows while the stream runs
+    waits = []
+    for _ in range(24):
+        row = rng.choice([100, 200, 300, 400])
+        if rng.random() < 0.5:
+            _, waited = await bench.fw_access(row, True, rng.getrandbits(64))
+        else:
+            _, waited = await bench.fw_access(row, False)
+        waits.append(waited)
+    dut._log.info("software access waits under reads: %s", waits)
+    assert max(waits) <= 160, f"software firewall access waited {max(waits)} cycles"
+
+    # Revoke the reads mid-stream: later requests must be denied
+    bench.begin_firewall_change(src)
+    bench.model.grant(src, 1, False, False)
+    await bench.fw_access(src, True, bench.model.firewall[src])
+    bench.end_firewall_change()
+    await bench.drain()
+    late = [req for req in reads if bench.arrival_cycle[req.key] >= bench.flex["end"]]
+    early = [req for req in reads if bench.response_cycles[req.key] < bench.flex["start"]]
+    dut._log.info("%d reads before the change, %d after it settled", len(early), len(late))
+    assert late and early, "the change did not fall inside the stream"
+    wrong_late = [req.key for req in late if req.observed_status != SLVERR]
+    wrong_early = [req.key for req in early if req.observed_status != OKAY]
+    assert not wrong_late, f"allowed after the change settled: {wrong_late[:8]}"
+    assert not wrong_early, f"denied before the change: {wrong_early[:8]}"
+
+    bench.finish(check_events=False)
+
+
+@watchdog(60000)
+async def link_loss(dut):
+    """Responses of an earlier link session are dropped and counted, slots
+    still come back, and later requests are answered normally."""
+    bench = Bench(dut, "loss")
+    configure(bench)
+    await bench.reset()
+    await grant_all(bench, [30])
+    rng = bench.rng
+    tags = Tags()
+    bench.mem.hold = True
+    old = []
+    for i in range(40):
+        if i % 4 == 0:
+            req = write_req(tags, rng, 30, WRITE_BASE + 0x1E000 + i * 16, 16)
+        elif i % 4 == 1:
+            req = atomic_req(tags, rng, 30, WRITE_BASE + 0x1E800 + i * 8, 3, ATOP_LOAD_ADD)
+        else:
+            req = read_req(tags, 30, READ_BASE + i * 256, 256)
+        old.append(req)
+        bench.submit(req)
+    denied = read_req(tags, 31, READ_BASE, 8)
+    old.append(denied)
+    bench.submit(denied)
+    for _ in range(300):
+        await FallingEdge(dut.clk)
+    # Let a few complete but keep them staged, then lose the link
+    bench.rsp_ready_p = 0.0
+    bench.mem.hold = False
+    for _ in range(30):
+        await FallingEdge(dut.clk)
+    bench.mem.hold = True
+    answered = {req.key for _, req in bench.responses}
+    stale = [req for req in old if req.key not in answered]
+    await bench.pulse_loss(stale)
+    bench.mem.hold = False
+    bench.rsp_ready_p = 0.8
+    await bench.wait_ready(limit=400)
+    # Writes behind an atomic of their bucket are issued after the loss, so
+    # wait for the memory to finish all of them
+    for _ in range(8000):
+        await FallingEdge(dut.clk)
+        if bench.events["stale"] >= len(stale):
+            break
+    for _ in range(100):
+        await FallingEdge(dut.clk)
+    await bench.drain()
+    dut._log.info("%d responses of the old session dropped", bench.events["stale"])
+    assert bench.events["stale"] == len(stale), (
+        f"{bench.events['stale']} stale events for {len(stale)} old requests"
+    )
+
+    # A new session works normally
+    for i in range(20):
+        bench.submit(read_req(tags, 30, READ_BASE + i * 64, 64))
+    await bench.drain()
+    bench.finish()
+
+
+@watchdog(80000)
+async def staging_full(dut):
+    """tx_pack stalls with R gaps inside bursts: RREADY falls only with both
+    lines full, and every response arrives whole."""
+    bench = Bench(dut, "staging")
+    configure(bench)
+    await bench.reset()
+    await grant_all(bench, [40, 41])
+    tags = Tags()
+    rng = bench.rng
+    bench.mem.r_valid_p = 0.4
+    bench.mem.latency = (1, 10)
+    for i in range(300):
+        src = 40 + (i % 2)
+        addr, nbytes, size = random_range(rng, READ_BASE, 0x10000)
+        bench.submit(read_req(tags, src, addr, nbytes, size))
+    for phase in range(12):
+        bench.rsp_ready_p = 0.0 if phase % 2 == 0 else 0.9
+        for _ in range(150):
+            await FallingEdge(dut.clk)
+    bench.rsp_ready_p = 0.8
+    await bench.drain()
+    bench.finish()
+
+
+@watchdog(60000)
+async def reset_mid_traffic(dut):
+    """Reset under traffic: the manager port and the response port go quiet,
+    the firewall is swept again, and a new session runs cleanly."""
+    bench = Bench(dut, "reset_a", ERROR_RANGES)
+    configure(bench)
+    await bench.reset()
+    await grant_all(bench, [50, 51])
+    rng = bench.rng
+    tags = Tags()
+    for i in range(300):
+        src = 50 + (i % 2)
+        if i % 3:
+            addr, nbytes, size = random_range(rng, READ_BASE, 0x10000)
+            bench.submit(read_req(tags, src, addr, nbytes, size))
+        else:
+            addr, nbytes, size = random_range(rng, WRITE_BASE + 0x5000, 0x1000)
+            bench.submit(write_req(tags, rng, src, addr, nbytes, size))
+    for _ in range(250):
+        await FallingEdge(dut.clk)
+    assert bench.responses, "no traffic before the reset"
+    bench.loop_task.cancel()
+    dut.unpk_exe_valid.value = 0
+    dut.rst_n.value = 0
+    quiet = (
+        "m_axi_awvalid",
+        "m_axi_wvalid",
+        "m_axi_arvalid",
+        "m_axi_bready",
+        "m_axi_rready",
+        "exe_pack_rsp_valid",
+        "exe_crd_free",
+        "exe_lnk_ready",
+        "exe_csr_fw_done",
+    )
+    for _ in range(6):
+        await FallingEdge(dut.clk)
+        for name in quiet:
+            assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+
+    # A new session: the rows are clear again, then granted and used
+    fresh = Bench(dut, "reset_b", ERROR_RANGES)
+    configure(fresh)
+    await fresh.reset(start_clock=False)
+    tags = Tags()
+    fresh.submit(read_req(tags, 50, READ_BASE, 64))
+    await fresh.drain()
+    assert fresh.sent[0].status == SLVERR, "firewall row survived the reset"
+    await grant_all(fresh, [50, 51])
+    for i in range(200):
+        src = 50 + (i % 2)
+        addr, nbytes, size = random_range(fresh.rng, READ_BASE, 0x10000)
+        fresh.submit(read_req(tags, src, addr, nbytes, size))
+        page = WRITE_BASE + 0x6000 + (src - 50) * 0x1000
+        addr, nbytes, size = random_range(fresh.rng, page, 0x1000)
+        fresh.submit(write_req(tags, fresh.rng, src, addr, nbytes, size))
+    await fresh.drain()
+    fresh.finish()
+
+
+@watchdog(30000)
+async def orphan_responses(dut):
+    """B and R with no outstanding transaction are taken and dropped."""
+    bench = Bench(dut, "orphan")
+    configure(bench)
+    await bench.reset()
+    await grant_all(bench, [60])
+    rng = bench.rng
+    tags = Tags()
+    for i in range(20):
+        bench.submit(read_req(tags, 60, READ_BASE + i * 256, 256))
+        bench.submit(write_req(tags, rng, 60, WRITE_BASE + 0x7000 + i * 64, 64))
+    await bench.drain()
+    mem = bench.mem
+    now = bench.cycle
+    mem.pending_b.append([now, 0x33, OKAY, -1])
+    mem.pending_b.append([now, 0x85, SLVERR, -2])
+    beats = [(rng.getrandbits(1024), OKAY) for _ in range(3)]
+    mem.pending_r.append([now, 0x44, beats, -3])
+    mem.pending_r.append([now, 0x91, beats[:1], -4])
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+    assert not mem.pending_b and not mem.pending_r, "orphan responses were not taken"
+    assert int(dut.m_axi_rready.value) and int(dut.m_axi_bready.value)
+    for i in range(20):
+        bench.submit(read_req(tags, 60, READ_BASE + i * 128, 128))
+        bench.submit(atomic_req(tags, rng, 60, WRITE_BASE + 0x7800 + i * 8, 3, ATOP_LOAD_ADD))
+    await bench.drain()
+    bench.finish()
+
+
+async def run_stream(dut, salt, make_request, count):
+    bench = Bench(dut, salt)
+    configure(bench)
+    await bench.reset()
+    await grant_all(bench, [70])
+    tags = Tags()
+    bench.mem.ar_ready_p = 1.0
+    bench.mem.aw_ready_p = 1.0
+    bench.mem.w_ready_p = 1.0
+    bench.mem.r_valid_p = 1.0
+    bench.mem.b_valid_p = 1.0
+    bench.mem.latency = (8, 8)
+    bench.rsp_ready_p = 1.0
+    bench.pace = 34 / 15
+    for i in range(count):
+        bench.submit(make_request(bench, tags, i))
+    await bench.drain()
+    span = bench.last_send_cycle - bench.first_send_cycle
+    nominal = (count - 1) * bench.pace
+    dut._log.info(
+        "%s: %d requests sent in %d cycles (nominal %.0f), at most %d REQ slots held",
+        salt,
+        count,
+        span,
+        nominal,
+        bench.max_credits,
+    )
+    bench.finish()
+    return bench, span, nominal
+
+
+@watchdog(60000)
+async def write_stream_rate(dut):
+    """256-byte writes arriving at the full link rate, one per 34/15 cycles,
+    are taken without running out of REQ slots."""
+    def make(bench, tags, i):
+        return write_req(tags, bench.rng, 70, WRITE_BASE + 0x10000 + (i % 256) * 256, 256)
+
+    bench, span, nominal = await run_stream(dut, "wstream", make, 600)
+    assert span <= nominal * 1.02 + 4, f"writes throttled: {span} cycles for {nominal:.0f}"
+    assert bench.max_credits < 128
+
+
+@watchdog(60000)
+async def read_stream_rate(dut):
+    """256-byte reads arriving at the rate of their responses, one per 34/15
+    cycles, are issued and answered without running out of REQ slots."""
+    def make(bench, tags, i):
+        return read_req(tags, 70, READ_BASE + (i % 256) * 256, 256)
+
+    bench, span, nominal = await run_stream(dut, "rstream", make, 600)
+    assert span <= nominal * 1.02 + 4, f"reads throttled: {span} cycles for {nominal:.0f}"
+    assert bench.max_credits < 128

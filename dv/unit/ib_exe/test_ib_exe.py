@@ -1,0 +1,50 @@
+# ============================================================================
+# test_ib_exe.py : pytest entry for the inbound executor tests
+# ============================================================================
+
+from pathlib import Path
+
+import pytest
+
+from sim import build_and_test
+
+HERE = Path(__file__).resolve().parent
+SOURCES = [
+    "rtl/common/dsl_fifo.v",
+    "rtl/common/dsl_free_list.v",
+    "rtl/common/dsl_rr_arb.v",
+    "rtl/common/dsl_ram_1p.v",
+    "rtl/common/dsl_reg_slice.v",
+    "rtl/dsl_ib_exe_fw.v",
+    "rtl/dsl_ib_exe_wr.v",
+    "rtl/dsl_ib_exe_ctx.v",
+    "rtl/dsl_ib_exe.v",
+]
+
+TESTS = [
+    "idle_latency",
+    "checks_and_errors",
+    "reset_sweep",
+    "random_traffic",
+    "random_heavy_backpressure",
+    "same_source_write_order",
+    "outstanding_128",
+    "firewall_under_reads",
+    "link_loss",
+    "staging_full",
+    "reset_mid_traffic",
+    "orphan_responses",
+    "write_stream_rate",
+    "read_stream_rate",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_ib_exe(testcase):
+    build_and_test(
+        toplevel="dsl_ib_exe",
+        sources=SOURCES,
+        test_module="ib_exe_tests",
+        test_dir=HERE,
+        testcase=testcase,
+    )

@@ -1,0 +1,721 @@
+// ============================================================================
+// dsl_ib_exe.v : inbound executor, AXI5 manager for peer requests
+// ============================================================================
+
+module dsl_ib_exe (
+    input wire clk,
+    input wire rst_n,
+
+    // Configuration and link
+    input  wire [   9:0] cfg_node_id,
+    input  wire          cfg_id_set,
+    input  wire [  31:0] cfg_ibw_en,
+    input  wire [1151:0] cfg_ibw_base,
+    input  wire [1151:0] cfg_ibw_mask,
+    input  wire          lnk_up,
+    input  wire          lnk_loss,
+    output wire          exe_lnk_ready,
+
+    // Firewall software access
+    input  wire        csr_exe_fw_req,
+    input  wire        csr_exe_fw_we,
+    input  wire [ 9:0] csr_exe_fw_row,
+    input  wire [63:0] csr_exe_fw_wdata,
+    output wire        exe_csr_fw_done,
+    output wire [63:0] exe_csr_fw_rdata,
+
+    // Requests from rx_unpk
+    input  wire          unpk_exe_valid,
+    input  wire          unpk_exe_err,
+    input  wire [ 127:0] unpk_exe_hdr,
+    input  wire [2047:0] unpk_exe_data,
+    input  wire [ 255:0] unpk_exe_mask,
+    output wire          exe_crd_free,
+
+    // Responses to tx_pack
+    output wire          exe_pack_rsp_valid,
+    input  wire          exe_pack_rsp_ready,
+    output wire [  63:0] exe_pack_rsp_hdr,
+    output wire [2047:0] exe_pack_rsp_data,
+
+    // AXI5 manager, write
+    output wire [   7:0] m_axi_awid,
+    output wire [  47:0] m_axi_awaddr,
+    output wire [   7:0] m_axi_awlen,
+    output wire [   2:0] m_axi_awsize,
+    output wire [   1:0] m_axi_awburst,
+    output wire          m_axi_awlock,
+    output wire [   3:0] m_axi_awcache,
+    output wire [   2:0] m_axi_awprot,
+    output wire [   3:0] m_axi_awqos,
+    output wire [   5:0] m_axi_awatop,
+    output wire          m_axi_awvalid,
+    input  wire          m_axi_awready,
+    output wire [1023:0] m_axi_wdata,
+    output wire [ 127:0] m_axi_wstrb,
+    output wire          m_axi_wlast,
+    output wire          m_axi_wvalid,
+    input  wire          m_axi_wready,
+    input  wire [   7:0] m_axi_bid,
+    input  wire [   1:0] m_axi_bresp,
+    input  wire          m_axi_bvalid,
+    output wire          m_axi_bready,
+
+    // AXI5 manager, read
+    output wire [   7:0] m_axi_arid,
+    output wire [  47:0] m_axi_araddr,
+    output wire [   7:0] m_axi_arlen,
+    output wire [   2:0] m_axi_arsize,
+    output wire [   1:0] m_axi_arburst,
+    output wire          m_axi_arlock,
+    output wire [   3:0] m_axi_arcache,
+    output wire [   2:0] m_axi_arprot,
+    output wire [   3:0] m_axi_arqos,
+    output wire          m_axi_arvalid,
+    input  wire          m_axi_arready,
+    input  wire [   7:0] m_axi_rid,
+    input  wire [1023:0] m_axi_rdata,
+    input  wire [   1:0] m_axi_rresp,
+    input  wire          m_axi_rlast,
+    input  wire          m_axi_rvalid,
+    output wire          m_axi_rready,
+
+    // Events
+    output wire exe_evt_denied,
+    output wire exe_evt_nowin,
+    output wire exe_evt_dstmis,
+    output wire exe_evt_stale
+);
+
+  // Shared tables, most entries unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ==========================================================================
+  // Local sizes and field positions
+  // ==========================================================================
+  localparam integer OUT_DEPTH = 4;
+  localparam integer OUT_COUNT_W = 3;
+  localparam [OUT_COUNT_W-1:0] OUT_LIMIT = 3'd4;
+  localparam integer RQ_W = 9;
+  localparam integer WQ_W = 15;
+  localparam integer AR_W = 78;
+  localparam integer AW_W = 84;
+  localparam [1:0] KIND_RD = 2'd0;
+  localparam [1:0] KIND_WR = 2'd1;
+  localparam [1:0] KIND_ATM = 2'd2;
+
+  function automatic [1:0] worst;
+    input [1:0] a;
+    input [1:0] b;
+    reg [1:0] na;
+    reg [1:0] nb;
+    begin
+      na    = (a == AXI_RESP_EXOKAY) ? AXI_RESP_OKAY : a;
+      nb    = (b == AXI_RESP_EXOKAY) ? AXI_RESP_OKAY : b;
+      worst = (na > nb) ? na : nb;
+    end
+  endfunction
+
+  // The link state itself is not needed, the loss pulse marks sessions
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                unused_lnk_up = lnk_up;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Arrival: slot, header and data memories
+  // ==========================================================================
+  // The REQ credits guarantee a free slot, the bound checker asserts it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                slot_avail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         6:0] arr_slot;
+  wire                arr_has_data = (unpk_exe_hdr[MQ_OPC_LSB+:MQ_OPC_W] != OPC_RD);
+  wire                slot_free_valid;
+  wire [         6:0] slot_free_index;
+  reg  [IB_SLOTS-1:0] slot_stale_q;
+
+  dsl_free_list #(
+      .COUNT(IB_SLOTS)
+  ) u_slot_free (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(slot_avail),
+      .alloc_ready(unpk_exe_valid),
+      .alloc_index(arr_slot),
+      .free_valid (slot_free_valid),
+      .free_index (slot_free_index)
+  );
+
+  // A request taken in the cycle of a loss belongs to the old session
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_stale_q <= {IB_SLOTS{1'b0}};
+    end else if (lnk_loss) begin
+      slot_stale_q <= {IB_SLOTS{1'b1}};
+    end else if (unpk_exe_valid) begin
+      slot_stale_q[arr_slot] <= 1'b0;
+    end
+  end
+
+  // Slot headers, written at arrival and read once at issue
+  wire         issue_grant;
+  wire [  6:0] issue_slot;
+  wire [127:0] hdr_rdata;
+
+  dsl_ram_1p #(
+      .WIDTH    (REQ_HDR_W),
+      .DEPTH    (IB_SLOTS),
+      .COL_WIDTH(64),
+      .MACRO    ("fakeram7_128x64")
+  ) u_hdr_ram (
+      .clk   (clk),
+      .en    (unpk_exe_valid | issue_grant),
+      .we    (unpk_exe_valid),
+      .addr  (unpk_exe_valid ? arr_slot : issue_slot),
+      .col_we(2'b11),
+      .wdata (unpk_exe_hdr),
+      .rdata (hdr_rdata)
+  );
+
+  // Write data and byte mask
+  wire          data_write = unpk_exe_valid & arr_has_data;
+  wire          data_rd_en;
+  wire [   6:0] data_rd_slot;
+  wire [2303:0] data_rdata;
+
+  dsl_ram_1p #(
+      .WIDTH    (LINE_MASK_W),
+      .DEPTH    (IB_SLOTS),
+      .COL_WIDTH(256),
+      .MACRO    ("fakeram7_64x256")
+  ) u_data_ram (
+      .clk   (clk),
+      .en    (data_write | data_rd_en),
+      .we    (data_write),
+      .addr  (data_write ? arr_slot : data_rd_slot),
+      .col_we({9{1'b1}}),
+      .wdata ({unpk_exe_mask, unpk_exe_data}),
+      .rdata (data_rdata)
+  );
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+  wire       dec_valid;
+  wire [6:0] dec_slot;
+  wire [1:0] dec_status;
+  wire       dec_write;
+  wire       dec_atomic;
+  wire [6:0] dec_bucket;
+  wire       sweep_done;
+
+  dsl_ib_exe_fw u_fw (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_node_id     (cfg_node_id),
+      .cfg_id_set      (cfg_id_set),
+      .cfg_ibw_en      (cfg_ibw_en),
+      .cfg_ibw_base    (cfg_ibw_base),
+      .cfg_ibw_mask    (cfg_ibw_mask),
+      .csr_exe_fw_req  (csr_exe_fw_req),
+      .csr_exe_fw_we   (csr_exe_fw_we),
+      .csr_exe_fw_row  (csr_exe_fw_row),
+      .csr_exe_fw_wdata(csr_exe_fw_wdata),
+      .exe_csr_fw_done (exe_csr_fw_done),
+      .exe_csr_fw_rdata(exe_csr_fw_rdata),
+      .arr_valid       (unpk_exe_valid),
+      .arr_slot        (arr_slot),
+      .arr_hdr         (unpk_exe_hdr),
+      .arr_err         (unpk_exe_err),
+      .dec_valid       (dec_valid),
+      .dec_slot        (dec_slot),
+      .dec_status      (dec_status),
+      .dec_write       (dec_write),
+      .dec_atomic      (dec_atomic),
+      .dec_bucket      (dec_bucket),
+      .evt_denied      (exe_evt_denied),
+      .evt_nowin       (exe_evt_nowin),
+      .evt_dstmis      (exe_evt_dstmis),
+      .sweep_done      (sweep_done)
+  );
+
+  // ==========================================================================
+  // Issue queues in arrival order
+  // ==========================================================================
+  // Failed checks join the read queue, which has no ordering hazards. Each
+  // queue ends in a register slice, so the issue decision starts from flops.
+  wire            dec_ok = (dec_status == AXI_RESP_OKAY);
+  wire            rq_push = dec_valid & (~dec_ok | ~dec_write);
+  wire            wq_push = dec_valid & dec_ok & dec_write;
+  wire            rq_fifo_valid;
+  wire [RQ_W-1:0] rq_fifo_head;
+  wire            rq_fifo_pop;
+  wire            wq_fifo_valid;
+  wire [WQ_W-1:0] wq_fifo_head;
+  wire            wq_fifo_pop;
+  wire            rq_valid;
+  wire [RQ_W-1:0] rq_head;
+  wire            rq_pop;
+  wire            wq_valid;
+  wire [WQ_W-1:0] wq_head;
+  wire            wq_pop;
+  // Both queues hold at most one entry per slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire            rq_ready;
+  wire            wq_ready;
+  wire [     7:0] rq_count;
+  wire [     7:0] wq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dsl_fifo #(
+      .WIDTH(RQ_W),
+      .DEPTH(IB_SLOTS)
+  ) u_read_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rq_push),
+      .push_ready(rq_ready),
+      .push_data ({dec_status, dec_slot}),
+      .pop_valid (rq_fifo_valid),
+      .pop_ready (rq_fifo_pop),
+      .pop_data  (rq_fifo_head),
+      .count     (rq_count)
+  );
+
+  dsl_reg_slice #(
+      .WIDTH(RQ_W)
+  ) u_read_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rq_fifo_valid),
+      .in_ready (rq_fifo_pop),
+      .in_data  (rq_fifo_head),
+      .out_valid(rq_valid),
+      .out_ready(rq_pop),
+      .out_data (rq_head)
+  );
+
+  dsl_fifo #(
+      .WIDTH(WQ_W),
+      .DEPTH(IB_SLOTS)
+  ) u_write_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(wq_push),
+      .push_ready(wq_ready),
+      .push_data ({dec_atomic, dec_bucket, dec_slot}),
+      .pop_valid (wq_fifo_valid),
+      .pop_ready (wq_fifo_pop),
+      .pop_data  (wq_fifo_head),
+      .count     (wq_count)
+  );
+
+  dsl_reg_slice #(
+      .WIDTH(WQ_W)
+  ) u_write_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wq_fifo_valid),
+      .in_ready (wq_fifo_pop),
+      .in_data  (wq_fifo_head),
+      .out_valid(wq_valid),
+      .out_ready(wq_pop),
+      .out_data (wq_head)
+  );
+
+  // ==========================================================================
+  // Issue stage 0: pick a queue head and read its header
+  // ==========================================================================
+  wire ctx_avail;
+  wire [6:0] ctx_index;
+  wire [127:0] aw_busy;
+  wire [127:0] atm_pending;
+  wire [OUT_COUNT_W-1:0] ar_count;
+  wire [OUT_COUNT_W-1:0] aw_count;
+  wire [OUT_COUNT_W-1:0] job_count;
+  wire [OUT_COUNT_W-1:0] fq_count;
+  wire [1:0] err_count;
+
+  reg i1_valid_q;
+  reg i1_write_q;
+  reg i1_atomic_q;
+  reg [1:0] i1_status_q;
+  reg [6:0] i1_slot_q;
+  reg [6:0] i1_ctx_q;
+  reg prefer_write_q;
+
+  wire [1:0] rq_status = rq_head[8:7];
+  wire [6:0] rq_slot = rq_head[6:0];
+  wire rq_error = (rq_status != AXI_RESP_OKAY);
+  wire [6:0] wq_slot = wq_head[6:0];
+  wire [6:0] wq_bucket = wq_head[13:7];
+  wire wq_atomic = wq_head[14];
+
+  wire i1_read_ok = i1_valid_q & ~i1_write_q & (i1_status_q == AXI_RESP_OKAY);
+  wire i1_slot_done = i1_valid_q & ~i1_write_q;
+  wire i1_any_write = i1_valid_q & i1_write_q;
+  wire i1_atm_write = i1_valid_q & i1_write_q & i1_atomic_q;
+
+  wire ar_room = ({1'b0, ar_count} + {3'b000, i1_read_ok}) < {1'b0, OUT_LIMIT};
+  wire aw_room = ({1'b0, aw_count} + {3'b000, i1_any_write}) < {1'b0, OUT_LIMIT};
+  wire job_room = ({1'b0, job_count} + {3'b000, i1_any_write}) < {1'b0, OUT_LIMIT};
+  wire fq_room = ({1'b0, fq_count} + {3'b000, i1_slot_done}) < {1'b0, OUT_LIMIT};
+
+  // An atomic waits for every earlier write of its bucket, and later writes
+  // of the bucket wait for the atomic's B
+  wire write_clear = wq_atomic ?
+      (~aw_busy[wq_bucket] & ~atm_pending[wq_bucket] & ~i1_any_write) :
+      (~atm_pending[wq_bucket] & ~i1_atm_write);
+
+  wire i1_error = i1_slot_done & ~i1_read_ok;
+  wire err_room = ({1'b0, err_count} + {2'b00, i1_error}) < 3'd2;
+
+  wire read_eligible = rq_valid & ctx_avail & fq_room & (rq_error ? err_room : ar_room);
+  wire write_eligible = wq_valid & ctx_avail & aw_room & job_room & write_clear;
+  wire pick_write = write_eligible & (~read_eligible | prefer_write_q);
+
+  // Arrival writes win the header memory
+  assign issue_grant = ~unpk_exe_valid & (read_eligible | write_eligible);
+  assign issue_slot  = pick_write ? wq_slot : rq_slot;
+  assign rq_pop      = issue_grant & ~pick_write;
+  assign wq_pop      = issue_grant & pick_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i1_valid_q     <= 1'b0;
+      prefer_write_q <= 1'b0;
+    end else begin
+      i1_valid_q <= issue_grant;
+      if (issue_grant) begin
+        prefer_write_q <= ~pick_write;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_grant) begin
+      i1_write_q  <= pick_write;
+      i1_atomic_q <= pick_write & wq_atomic;
+      i1_status_q <= pick_write ? AXI_RESP_OKAY : rq_status;
+      i1_slot_q   <= issue_slot;
+      i1_ctx_q    <= ctx_index;
+    end
+  end
+
+  // ==========================================================================
+  // Issue stage 1: decode the header, fill the context, queue AR or AW
+  // ==========================================================================
+  wire [     5:0] h_opcode = hdr_rdata[MQ_OPC_LSB+:MQ_OPC_W];
+  wire [     9:0] h_src = hdr_rdata[MQ_SRC_LSB+:NODE_W];
+  wire [     7:0] h_tag = hdr_rdata[RQ_TAG_LSB+:TAG_W];
+  wire [     3:0] h_gen = hdr_rdata[RQ_GEN_LSB+:GEN_W];
+  wire [     7:0] h_nbm1 = hdr_rdata[RQ_NBM1_LSB+:8];
+  wire [     5:0] h_atop = hdr_rdata[RQ_ATOP_LSB+:AXI_ATOP_W];
+  wire [     2:0] h_size = hdr_rdata[RQ_SIZE_LSB+:3];
+  wire [     2:0] h_prot = hdr_rdata[RQ_PROT_LSB+:3];
+  wire [    47:0] h_addr = hdr_rdata[RQ_ADDR_LSB+:ADDR_W];
+  wire [     3:0] h_cache = hdr_rdata[RQ_CACHE_LSB+:4];
+  wire [     3:0] h_qos = hdr_rdata[RQ_QOS_LSB+:4];
+  // Length, destination and the zero bits [127:120] were used by the checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     7:0] h_unused_top = hdr_rdata[127:120];
+  wire [    15:0] h_unused_route = hdr_rdata[21:6];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire            h_is_atm = (h_opcode == OPC_ATM);
+  wire            h_atm_data = h_is_atm & (h_atop[5:4] != ATOP_STORE) & (h_atop[5:4] != ATOP_NONE);
+  wire [     1:0] h_kind = (h_opcode == OPC_RD) ? KIND_RD : (h_atm_data ? KIND_ATM : KIND_WR);
+  wire [     7:0] h_size_mask = (8'd1 << h_size) - 8'd1;
+  wire [     7:0] h_offset = h_is_atm ? (h_addr[7:0] & ~h_size_mask) : h_addr[7:0];
+  wire [     7:0] h_nbm1_eff = h_is_atm ? h_size_mask : h_nbm1;
+  // The low sum bits and the beat count's carry are not needed, the range
+  // lies in one 256-byte block
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     8:0] h_nq_sum = {6'd0, h_offset[2:0]} + {1'b0, h_nbm1_eff} + 9'd8;
+  wire [     8:0] h_span = {1'b0, h_addr[7:0] & h_size_mask} + {1'b0, h_nbm1};
+  wire [     8:0] h_beats = h_span >> h_size;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Quanta from the offset's quantum through the last byte, plus the header
+  wire [     5:0] h_len = h_nq_sum[8:3] + 6'd1;
+  // Beats of size 2^size from the start container through the last byte
+  wire [     7:0] h_axlen = i1_atomic_q ? 8'd0 : h_beats[7:0];
+  wire [     6:0] h_bucket = h_src[6:0] ^ {4'b0000, h_src[9:7]};
+  wire [     7:0] h_awid = i1_atomic_q ? {1'b1, i1_ctx_q} : {1'b0, h_bucket};
+
+  // Output queues toward the manager port
+  wire            ar_valid;
+  wire [AR_W-1:0] ar_head;
+  wire            aw_valid;
+  wire [AW_W-1:0] aw_head;
+  // Entries are counted at issue, so no queue refuses a push
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire            ar_ready;
+  wire            aw_ready;
+  wire            fq_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dsl_fifo #(
+      .WIDTH(AR_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_ar_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(i1_read_ok),
+      .push_ready(ar_ready),
+      .push_data ({h_qos, h_prot, h_cache, h_size, h_axlen, h_addr, 1'b0, h_bucket}),
+      .pop_valid (ar_valid),
+      .pop_ready (m_axi_arready),
+      .pop_data  (ar_head),
+      .count     (ar_count)
+  );
+
+  dsl_fifo #(
+      .WIDTH(AW_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_aw_q (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(i1_any_write),
+      .push_ready(aw_ready),
+      .push_data({
+        i1_atomic_q ? h_atop : 6'd0, h_qos, h_prot, h_cache, h_size, h_axlen, h_addr, h_awid
+      }),
+      .pop_valid(aw_valid),
+      .pop_ready(m_axi_awready),
+      .pop_data(aw_head),
+      .count(aw_count)
+  );
+
+  assign m_axi_arid    = ar_head[7:0];
+  assign m_axi_araddr  = ar_head[55:8];
+  assign m_axi_arlen   = ar_head[63:56];
+  assign m_axi_arsize  = ar_head[66:64];
+  assign m_axi_arcache = ar_head[70:67];
+  assign m_axi_arprot  = ar_head[73:71];
+  assign m_axi_arqos   = ar_head[77:74];
+  assign m_axi_arburst = AXI_BURST_INCR;
+  assign m_axi_arlock  = 1'b0;
+  assign m_axi_arvalid = ar_valid;
+
+  assign m_axi_awid    = aw_head[7:0];
+  assign m_axi_awaddr  = aw_head[55:8];
+  assign m_axi_awlen   = aw_head[63:56];
+  assign m_axi_awsize  = aw_head[66:64];
+  assign m_axi_awcache = aw_head[70:67];
+  assign m_axi_awprot  = aw_head[73:71];
+  assign m_axi_awqos   = aw_head[77:74];
+  assign m_axi_awatop  = aw_head[83:78];
+  assign m_axi_awburst = AXI_BURST_INCR;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awvalid = aw_valid;
+
+  // ==========================================================================
+  // W data
+  // ==========================================================================
+  wire       w_free_valid;
+  wire [6:0] w_free_slot;
+
+  dsl_ib_exe_wr u_wr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_valid   (i1_any_write),
+      .job_slot    (i1_slot_q),
+      .job_start   (h_addr[7:0]),
+      .job_size    (h_size),
+      .job_beats_m1(h_axlen),
+      .job_atomic  (i1_atomic_q),
+      .job_count   (job_count),
+      .data_busy   (data_write),
+      .data_rd_en  (data_rd_en),
+      .data_rd_slot(data_rd_slot),
+      .data_rdata  (data_rdata),
+      .m_axi_wdata (m_axi_wdata),
+      .m_axi_wstrb (m_axi_wstrb),
+      .m_axi_wlast (m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .free_valid  (w_free_valid),
+      .free_slot   (w_free_slot)
+  );
+
+  // ==========================================================================
+  // Slot release and REQ credit
+  // ==========================================================================
+  // Reads and errors free their slot at issue stage 1, writes when the line
+  // is read for W. The W side goes first, the other waits in a short queue.
+  wire       fq_valid;
+  wire [6:0] fq_head;
+  wire       fq_pop = fq_valid & ~w_free_valid;
+  reg        crd_free_q;
+
+  dsl_fifo #(
+      .WIDTH(7),
+      .DEPTH(OUT_DEPTH)
+  ) u_free_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(i1_slot_done),
+      .push_ready(fq_ready),
+      .push_data (i1_slot_q),
+      .pop_valid (fq_valid),
+      .pop_ready (fq_pop),
+      .pop_data  (fq_head),
+      .count     (fq_count)
+  );
+
+  assign slot_free_valid = w_free_valid | fq_valid;
+  assign slot_free_index = w_free_valid ? w_free_slot : fq_head;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_free_q <= 1'b0;
+    end else begin
+      crd_free_q <= slot_free_valid;
+    end
+  end
+
+  assign exe_crd_free = crd_free_q;
+
+  // ==========================================================================
+  // Contexts, B and R
+  // ==========================================================================
+  wire          cand_valid;
+  wire          cand_line;
+  wire          cand_has_line;
+  wire [   1:0] cand_line_status;
+  wire          cand_take;
+  wire [   9:0] rsp_src;
+  wire [   7:0] rsp_tag;
+  wire [   3:0] rsp_gen;
+  wire [   1:0] rsp_kind;
+  wire [   1:0] rsp_status;
+  wire [   7:0] rsp_offset;
+  wire [   5:0] rsp_len;
+  wire          rsp_stale;
+  wire [   1:0] line_release;
+  wire [2047:0] line0_data;
+  wire [2047:0] line1_data;
+  wire          stale_staged;
+
+  dsl_ib_exe_ctx u_ctx (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lnk_loss        (lnk_loss),
+      .ctx_avail       (ctx_avail),
+      .ctx_alloc       (issue_grant),
+      .ctx_alloc_index (ctx_index),
+      .fill_valid      (i1_valid_q),
+      .fill_ctx        (i1_ctx_q),
+      .fill_src        (h_src),
+      .fill_tag        (h_tag),
+      .fill_gen        (h_gen),
+      .fill_kind       (h_kind),
+      .fill_status     (i1_status_q),
+      .fill_offset     (h_offset),
+      .fill_len        (h_len),
+      .fill_size       (h_size),
+      .fill_stale      (slot_stale_q[i1_slot_q] | lnk_loss),
+      .fill_read       (i1_read_ok),
+      .fill_write      (i1_any_write & ~i1_atomic_q),
+      .fill_atomic     (i1_atm_write),
+      .fill_error      (i1_error),
+      .fill_bucket     (h_bucket),
+      .err_count       (err_count),
+      .aw_busy         (aw_busy),
+      .atm_pending     (atm_pending),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_rlast     (m_axi_rlast),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready),
+      .cand_valid      (cand_valid),
+      .cand_has_line   (cand_has_line),
+      .cand_line       (cand_line),
+      .cand_line_status(cand_line_status),
+      .cand_take       (cand_take),
+      .rsp_src         (rsp_src),
+      .rsp_tag         (rsp_tag),
+      .rsp_gen         (rsp_gen),
+      .rsp_kind        (rsp_kind),
+      .rsp_status      (rsp_status),
+      .rsp_offset      (rsp_offset),
+      .rsp_len         (rsp_len),
+      .rsp_stale       (rsp_stale),
+      .line_release    (line_release),
+      .line0_data      (line0_data),
+      .line1_data      (line1_data),
+      .stale_staged    (stale_staged)
+  );
+
+  // ==========================================================================
+  // Response output
+  // ==========================================================================
+  reg out_valid_q;
+  reg [63:0] out_hdr_q;
+  reg out_line_q;
+  reg out_has_line_q;
+  reg evt_stale_q;
+  reg lnk_ready_q;
+
+  wire out_fire = out_valid_q & exe_pack_rsp_ready;
+  wire out_free = ~out_valid_q | exe_pack_rsp_ready;
+  // Nothing is taken in the loss cycle, so every later pick sees the new
+  // stale marks
+  wire take_drop = cand_valid & rsp_stale & ~lnk_loss;
+  wire take_load = cand_valid & ~rsp_stale & out_free & ~lnk_loss;
+  wire loss_drop = lnk_loss & out_valid_q & ~exe_pack_rsp_ready;
+  wire [1:0] rsp_final = cand_has_line ? worst(cand_line_status, rsp_status) : rsp_status;
+  wire rsp_no_data = (rsp_final != AXI_RESP_OKAY) | (rsp_kind == KIND_WR);
+  wire [5:0] rsp_msg_len = rsp_no_data ? 6'd1 : rsp_len;
+  wire [5:0] rsp_opcode = OPC_RD_RSP + {4'b0000, rsp_kind};
+  wire [63:0] rsp_hdr = {
+    10'd0, rsp_offset, rsp_final, rsp_gen, rsp_tag, cfg_node_id, rsp_src, rsp_msg_len, rsp_opcode
+  };
+
+  assign cand_take = take_drop | take_load;
+
+  // A line is released when its response leaves or is dropped
+  assign line_release[0] = (take_drop & cand_has_line & ~cand_line) |
+      ((out_fire | loss_drop) & out_has_line_q & ~out_line_q);
+  assign line_release[1] = (take_drop & cand_has_line & cand_line) |
+      ((out_fire | loss_drop) & out_has_line_q & out_line_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      evt_stale_q <= 1'b0;
+      lnk_ready_q <= 1'b0;
+    end else begin
+      if (take_load) begin
+        out_valid_q <= 1'b1;
+      end else if (out_fire || loss_drop) begin
+        out_valid_q <= 1'b0;
+      end
+      evt_stale_q <= take_drop | loss_drop;
+      lnk_ready_q <= sweep_done & ~stale_staged & ~lnk_loss;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_load) begin
+      out_hdr_q      <= rsp_hdr;
+      out_line_q     <= cand_line;
+      out_has_line_q <= cand_has_line;
+    end
+  end
+
+  assign exe_pack_rsp_valid = out_valid_q;
+  assign exe_pack_rsp_hdr   = out_hdr_q;
+  // Responses without a line carry zeros, so the payload holds while stalled
+  assign exe_pack_rsp_data  = {LINE_W{out_has_line_q}} & (out_line_q ? line1_data : line0_data);
+  assign exe_evt_stale      = evt_stale_q;
+  assign exe_lnk_ready      = lnk_ready_q;
+
+endmodule
