@@ -245,7 +245,7 @@ A request with remote address A, byte count N and size S (the AxSIZE of the orig
 is issued as one INCR burst with AxADDR = A, AxSIZE = S and
 AxLEN = ((A mod 2^S) + N + 2^S - 1) / 2^S - 1. Write strobes are the request's byte mask. An
 atomic is issued as one beat with AWADDR as carried in the request, AWSIZE = S and AWATOP as
-carried.
+carried, and its write strobes cover the whole container.
 
 Manager IDs
 ===========
