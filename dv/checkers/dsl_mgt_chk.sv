@@ -1,0 +1,120 @@
+// ============================================================================
+// dsl_mgt_chk.sv : handshakes, buffer and credit checks for dsl_mgt
+// ============================================================================
+
+module dsl_mgt_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         unpk_mgt_valid,
+    input logic         mgt_crd_free,
+    input logic         mgt_pack_valid,
+    input logic         mgt_pack_ready,
+    input logic [319:0] mgt_pack_msg,
+    input logic         mgt_csr_req_valid,
+    input logic         mgt_csr_req_ready,
+    input logic [  2:0] mgt_csr_req_op,
+    input logic [ 15:0] mgt_csr_req_addr,
+    input logic [ 31:0] mgt_csr_req_wdata,
+    input logic [ 31:0] mgt_csr_req_mgr,
+    input logic         csr_mgt_rsp_valid,
+    input logic         mgt_evt_bad,
+    input logic [  3:0] used,
+    input logic [  1:0] write_ptr,
+    input logic         busy
+);
+
+  // Assertions start with the first reset, so random power-up state before
+  // it is not checked
+  logic reset_seen;
+  logic armed;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  assign armed = rst_n && reset_seen;
+
+  // --------------------------------------------------------------------------
+  // Handshakes
+  // --------------------------------------------------------------------------
+  a_pack_hold :
+  assert property (@(posedge clk) disable iff (!armed)
+                   mgt_pack_valid && !mgt_pack_ready |=> mgt_pack_valid && $stable(
+      mgt_pack_msg
+  ))
+  else $error("dsl_mgt_chk: response withdrawn or changed before tx_pack took it");
+
+  a_csr_hold :
+  assert property (@(posedge clk) disable iff (!armed)
+                   mgt_csr_req_valid && !mgt_csr_req_ready |=> mgt_csr_req_valid &&
+                   $stable(
+      {mgt_csr_req_op, mgt_csr_req_addr, mgt_csr_req_wdata, mgt_csr_req_mgr}
+  ))
+  else $error("dsl_mgt_chk: register operation withdrawn or changed before acceptance");
+
+  a_response_format :
+  assert property (@(posedge clk) disable iff (!armed)
+                   mgt_pack_valid |-> mgt_pack_msg[11:0] == {6'd5, 6'h31})
+  else $error("dsl_mgt_chk: output is not a five-quantum MGT_RSP");
+
+  // --------------------------------------------------------------------------
+  // Buffer and credits
+  // --------------------------------------------------------------------------
+  a_buffer_overflow :
+  assert property (@(posedge clk) disable iff (!armed) unpk_mgt_valid |-> !used[write_ptr])
+  else $error("dsl_mgt_chk: packet arrived with the buffer full");
+
+  a_one_operation :
+  assert property (@(posedge clk) disable iff (!armed) csr_mgt_rsp_valid |-> busy)
+  else $error("dsl_mgt_chk: register response without an operation outstanding");
+
+  a_bad_frees :
+  assert property (@(posedge clk) disable iff (!armed) mgt_evt_bad |-> mgt_crd_free)
+  else $error("dsl_mgt_chk: dropped packet counted without freeing its slot");
+
+  // Packets held, from arrival to the credit free
+  int held;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= 0;
+    end else begin
+      held <= held + int'(unpk_mgt_valid) - int'(mgt_crd_free);
+    end
+  end
+
+  a_credit_bounds :
+  assert property (@(posedge clk) disable iff (!armed) held >= 0 && held <= 4)
+  else $error("dsl_mgt_chk: %0d packets held against four credits", held);
+
+  a_free_with_packet :
+  assert property (@(posedge clk) disable iff (!armed) mgt_crd_free |-> held > 0)
+  else $error("dsl_mgt_chk: slot freed with no packet held");
+
+  c_four_held :
+  cover property (@(posedge clk) held == 4);
+  c_pack_stall :
+  cover property (@(posedge clk) mgt_pack_valid && !mgt_pack_ready && held == 4);
+
+endmodule
+
+bind dsl_mgt dsl_mgt_chk u_dsl_mgt_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .unpk_mgt_valid   (unpk_mgt_valid),
+    .mgt_crd_free     (mgt_crd_free),
+    .mgt_pack_valid   (mgt_pack_valid),
+    .mgt_pack_ready   (mgt_pack_ready),
+    .mgt_pack_msg     (mgt_pack_msg),
+    .mgt_csr_req_valid(mgt_csr_req_valid),
+    .mgt_csr_req_ready(mgt_csr_req_ready),
+    .mgt_csr_req_op   (mgt_csr_req_op),
+    .mgt_csr_req_addr (mgt_csr_req_addr),
+    .mgt_csr_req_wdata(mgt_csr_req_wdata),
+    .mgt_csr_req_mgr  (mgt_csr_req_mgr),
+    .csr_mgt_rsp_valid(csr_mgt_rsp_valid),
+    .mgt_evt_bad      (mgt_evt_bad),
+    .used             (used_q),
+    .write_ptr        (write_ptr_q),
+    .busy             (busy_q)
+);

@@ -1,0 +1,140 @@
+# ============================================================================
+# mgt_model.py : management packets and the register outcome model
+# ============================================================================
+"""Reference model for dsl_mgt, written from the management and register
+map chapters of the specification: packet layout, the outcome of each
+operation on each register type, and the response the agent must send."""
+
+import re
+from pathlib import Path
+
+OPC_MGT_REQ, OPC_MGT_RSP, OPC_MGT_NTF, OPC_MGT_NTF_ACK = 0x30, 0x31, 0x32, 0x33
+READ, WRITE, CWRITE, RESET = 0, 1, 2, 3
+OK, FAILED, DENIED, BADADDR = 0, 1, 2, 3
+NODE_MASK = 0x3FF
+RESET_ID = 0xFFFFFFFF
+
+DEV_VENDOR, DEV_VERSION, DEV_ID, PORT_OWNER = 0x0000, 0x0004, 0x0008, 0x000C
+LINK_CTRL, TMO_TICK, QUARANTINE = 0x0014, 0x0200, 0x0208
+
+
+def ntf(entry, word):
+    return 0x0100 + 0x20 * entry + 4 * word
+
+
+def _reset_values():
+    """RST_* values of the register header, the register map's own list."""
+    header = Path(__file__).resolve().parents[3] / "rtl" / "include" / "dsl_regs.vh"
+    values = {}
+    pattern = re.compile(r"localparam\s+\[31:0\]\s+(RST_\w+)\s*=\s*32'h([0-9A-Fa-f_]+)")
+    for match in pattern.finditer(header.read_text()):
+        values[match.group(1)] = int(match.group(2).replace("_", ""), 16)
+    return values
+
+
+RST = _reset_values()
+
+# Registers used by the tests: (reset value, type, writable bits). The
+# read-only device words are the register map's fixed values.
+REGISTERS = {
+    DEV_VENDOR: (0x00030D51, "RO", 0),
+    DEV_VERSION: (0x00010100, "RO", 0),
+    DEV_ID: (RST["RST_DEV_ID"], "RW", 0xFFFFFFFF),
+    PORT_OWNER: (RST["RST_PORT_OWNER"], "RWC", 0xFFFFFFFF),
+    LINK_CTRL: (RST["RST_LINK_CTRL"], "RW", 0x1),
+    TMO_TICK: (RST["RST_TMO_TICK"], "RW", 0xFFFFFF),
+    QUARANTINE: (RST["RST_QUARANTINE"], "RW", 0xFFFF),
+}
+for _n in range(4):
+    REGISTERS[ntf(_n, 0)] = (RST["RST_NTF_REG"], "RWC", 0xFFFFFFFF)
+    for _w in range(1, 5):
+        REGISTERS[ntf(_n, _w)] = (RST["RST_NTF_ROUTE"], "RW", 0xFFFFFFFF)
+    REGISTERS[ntf(_n, 5)] = (RST["RST_NTF_TIMING"], "RW", 0xFFFFFFFF)
+
+UNMAPPED = [0x0002, 0x0050, 0x00F0, 0x0ABC, 0xF000]
+
+
+class RegisterModel:
+    def __init__(self):
+        self.values = {addr: spec[0] for addr, spec in REGISTERS.items()}
+
+    def node_id(self):
+        return self.values[DEV_ID] & NODE_MASK
+
+    def apply(self, op, addr, wdata, mgr):
+        """(status, value held after the operation)."""
+        if addr not in REGISTERS:
+            return (FAILED if op > RESET else BADADDR), 0
+        reset, kind, bits = REGISTERS[addr]
+        current = self.values[addr]
+        if op > RESET:
+            return FAILED, current
+        if op == READ:
+            return OK, current
+        if kind == "RO":
+            return BADADDR, current
+        if op == WRITE:
+            if kind == "RWC":
+                return DENIED, current
+            self.values[addr] = wdata & bits
+        elif op == CWRITE:
+            if current != reset:
+                return FAILED, current
+            self.values[addr] = wdata & bits
+        else:
+            if kind == "RWC" and mgr != current:
+                return DENIED, current
+            self.values[addr] = reset
+        return OK, self.values[addr]
+
+
+class Request:
+    """A management packet as it leaves rx_unpk."""
+
+    def __init__(self, rng, op, addr, wdata=0, mgr=1, path=None, opcode=OPC_MGT_REQ):
+        self.opcode = opcode
+        self.op = op
+        self.addr = addr
+        self.wdata = wdata
+        self.mgr = mgr
+        self.path = rng.getrandbits(1) if path is None else path
+        self.tid = rng.getrandbits(16)
+        self.src = rng.getrandbits(10)
+        self.dst = rng.getrandbits(10)
+        self.route_len = rng.randint(0, 15)
+        self.route = rng.getrandbits(8 * self.route_len) if self.route_len else 0
+
+    def message(self):
+        q0 = self.opcode | (5 << 6) | (self.dst << 12) | (self.src << 22)
+        q0 |= self.path << 32
+        q0 |= self.op << 33
+        q0 |= self.tid << 48
+        q1 = self.mgr | (self.addr << 32)
+        q23 = self.route_len | (self.route << 8)
+        q4 = self.wdata
+        return q0 | (q1 << 64) | (q23 << 128) | (q4 << 256)
+
+    def response(self, status, value, node_id):
+        """The MGT_RSP the agent must send for this request."""
+        q0 = OPC_MGT_RSP | (5 << 6) | (self.src << 12) | (node_id << 22)
+        q0 |= self.path << 32
+        q0 |= self.op << 33
+        q0 |= status << 36
+        q0 |= self.tid << 48
+        q1 = self.mgr | (self.addr << 32)
+        q23 = (self.route_len | (self.route << 8)) if self.path else 0
+        return q0 | (q1 << 64) | (q23 << 128) | (value << 256)
+
+    def __repr__(self):
+        return f"op {self.op} addr {self.addr:#06x} wdata {self.wdata:#x} mgr {self.mgr:#x}"
+
+
+def describe(msg):
+    q0 = msg & ((1 << 64) - 1)
+    return (
+        f"opc {q0 & 0x3F:#x} len {(q0 >> 6) & 0x3F} dst {(q0 >> 12) & 0x3FF} "
+        f"src {(q0 >> 22) & 0x3FF} path {(q0 >> 32) & 1} op {(q0 >> 33) & 7} "
+        f"st {(q0 >> 36) & 3} tid {(q0 >> 48) & 0xFFFF:#x} mgr {(msg >> 64) & 0xFFFFFFFF:#x} "
+        f"paddr {(msg >> 96) & 0xFFFF:#x} route {(msg >> 128) & ((1 << 128) - 1):#x} "
+        f"value {(msg >> 256):#x}"
+    )

@@ -1,0 +1,51 @@
+# ============================================================================
+# test_mgt.py : pytest entry for the management agent tests
+# ============================================================================
+
+from pathlib import Path
+
+import pytest
+
+from sim import REPO_ROOT, build_and_test
+
+HERE = Path(__file__).resolve().parent
+# Every module file of the register block
+CSR_SOURCES = sorted(
+    str(path.relative_to(REPO_ROOT)) for path in (REPO_ROOT / "rtl").glob("dsl_csr*.v")
+)
+TB = "dv/unit/mgt/dsl_mgt_tb.sv"
+
+
+@pytest.mark.parametrize(
+    "testcase",
+    [
+        "operations",
+        "claims",
+        "back_to_back_cwrite",
+        "four_with_backpressure",
+        "other_opcodes",
+        "random_ops",
+        "link_loss",
+        "reset_mid_traffic",
+    ],
+)
+def test_mgt_with_csr(testcase):
+    build_and_test(
+        toplevel="dsl_mgt_tb",
+        sources=["rtl/dsl_mgt.v"] + CSR_SOURCES + [TB],
+        test_module="mgt_tests",
+        test_dir=HERE,
+        testcase=testcase,
+    )
+
+
+@pytest.mark.parametrize("testcase", ["four_with_backpressure", "random_ops"])
+def test_mgt_port_model(testcase):
+    # The register port is a model with random acceptance and response delays
+    build_and_test(
+        toplevel="dsl_mgt",
+        sources=["rtl/dsl_mgt.v"],
+        test_module="mgt_tests",
+        test_dir=HERE,
+        testcase=testcase,
+    )

@@ -1,0 +1,410 @@
+# ============================================================================
+# rx_unpk_tests.py : cocotb tests of dsl_rx_unpk
+# ============================================================================
+
+from collections import Counter
+
+import cocotb
+
+from rx_unpk_bench import DELIVERY_EDGES, BenchError, UnpkBench, watchdog
+from rx_unpk_model import (
+    BAD_REQ_KINDS,
+    BAD_RSP_KINDS,
+    BODY_QUANTA,
+    HEADER_QUANTA,
+    OPC_RD,
+    OPC_RD_RSP,
+    OPC_WR,
+    OPC_WR_RSP,
+    VC_MGT,
+    VC_REQ,
+    VC_RSP,
+    VCS,
+    Flit,
+    Packer,
+    all_start_spots,
+    bad_management,
+    bad_request,
+    bad_response,
+    expected_deliveries,
+    make_management,
+    make_request,
+    make_response,
+    new_rng,
+    random_messages,
+)
+
+
+# ----------------------------------------------------------------------------
+# Helpers
+# ----------------------------------------------------------------------------
+def check_rules(flits):
+    """Independent walk of the packing rules over a list of flits."""
+    for number, flit in enumerate(flits):
+        starts = Counter(message.vc for message, _ in flit.starts)
+        completes = Counter(message.vc for message in flit.completes)
+        for message, pos in flit.starts:
+            if pos + HEADER_QUANTA[message.vc] > BODY_QUANTA:
+                raise BenchError(f"flit {number}: header of {message.note} at {pos} does not fit")
+        if any(count > 1 for count in starts.values()):
+            raise BenchError(f"flit {number}: two starts of one VC")
+        if any(count > 1 for count in completes.values()):
+            raise BenchError(f"flit {number}: two completions of one VC")
+
+
+def pack_sequence(messages, rng, credit=True):
+    """Concatenate messages into bodies in the given order, padding the end."""
+    flits = []
+    quanta = []
+    spots = []
+    for message in messages:
+        spots.append((message, len(quanta)))
+        quanta += message.quanta
+    count = (len(quanta) + BODY_QUANTA - 1) // BODY_QUANTA
+    for index in range(count):
+        body = quanta[index * BODY_QUANTA : (index + 1) * BODY_QUANTA]
+        body += [0] * (BODY_QUANTA - len(body))
+        cvc, ccnt = (rng.choice(VCS), rng.getrandbits(8)) if credit and rng.random() < 0.5 else (0, 0)
+        flits.append(Flit(body, cvc, ccnt))
+    for message, start in spots:
+        flits[start // BODY_QUANTA].starts.append((message, start % BODY_QUANTA))
+        flits[(start + len(message) - 1) // BODY_QUANTA].completes.append(message)
+    check_rules(flits)
+    return flits
+
+
+def mark_done(arrival, flit):
+    for message in flit.completes:
+        message.done_edge = arrival
+
+
+def check_latency(bench, expected):
+    for vc in VCS:
+        for message, delivery in zip(expected[vc], bench.got[vc]):
+            want = getattr(message, "done_edge", None)
+            if want is not None and delivery.edge - want != DELIVERY_EDGES:
+                raise BenchError(
+                    f"{message.note}: delivered {delivery.edge - want} edges after its last flit"
+                )
+
+
+async def send_flits(bench, flits, rng, burst=0.6, max_gap=2):
+    for flit in flits:
+        arrival = await bench.send(flit)
+        mark_done(arrival, flit)
+        if rng.random() > burst:
+            await bench.idle(rng.randint(1, max_gap))
+
+
+def message_of_length(vc, length, rng):
+    """A conforming message of exactly `length` quanta."""
+    if vc == VC_REQ:
+        if length == 2:
+            return make_request(rng, opcode=OPC_RD)
+        return make_request(rng, opcode=OPC_WR, nbytes=8 * (length - 2), offset=0)
+    if vc == VC_RSP:
+        if length == 1:
+            return make_response(rng, opcode=OPC_WR_RSP)
+        return make_response(rng, opcode=OPC_RD_RSP, status=0, nbytes=8 * (length - 1), offset=0)
+    assert length == 5
+    return make_management(rng)
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@watchdog(40000)
+async def header_positions(dut):
+    """Every VC at every header position, completing and spilling, after a
+    continuation of exactly that many quanta; the delivery latency is fixed."""
+    bench = UnpkBench(dut)
+    await bench.start()
+    rng = new_rng(cocotb.RANDOM_SEED, "positions")
+    expected = {vc: [] for vc in VCS}
+    all_flits = []
+    for vc, pos, completes in sorted(all_start_spots()):
+        room = BODY_QUANTA - pos
+        if vc == VC_MGT:
+            length = 5
+        elif completes:
+            length = rng.randint(HEADER_QUANTA[vc], room)
+        else:
+            longest = 34 if vc == VC_REQ else 33
+            length = rng.randint(room + 1, min(room + 20, longest))
+        target = message_of_length(vc, length, rng)
+        sequence = []
+        if pos:
+            lead_vc = VC_RSP if vc != VC_RSP else VC_REQ
+            sequence.append(message_of_length(lead_vc, BODY_QUANTA + pos, rng))
+        sequence.append(target)
+        # A follower of another VC takes some of the space left
+        left = room - length
+        used = {message.vc for message in sequence}
+        others = [other for other in (VC_RSP, VC_REQ) if other not in used]
+        if completes and others and left >= 2 and rng.random() < 0.7:
+            other = others[0]
+            sequence.append(message_of_length(other, rng.randint(2, left + 10), rng))
+        flits = pack_sequence(sequence, rng)
+        starts = [(message.vc, spot) for flit in flits for message, spot in flit.starts]
+        assert (vc, pos) in starts, f"setup did not place VC {vc} at {pos}"
+        for message in sequence:
+            expected[message.vc].append(message)
+        all_flits += flits
+        await send_flits(bench, flits, rng, burst=1.0)
+        await bench.idle(4)
+    await bench.drain()
+    _, _, credits = expected_deliveries(all_flits)
+    bench.check(expected, malformed=0, credits=credits)
+    check_latency(bench, expected)
+    total = sum(len(expected[vc]) for vc in VCS)
+    dut._log.info(f"{len(all_start_spots())} start spots, {total} messages, {len(all_flits)} flits")
+
+
+@watchdog(200000)
+async def random_stream(dut):
+    """Random streams of all three VCs, random placement and padding, flits
+    back to back or with gaps, credit fields on half of the flits."""
+    bench = UnpkBench(dut)
+    await bench.start()
+    rng = new_rng(cocotb.RANDOM_SEED, "stream")
+    packer = Packer(rng, stop_chance=0.08)
+    for message in random_messages(rng, 1500):
+        packer.push(message)
+    flits = []
+    while packer.pending():
+        flits.append(packer.next_flit())
+    check_rules(flits)
+    await send_flits(bench, flits, rng)
+    await bench.drain()
+    expected, malformed, credits = expected_deliveries(flits)
+    bench.check(expected, malformed=malformed, credits=credits)
+    check_latency(bench, expected)
+    spots = all_start_spots()
+    missing = spots - packer.coverage
+    dut._log.info(f"{len(flits)} flits, start spots hit {len(spots) - len(missing)} of {len(spots)}")
+    if len(missing) > len(spots) // 10:
+        raise BenchError(f"random packing missed {len(missing)} start spots: {sorted(missing)[:10]}")
+
+
+@watchdog(200000)
+async def malformed_messages(dut):
+    """Requests with bad fields arrive with err, responses as SLVERR,
+    management messages with a zero opcode, unlisted opcodes and short
+    lengths end the body; every one is counted."""
+    bench = UnpkBench(dut)
+    await bench.start()
+    rng = new_rng(cocotb.RANDOM_SEED, "malformed")
+    packer = Packer(rng, stop_chance=0.08, junk_chance=0.08)
+    for index in range(700):
+        choice = rng.random()
+        if choice < 0.08:
+            packer.push(bad_request(rng, rng.choice(BAD_REQ_KINDS)))
+        elif choice < 0.16:
+            packer.push(bad_response(rng, rng.choice(BAD_RSP_KINDS)))
+        elif choice < 0.20:
+            packer.push(bad_management(rng, rng.choice([4, 6, 7, 12])))
+        else:
+            packer.push(random_messages(rng, 1)[0])
+    flits = []
+    while packer.pending():
+        flits.append(packer.next_flit())
+    check_rules(flits)
+    await send_flits(bench, flits, rng)
+    await bench.drain(40)
+    expected, malformed, credits = expected_deliveries(flits)
+    bench.check(expected, malformed=malformed, credits=credits)
+    check_latency(bench, expected)
+    dut._log.info(f"{len(flits)} flits, {malformed} malformed")
+
+
+@watchdog(20000)
+async def rule_violations(dut):
+    """Flits that break the packing rules: the offending message is dropped
+    and counted, and parsing recovers at the next clean flit."""
+    bench = UnpkBench(dut)
+    await bench.start()
+    rng = new_rng(cocotb.RANDOM_SEED, "rules")
+    expected = {vc: [] for vc in VCS}
+    count = 0
+
+    def body(*messages):
+        quanta = [q for message in messages for q in message.quanta]
+        return quanta + [0] * (BODY_QUANTA - len(quanta))
+
+    async def clean():
+        good = [make_response(rng, opcode=OPC_WR_RSP), make_request(rng, opcode=OPC_RD)]
+        flit = Flit(body(*good), 0, 0)
+        flit.completes = good
+        mark_done(await bench.send(flit), flit)
+        expected[VC_RSP].append(good[0])
+        expected[VC_REQ].append(good[1])
+        await bench.idle(3)
+
+    # Two responses start in one flit
+    first = make_response(rng, opcode=OPC_WR_RSP)
+    second = make_response(rng, opcode=OPC_WR_RSP)
+    flit = Flit(body(first, second), 0, 0)
+    flit.completes = [first]
+    mark_done(await bench.send(flit), flit)
+    expected[VC_RSP].append(first)
+    count += 1
+    await clean()
+
+    # A response continues and completes, a second one completes behind it
+    long_rsp = message_of_length(VC_RSP, 20, rng)
+    short_rsp = message_of_length(VC_RSP, 2, rng)
+    await bench.send(Flit(long_rsp.quanta[:15], 0, 0))
+    quanta = long_rsp.quanta[BODY_QUANTA:] + short_rsp.quanta
+    flit = Flit(quanta + [0] * (BODY_QUANTA - len(quanta)), 0, 0)
+    flit.completes = [long_rsp]
+    mark_done(await bench.send(flit), flit)
+    expected[VC_RSP].append(long_rsp)
+    count += 1
+    await clean()
+
+    # A request header starts in the last quantum
+    filler = message_of_length(VC_RSP, 14, rng)
+    stray = make_request(rng, opcode=OPC_RD)
+    flit = Flit(filler.quanta + stray.quanta[:1], 0, 0)
+    flit.completes = [filler]
+    mark_done(await bench.send(flit), flit)
+    expected[VC_RSP].append(filler)
+    count += 1
+    await clean()
+
+    # Four starts in one flit
+    four = [make_response(rng, opcode=OPC_WR_RSP), make_request(rng, opcode=OPC_RD),
+            make_management(rng), make_response(rng, opcode=OPC_WR_RSP)]
+    flit = Flit(body(*four), 0, 0)
+    flit.completes = four[:3]
+    mark_done(await bench.send(flit), flit)
+    expected[VC_RSP].append(four[0])
+    expected[VC_REQ].append(four[1])
+    expected[VC_MGT].append(four[2])
+    count += 1
+    await clean()
+
+    # A second request starts and runs on; its continuation is discarded
+    read = make_request(rng, opcode=OPC_RD)
+    write = message_of_length(VC_REQ, 20, rng)
+    flit = Flit((read.quanta + write.quanta)[:BODY_QUANTA], 0, 0)
+    flit.completes = [read]
+    mark_done(await bench.send(flit), flit)
+    expected[VC_REQ].append(read)
+    tail = write.quanta[13:]
+    after = make_response(rng, opcode=OPC_WR_RSP)
+    flit = Flit(tail + after.quanta + [0] * (BODY_QUANTA - len(tail) - 1), 0, 0)
+    flit.completes = [after]
+    mark_done(await bench.send(flit), flit)
+    expected[VC_RSP].append(after)
+    count += 1
+    await clean()
+
+    await bench.drain()
+    bench.check(expected, malformed=count)
+    check_latency(bench, expected)
+
+
+@watchdog(200000)
+async def link_loss(dut):
+    """Losses at random points of random streams, many in mid-message and
+    some in the cycle of a flit. A message is delivered exactly when its
+    last flit arrived three or more edges before the loss."""
+    bench = UnpkBench(dut)
+    await bench.start()
+    rng = new_rng(cocotb.RANDOM_SEED, "loss")
+    sent_all = []
+    for session in range(60):
+        packer = Packer(rng, stop_chance=0.1)
+        for message in random_messages(rng, rng.randint(2, 30)):
+            packer.push(message)
+        flits = []
+        while packer.pending():
+            flits.append(packer.next_flit())
+        cut = rng.randint(0, len(flits))
+        sent = []
+        mode = rng.choice(["gap", "with", "near", "none"])
+        for index, flit in enumerate(flits[:cut]):
+            last = index == cut - 1
+            arrival = await bench.send(flit, loss=(last and mode == "with"))
+            sent.append((arrival, flit))
+            if rng.random() < 0.3 and not last:
+                await bench.idle(rng.randint(1, 2))
+        if mode == "near":
+            await bench.idle(rng.randint(0, 1))
+            await bench.loss()
+        elif mode == "gap":
+            await bench.idle(rng.randint(3, 5))
+            await bench.loss()
+        elif mode == "none":
+            # The stream is completed, no loss
+            for flit in flits[cut:]:
+                sent.append((await bench.send(flit), flit))
+        sent_all += sent
+        await bench.idle(rng.randint(0, 4))
+    await bench.drain()
+
+    # A loss at edge L stops the flits that arrived at L - 2 to L, which can
+    # belong to the session before it
+    expected = {vc: [] for vc in VCS}
+    credits = []
+    losses = set(bench.losses)
+    for arrival, flit in sent_all:
+        if flit.cvc and arrival not in losses:
+            credits.append((flit.cvc, flit.ccnt))
+        if not any(edge in losses for edge in range(arrival, arrival + DELIVERY_EDGES + 1)):
+            for message in flit.completes:
+                message.done_edge = arrival
+                expected[message.vc].append(message)
+    bench.check(expected, malformed=0, credits=credits)
+    check_latency(bench, expected)
+    dut._log.info(f"{len(bench.losses)} losses, {sum(len(v) for v in expected.values())} messages")
+
+
+@watchdog(100000)
+async def reset_mid_traffic(dut):
+    """rst_n in the middle of messages, with a new stream from the first
+    cycle after reset. Messages whose last flit arrived two or more edges
+    before the reset are delivered, later ones are lost, and the new stream
+    is parsed from a message boundary."""
+    bench = UnpkBench(dut)
+    await bench.start()
+    rng = new_rng(cocotb.RANDOM_SEED, "reset")
+    expected = {vc: [] for vc in VCS}
+    credits = []
+    for session in range(40):
+        packer = Packer(rng, stop_chance=0.1)
+        for message in random_messages(rng, rng.randint(2, 25)):
+            packer.push(message)
+        flits = []
+        while packer.pending():
+            flits.append(packer.next_flit())
+        cut = rng.randint(1, len(flits))
+        sent = []
+        for flit in flits[:cut]:
+            sent.append((await bench.send(flit), flit))
+            if rng.random() < 0.3:
+                await bench.idle(rng.randint(1, 2))
+        await bench.idle(rng.randint(0, 3))
+        last = await bench.reset(rng.randint(1, 3))
+        for arrival, flit in sent:
+            if flit.cvc and arrival <= last:
+                credits.append((flit.cvc, flit.ccnt))
+            if arrival <= last - DELIVERY_EDGES:
+                for message in flit.completes:
+                    message.done_edge = arrival
+                    expected[message.vc].append(message)
+    # The last stream runs to its end
+    packer = Packer(rng, stop_chance=0.1)
+    for message in random_messages(rng, 30):
+        packer.push(message)
+    flits = []
+    while packer.pending():
+        flits.append(packer.next_flit())
+    await send_flits(bench, flits, rng)
+    await bench.drain()
+    tail, _, tail_credits = expected_deliveries(flits)
+    for vc in VCS:
+        expected[vc] += tail[vc]
+    bench.check(expected, malformed=0, credits=credits + tail_credits)
+    check_latency(bench, expected)

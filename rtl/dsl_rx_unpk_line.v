@@ -1,0 +1,123 @@
+// ============================================================================
+// dsl_rx_unpk_line.v : header and line assembly for one VC
+// ============================================================================
+
+module dsl_rx_unpk_line #(
+    parameter integer HDR_QUANTA   = 2,
+    parameter integer FORCE_STATUS = 0
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     lnk_loss,
+    input  wire [            959:0] line_body,
+    input  wire                     cont_here,
+    input  wire                     cont_done,
+    input  wire                     cont_err,
+    input  wire [           2047:0] cont_line,
+    input  wire [             31:0] cont_enable,
+    input  wire                     start_here,
+    input  wire                     start_done,
+    input  wire                     start_err,
+    input  wire [              3:0] start_pos,
+    input  wire [           2047:0] start_line,
+    output wire                     out_valid,
+    output wire                     out_err,
+    output wire [HDR_QUANTA*64-1:0] out_hdr,
+    output wire [           2047:0] out_data
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ASM_HDR_W = HDR_QUANTA * QUANT_W;
+
+  // --------------------------------------------------------------------------
+  // Header select
+  // --------------------------------------------------------------------------
+  wire [(BODY_QUANTA+1)*QUANT_W-1:0] body_ext = {{QUANT_W{1'b0}}, line_body};
+  wire [              ASM_HDR_W-1:0] start_hdr;
+
+  genvar h;
+  generate
+    for (h = 0; h < HDR_QUANTA; h = h + 1) begin : g_hdr
+      wire [3:0] index = start_pos + h[3:0];
+      assign start_hdr[h*QUANT_W+:QUANT_W] = body_ext[index*QUANT_W+:QUANT_W];
+    end
+  endgenerate
+
+  // Responses that failed the length or status check are passed on as SLVERR
+  function automatic [ASM_HDR_W-1:0] mark_error;
+    input [ASM_HDR_W-1:0] hdr;
+    input err;
+    begin
+      mark_error = hdr;
+      if ((FORCE_STATUS != 0) && err) begin
+        mark_error[RS_STAT_LSB+:2] = AXI_RESP_SLVERR;
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Assembly and output registers
+  // --------------------------------------------------------------------------
+  wire                 deliver_cont = cont_here && cont_done;
+  wire                 deliver_start = start_here && start_done;
+  wire                 deliver = deliver_cont || deliver_start;
+  wire                 hold_start = start_here && !start_done;
+  wire                 hold_cont = cont_here && !cont_done;
+
+  reg                  valid_q;
+  reg                  err_q;
+  reg  [ASM_HDR_W-1:0] hdr_q;
+  reg  [   LINE_W-1:0] data_q;
+  reg  [ASM_HDR_W-1:0] asm_hdr_q;
+  reg  [   LINE_W-1:0] asm_line_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+      err_q   <= 1'b0;
+    end else begin
+      valid_q <= deliver && !lnk_loss;
+      err_q   <= deliver_cont ? cont_err : start_err;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (deliver_cont) begin
+      hdr_q <= mark_error(asm_hdr_q, cont_err);
+    end else if (deliver_start) begin
+      hdr_q <= mark_error(start_hdr, start_err);
+    end
+    if (hold_start) begin
+      asm_hdr_q <= start_hdr;
+    end
+  end
+
+  genvar q;
+  generate
+    for (q = 0; q < LINE_QUANTA; q = q + 1) begin : g_quantum
+      wire [QUANT_W-1:0] merged = cont_enable[q] ? cont_line[q*QUANT_W+:QUANT_W] :
+          asm_line_q[q*QUANT_W+:QUANT_W];
+      always @(posedge clk) begin
+        if (deliver_cont) begin
+          data_q[q*QUANT_W+:QUANT_W] <= merged;
+        end else if (deliver_start) begin
+          data_q[q*QUANT_W+:QUANT_W] <= start_line[q*QUANT_W+:QUANT_W];
+        end
+        if (hold_start) begin
+          asm_line_q[q*QUANT_W+:QUANT_W] <= start_line[q*QUANT_W+:QUANT_W];
+        end else if (hold_cont) begin
+          asm_line_q[q*QUANT_W+:QUANT_W] <= merged;
+        end
+      end
+    end
+  endgenerate
+
+  assign out_valid = valid_q;
+  assign out_err   = err_q;
+  assign out_hdr   = hdr_q;
+  assign out_data  = data_q;
+
+endmodule

@@ -1,0 +1,98 @@
+// ============================================================================
+// dsl_rx_unpk_mask.v : request byte mask assembly
+// ============================================================================
+
+module dsl_rx_unpk_mask (
+    input  wire         clk,
+    input  wire [959:0] mask_body,
+    input  wire         cont_here,
+    input  wire         cont_done,
+    input  wire [ 15:0] cont_midx,
+    input  wire [  3:0] cont_mval,
+    input  wire [  7:0] cont_lo,
+    input  wire [  7:0] cont_hi,
+    input  wire         cont_rd,
+    input  wire         cont_wrp,
+    input  wire         start_here,
+    input  wire         start_done,
+    input  wire [ 15:0] start_midx,
+    input  wire [  7:0] start_lo,
+    input  wire [  7:0] start_hi,
+    input  wire         start_rd,
+    input  wire         start_wrp,
+    output wire [255:0] out_mask
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  wire              deliver_cont = cont_here && cont_done;
+  wire              deliver_start = start_here && start_done;
+  wire              hold_start = start_here && !start_done;
+  wire              hold_cont = cont_here && !cont_done;
+
+  wire [MASK_W-1:0] cont_quanta;
+  wire [MASK_W-1:0] start_quanta;
+  wire [MASK_W-1:0] message_mask;
+  wire [MASK_W-1:0] range_mask;
+  reg  [MASK_W-1:0] asm_mask_q;
+  reg  [MASK_W-1:0] mask_q;
+
+  // --------------------------------------------------------------------------
+  // Mask quanta from the body
+  // --------------------------------------------------------------------------
+  genvar j;
+  generate
+    for (j = 0; j < REQ_MASK_QUANTA; j = j + 1) begin : g_quantum
+      wire [3:0] cont_index = cont_midx[j*4+:4];
+      wire [3:0] start_index = start_midx[j*4+:4];
+      wire [QUANT_W-1:0] cont_word;
+      wire [QUANT_W-1:0] start_word;
+      assign cont_word  = (cont_index != 4'd15) ? mask_body[cont_index*QUANT_W+:QUANT_W] : {QUANT_W{1'b0}};
+      assign start_word = (start_index != 4'd15) ? mask_body[start_index*QUANT_W+:QUANT_W] : {QUANT_W{1'b0}};
+      assign cont_quanta[j*QUANT_W+:QUANT_W] = cont_mval[j] ? cont_word : asm_mask_q[j*QUANT_W+:QUANT_W];
+      assign start_quanta[j*QUANT_W+:QUANT_W] = start_word;
+
+      always @(posedge clk) begin
+        if (hold_start) begin
+          asm_mask_q[j*QUANT_W+:QUANT_W] <= start_word;
+        end else if (hold_cont) begin
+          asm_mask_q[j*QUANT_W+:QUANT_W] <= cont_quanta[j*QUANT_W+:QUANT_W];
+        end
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Byte range of the block
+  // --------------------------------------------------------------------------
+  wire [7:0] lo = deliver_cont ? cont_lo : start_lo;
+  wire [7:0] hi = deliver_cont ? cont_hi : start_hi;
+  wire       rd = deliver_cont ? cont_rd : start_rd;
+  wire       wrp = deliver_cont ? cont_wrp : start_wrp;
+
+  // The first and last bits compare against constants
+  /* verilator lint_off CMPCONST */
+  /* verilator lint_off UNSIGNED */
+  genvar i;
+  generate
+    for (i = 0; i < MASK_W; i = i + 1) begin : g_range
+      localparam [7:0] I8 = i;
+      assign range_mask[i] = (I8 >= lo) && (I8 <= hi);
+    end
+  endgenerate
+  /* verilator lint_on UNSIGNED */
+  /* verilator lint_on CMPCONST */
+
+  assign message_mask = deliver_cont ? cont_quanta : start_quanta;
+
+  always @(posedge clk) begin
+    if (deliver_cont || deliver_start) begin
+      mask_q <= rd ? {MASK_W{1'b0}} : (wrp ? (message_mask & range_mask) : range_mask);
+    end
+  end
+
+  assign out_mask = mask_q;
+
+endmodule
