@@ -79,13 +79,13 @@ module dsl_csr_chk #(
       .pslverr(apb_pslverr)
   );
 
-  assert property (@(posedge clk) disable iff (!rst_n) apb_ready_q && !apb_pready |-> mgt_in_commit)
+  assert property (@(posedge clk) disable iff (!armed) apb_ready_q && !apb_pready |-> mgt_in_commit)
   else $error("dsl_csr: wait state outside a management commit cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(apb_psel && apb_penable) |-> !apb_pslverr)
+  assert property (@(posedge clk) disable iff (!armed) !(apb_psel && apb_penable) |-> !apb_pslverr)
   else $error("dsl_csr: PSLVERR outside an access phase");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(apb_commit && mgt_commit))
+  assert property (@(posedge clk) disable iff (!armed) !(apb_commit && mgt_commit))
   else $error("dsl_csr: APB and management write in one cycle");
 
   // ==========================================================================
@@ -102,23 +102,23 @@ module dsl_csr_chk #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) mgt_csr_req_valid && !mgt_csr_req_ready |=>
+  assert property (@(posedge clk) disable iff (!armed) mgt_csr_req_valid && !mgt_csr_req_ready |=>
                    mgt_csr_req_valid && $stable(
       {mgt_csr_req_op, mgt_csr_req_addr, mgt_csr_req_wdata, mgt_csr_req_mgr}
   ))
   else $error("dsl_csr: management request dropped or changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding >= 0 && outstanding <= 1)
+  assert property (@(posedge clk) disable iff (!armed) outstanding >= 0 && outstanding <= 1)
   else $error("dsl_csr: %0d management operations outstanding", outstanding);
 
-  assert property (@(posedge clk) disable iff (!rst_n) csr_mgt_rsp_valid |-> outstanding == 1)
+  assert property (@(posedge clk) disable iff (!armed) csr_mgt_rsp_valid |-> outstanding == 1)
   else $error("dsl_csr: response without an accepted request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) mgt_csr_req_ready |->
+  assert property (@(posedge clk) disable iff (!armed) mgt_csr_req_ready |->
                    outstanding == int'(csr_mgt_rsp_valid))
   else $error("dsl_csr: ready while an operation is in progress");
 
-  assert property (@(posedge clk) disable iff (!rst_n) csr_mgt_rsp_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) csr_mgt_rsp_valid |-> !$isunknown(
       csr_mgt_rsp_status
   ))
   else $error("dsl_csr: response status unknown");
@@ -126,22 +126,34 @@ module dsl_csr_chk #(
   // ==========================================================================
   // Firewall request held until done
   // ==========================================================================
-  assert property (@(posedge clk) disable iff (!rst_n) csr_exe_fw_req && !exe_csr_fw_done |=>
+  assert property (@(posedge clk) disable iff (!armed) csr_exe_fw_req && !exe_csr_fw_done |=>
                    csr_exe_fw_req && $stable(
       {csr_exe_fw_we, csr_exe_fw_row, csr_exe_fw_wdata}
   ))
   else $error("dsl_csr: firewall request dropped or changed before done");
 
-  assert property (@(posedge clk) disable iff (!rst_n) exe_csr_fw_done |=> !csr_exe_fw_req)
+  assert property (@(posedge clk) disable iff (!armed) exe_csr_fw_done |=> !csr_exe_fw_req)
   else $error("dsl_csr: firewall request still high after done");
 
-  assert property (@(posedge clk) disable iff (!rst_n) exe_csr_fw_done |-> csr_exe_fw_req)
+  assert property (@(posedge clk) disable iff (!armed) exe_csr_fw_done |-> csr_exe_fw_req)
   else $error("dsl_csr: firewall done without a request");
+
+  // Assertions start at the first reset, because before it the flops hold
+  // random values that nothing has defined yet
+  logic reset_seen;
+  logic armed;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  assign armed = rst_n && reset_seen;
 
   // ==========================================================================
   // Configuration and interrupt invariants
   // ==========================================================================
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_id_set == (dev_id_q != 32'hFFFF_FFFF))
+  assert property (@(posedge clk) disable iff (!armed) cfg_id_set == (dev_id_q != 32'hFFFF_FFFF))
   else $error("dsl_csr: cfg_id_set does not follow the identifier");
 
   // Previous-cycle values are kept in flops here rather than taken from
@@ -156,14 +168,14 @@ module dsl_csr_chk #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) irq == irq_expected)
+  assert property (@(posedge clk) disable iff (!armed) irq == irq_expected)
   else $error("dsl_csr: irq is not the registered OR of enabled status");
 
   // A window mask is a run of ones from address bit 47 down
   for (genvar w = 0; w < OB_WINDOWS; w++) begin : g_ob_mask
     logic [BASE_W-1:0] inverse;
     assign inverse = ~cfg_obw_mask[w*BASE_W+:BASE_W];
-    assert property (@(posedge clk) disable iff (!rst_n) cfg_obw_mask[w*BASE_W+BASE_W-1] &&
+    assert property (@(posedge clk) disable iff (!armed) cfg_obw_mask[w*BASE_W+BASE_W-1] &&
                      ((inverse & (inverse + 1'b1)) == '0))
     else $error("dsl_csr: outbound window %0d mask malformed", w);
   end
@@ -171,7 +183,7 @@ module dsl_csr_chk #(
   for (genvar w = 0; w < IB_WINDOWS; w++) begin : g_ib_mask
     logic [BASE_W-1:0] inverse;
     assign inverse = ~cfg_ibw_mask[w*BASE_W+:BASE_W];
-    assert property (@(posedge clk) disable iff (!rst_n) cfg_ibw_mask[w*BASE_W+BASE_W-1] &&
+    assert property (@(posedge clk) disable iff (!armed) cfg_ibw_mask[w*BASE_W+BASE_W-1] &&
                      ((inverse & (inverse + 1'b1)) == '0))
     else $error("dsl_csr: inbound window %0d mask malformed", w);
   end
@@ -207,7 +219,7 @@ module dsl_csr_chk #(
                      (value == last_value) || (value == last_value + 1'b1))
     else $error("dsl_csr: counter %0d stepped from %0h to %0h", i, last_value, value);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
                      last_valid && !last_clear && (&last_value) |-> &value)
     else $error("dsl_csr: counter %0d left saturation without a clear", i);
   end

@@ -479,6 +479,10 @@ class NocMemory:
     def _beat_lanes(self, burst, beat):
         addr = self._beat_address(burst, beat)
         step = 1 << burst.size
+        if burst.atop:
+            # An atomic's one beat carries its whole container, which an
+            # AtomicCompare may address at the upper half
+            addr &= ~(step - 1)
         end = (addr & ~(step - 1)) + step
         return [(a % BUS_BYTES, a) for a in range(addr, end)]
 
