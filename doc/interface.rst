@@ -551,9 +551,38 @@ end and continues at quantum 0 of the next DATA flit. A DATA flit with an empty 
 when no message is in progress. Padding quanta may only fill the rest of a body after the last
 message in it. A parser that meets an all-zero quantum where a message would start skips the
 rest of the body. The placement of messages within these rules is free, and a receiver must
-accept any placement that obeys them. A receiver drops and counts a message whose opcode is not
-listed and skips the rest of that body. The next DATA flit is then parsed from quantum 0 as a new
-message start.
+accept any placement that obeys them.
+
+Message errors
+==============
+
+A receiver checks every message against the formats and packing rules of this section. Each
+message that fails is counted on CNT_MALFORMED, and what follows depends on how much of it can
+be parsed, as given in the following table.
+
+==========================================================  ======================================
+Error                                                       Outcome
+==========================================================  ======================================
+Opcode not listed, len shorter than the header of its VC,   The rest of the body is skipped, and
+or a header that does not fit in the body where it starts   the next DATA flit is parsed from
+                                                            quantum 0 as a new message start. No
+                                                            credit is returned.
+A second start or a second completion of one VC in a        The later message is dropped, and no
+flit (packing rule 2 or 3)                                  credit is returned for it.
+Request whose len does not match its opcode and nbytes,     Answered with an error response
+whose range crosses its 256-byte block, or an ATM with      (section 5.9, step 2). The slot is
+size above 5 or nbytes other than 2^size                    freed when the response is queued.
+Response that is a WR_RSP with len other than 1, carries    Its tag completes with SLVERR if tag,
+status 1 (EXOKAY), carries data with an error status,       gen and src_id match (section 5.4),
+carries no data with status OKAY (RD_RSP, ATM_RSP), or      and otherwise it is dropped as stale.
+has data past quantum 31 of its block                       The credit is returned.
+Management message with len other than 5                    Dropped without a response. The slot
+                                                            is freed and its credit returned.
+==========================================================  ======================================
+
+A credit that is not returned stays missing from the peer's counter for that VC until the next
+link session. The conservation rule of section 4.6 therefore holds for a peer that keeps the
+rules of this section.
 
 ===========================
 Link layer
@@ -620,7 +649,8 @@ slots. The handshake has three steps.
 A side in UP keeps sending PARAM flits (now with state UP) at the interval until it knows that
 the peer is UP. The peer is known to be UP when a CRC-good CTRL flit arrives from it with state
 UP, sender epoch equal to the recorded peer epoch and peer epoch seen equal to the own epoch, or
-when a CRC-good DATA flit arrives in UP. No DATA flit is sent before the peer is known to be UP.
+when a CRC-good DATA flit arrives in UP. An IDLE flit whose state field is not UP does not show
+that the peer is UP. No DATA flit is sent before the peer is known to be UP.
 A side in UP that receives a PARAM flit with the current epochs answers with an IDLE flit in its
 next free transmit cycle. A lost UP flit is thereby repaired within one interval.
 
@@ -658,14 +688,17 @@ stale and is ignored. The acks a side sends never move backwards within a sessio
 Ack policy
 ==========
 
-Every flit that leaves carries the current ack in its header. An ack counts as sent when any
-flit carrying it is taken by the PCS. Once new DATA flits have been accepted since the last ack
-went out, an ack-only IDLE CTRL flit is sent in the first cycle in which the transmitter has no
-other flit to send, so a one-way stream is acknowledged within a cycle or two.
+Every flit carries in its header the ack that is current when the header is written. An ack
+counts as sent when it is placed in a header, because no flit is dropped after that point. Once
+new DATA flits have been accepted since the last ack was placed, an ack-only IDLE CTRL flit is
+sent in the first cycle in which the transmitter has no other flit to send, so a one-way stream
+is acknowledged within a cycle or two.
 
-When the transmitter is busy, two registers bound the coalescing. An ack-only flit is placed
-ahead of new DATA flits when ACK_COAL[7:0] DATA flits have been accepted since the last ack went
-out, or when ACK_COAL[15:8] cycles have passed since the first of them was accepted.
+Two registers bound the coalescing while the transmitter cannot place any flit (pcs_tx_ready
+low, for example). After a cycle in which no flit was selected, an ack-only flit is placed ahead
+of new DATA flits if ACK_COAL[7:0] or more DATA flits have been accepted since the last ack was
+placed, or if the unsent ack has waited ACK_COAL[15:8] cycles without a flit being placed. While
+DATA flits are leaving, each of them carries the ack and no ack-only flit is forced.
 
 Transmit order and keepalive
 ============================
@@ -694,8 +727,9 @@ slots of the controller are given in the following table.
 =====  ======  ==============================================================================
 VC     Slots   A slot is freed when
 =====  ======  ==============================================================================
-REQ    128     The write's data has been read out to W, the read or atomic has been issued
-               at the manager port, or the request's error response has been queued
+REQ    128     A read's AR has entered the 4-entry AR queue of the manager port, a write's or
+               atomic's line has been read from the inbound data memory into a W buffer, or
+               the request's error response has been queued
 RSP    256     The response has been written into the tracker (also when it is dropped)
 MGT    4       The management agent has consumed the message
 =====  ======  ==============================================================================
@@ -738,7 +772,9 @@ The transmitter replays go-back-N from the oldest unacknowledged flit when a NAK
 flits outstanding, or when REPLAY_TMO cycles pass without ack progress while flits are
 outstanding. The replay timer restarts at every ack progress and at the start of every replay.
 A replay resends the flits in sequence order with their stored bodies and credit fields and the
-current ack.
+current ack. Outside UP, and while a retrain request is pending, replay triggers are ignored and
+the replay timer is frozen. The resume handshake then replays from the oldest unacknowledged flit
+(section 4.9).
 
 A NAK that arrives during a replay restarts the replay only if the flit it asks for (its ack
 plus one) has already been resent in the current round. Otherwise the replay in progress
@@ -799,12 +835,16 @@ epoch. PARAM_INTERVAL must therefore be below 1,024. A loss from UP or RETRAIN m
 counted and can raise irq.
 
 A loss resets both directions to a message boundary. The transmitter drops any message whose
-start has been sent and every queued request and management message, each whole, and the tags
-of dropped requests complete with SLVERR (section 5.7). Replay contents are discarded. The
-receiver drops any partly received message. Inbound requests whose message was incomplete free
+start has been sent and every queued request, response and management message, each whole.
+Queued responses and management messages are flushed at once, and the tags of dropped requests
+complete with SLVERR, one per cycle (section 5.7). Replay contents are discarded. The receiver
+discards the flits that arrived at pcs_rx in the cycle of the loss and in the two cycles before
+it, and drops any partly received message. Inbound requests whose message was incomplete free
 their slots, and responses to requests of an earlier session are dropped and counted, so a
-response never outlives the session of its request. The link leaves PARAM for UP only after
-this clean-up.
+response never outlives the session of its request. The management agent drops the requests it
+holds without a response. An operation that the register block has already accepted completes,
+so at most one management response of the old session can still leave in the new one. The link
+leaves PARAM for UP only after this clean-up.
 
 Quiet period after reset
 ========================
@@ -840,7 +880,8 @@ The lowest-numbered hitting window is used. The remote address is formed as foll
 
 Software programs each window as a naturally aligned power-of-two region of at least 4 KB (the
 mask holds ones from bit 47 down to the region size). An AXI burst never crosses 4 KB, so every
-burst lies in one window. The window is looked up once per burst with AxADDR.
+burst lies in one window. The hit is decided once per burst with AxADDR and held for all of its
+pieces, while the destination and remote base of that window are read again for each piece.
 
 Pieces
 ======
@@ -871,7 +912,10 @@ responses keep the per-ID order of section 5.4.
 Case                                                        Response
 ==========================================================  ==================================
 No enabled window hits AxADDR                               DECERR for the whole burst
-FIXED burst of more than one beat                           SLVERR for the whole burst
+FIXED burst of more than one beat, reserved burst type,     SLVERR for the whole burst
+WRAP burst with AxLEN other than 1, 3, 7 or 15 or with
+AxADDR not aligned to 2^AxSIZE, INCR burst that crosses a
+4 KB boundary
 Atomic with an AWATOP value not in section 5.5, or AWLEN    SLVERR (B only for an AWATOP not
 not zero                                                    listed)
 Piece allocated a tag while the link is not UP with DATA    SLVERR for that piece
@@ -879,8 +923,13 @@ allowed (section 4.1), or while the device identifier
 holds its reset value
 ==========================================================  ==================================
 
+A burst that matches a DECERR case and a SLVERR case is answered with DECERR. A burst answered
+as a whole is carried as one error piece, which takes tags like any other piece.
+
 The link state and the identifier are checked per piece at tag allocation, not per burst, so
-one burst can have pieces with different statuses. A piece that reaches tag allocation while the
+one burst can have pieces with different statuses. A piece that passes this check stays valid.
+If the link is lost before its message has been sent whole, the transmitter drops it and its tag
+completes with SLVERR (section 4.10). A piece that reaches tag allocation while the
 link is in RETRAIN of an established session is accepted and waits in the transmit queue until
 the link returns to UP or is lost. A piece that reaches tag allocation in UP before the peer is
 known to be UP completes with SLVERR, as in any other state without DATA allowed. Exclusive accesses (AxLOCK = 1) are performed as normal accesses and answered OKAY,
@@ -906,8 +955,10 @@ R and B are produced from separate queues, and a stalled R channel does not hold
 
 A response commits in the cycle its last quantum is received, if its tag is outstanding and its
 gen and src_id match the tag's generation and destination. A response that does not match is
-dropped and counted. If a response commits in the same cycle as a timeout or abort of its tag,
-the response wins. A read tag is freed when the last R beat of its piece has been accepted, and a
+dropped and counted. The tracker takes one completion per cycle, and when several are due it
+takes them in the following order: a response, a link-loss drop, a local error, a read-tag
+timeout, a write-tag timeout. A response that commits therefore wins over a timeout or abort of
+its tag in the same cycle, and the completions behind it wait. A read tag is freed when the last R beat of its piece has been accepted, and a
 write tag when its piece's response has been taken in order.
 
 Atomics
@@ -936,9 +987,11 @@ Tag timeout
 ===========
 
 A global tick occurs every TMO_TICK cycles. Each outstanding tag has a 2-bit age. The age is set
-to zero when tx_pack places the first quantum of the tag's request message in a flit, and every
-tick advances it. The fourth tick after that start completes the tag with SLVERR and counts a
-timeout (the precision is given in section 8.2). A replay of the flit does not restart the age. A
+to zero when tx_pack places the first quantum of the tag's request message in a flit (the start
+of the message), and every later tick advances it until it saturates at 3. A sweep inspects one
+read tag and one write tag per cycle. When it reaches a saturated tag and no completion of higher
+priority takes the cycle (section 5.4), the tag completes with SLVERR and a timeout is counted.
+Section 8.2 gives the resulting window. A replay of the flit does not restart the age. A
 TMO_TICK of 0 disables the timeout.
 
 Until its message starts to leave, a tag cannot time out. It can then only be completed by the
@@ -949,9 +1002,12 @@ pcs_tx_ready is low or replays are sent.
 Link-loss abort
 ===============
 
-At a loss, requests that are queued or partly sent are dropped whole and their tags complete
-with SLVERR at once. Every other outstanding tag that carries no abort deadline yet is given the
-deadline t_L + ABORT_BOUND, where t_L is the cycle in which the link leaves UP or RETRAIN. A
+The abort deadlines of this section are not in this release, so an outstanding tag whose request
+has left completes by its timeout (section 5.6).
+
+At a loss, requests that are queued or partly sent are dropped whole and their tags complete with
+SLVERR, one per cycle. Every other outstanding tag that carries no abort deadline yet is given
+the deadline t_L + ABORT_BOUND, where t_L is the cycle in which the link leaves UP or RETRAIN. A
 response that commits before the deadline (after a quick re-attach) completes the tag normally.
 At the deadline every tag of that deadline still outstanding completes with SLVERR, in per-ID
 order at the port.
@@ -964,6 +1020,8 @@ section 8.3.
 
 Quarantine
 ==========
+
+The quarantine is not in this release, so a timed-out tag is freed like any other completed tag.
 
 A tag completed by a timeout or by an abort deadline stays off its free list for at least
 QUARANTINE cycles, and returns to it within 2 x QUARANTINE + 16 cycles. A response for it that
@@ -981,7 +1039,7 @@ check decides the response, and no check is silent.
 Step   Check                                                                On failure
 =====  ===================================================================  ==========
 1      The device identifier is set and dst_id equals the node ID           DECERR
-2      The message is well formed (len matches opcode, nbytes and atop)     SLVERR
+2      The message is well formed (section 3.10)                            SLVERR
 3      An enabled inbound window contains addr                              DECERR
 4      The firewall row of src_id grants the window (RD read, WR and WRP    SLVERR
        write, ATM read and write)
@@ -995,25 +1053,30 @@ The lowest-numbered hitting window is used. The firewall holds one 64-bit row pe
 allows writes. Software reads and writes rows through the indirect firewall registers. A
 software access takes the firewall memory ahead of the next lookup and cannot be starved.
 
-Every request is answered. RD is answered by RD_RSP, WR, WRP and AtomicStore by WR_RSP, and the
-data-returning atomics by ATM_RSP. An error response has len = 1 and no data. The response
+Every request whose header can be parsed is answered, except at a link loss (section 4.10). RD
+is answered by RD_RSP, WR, WRP, AtomicStore and an ATM whose atop[5:4] is 00 by WR_RSP, and the
+data-returning atomics by ATM_RSP. An ATM_RSP is sent when both the R beat and the B of the
+atomic have arrived, and its status is the worse of RRESP and BRESP, with EXOKAY taken as OKAY.
+An error response has len = 1 and no data. The response
 carries dst_id = the request's src_id, src_id = the node ID, and the request's tag and gen.
 
 Inbound ordering and responses
 ==============================
 
 The controller holds 128 inbound request slots (the REQ credits) and 128 contexts. Up to 128
-requests can be outstanding at the manager port. Writes (WR, WRP, ATM) are issued on AW in arrival
-order, and reads on AR in arrival order. All plain writes of one source use one AWID and all
-reads of one source one ARID (section 2.7). An atomic waits until every earlier write with its
-source's AWID bucket has received its B, and later writes of that bucket wait until the atomic's
-own B.
+requests can be outstanding at the manager port. Writes (WR, WRP and ATM of every type) are
+issued on AW in one arrival order across all sources, and reads on AR in arrival order. All
+plain writes of one source use one AWID and all reads of one source one ARID (section 2.7). An
+atomic waits until every earlier write with its source's AWID bucket has received its B, and
+later writes of that bucket wait until the atomic's own B. Because AW issue follows one order, a
+write that waits also holds every later write of the other sources.
 
 A write response is sent only after the local B. Read data is staged in two line buffers and a
 response is passed to the transmitter only when all of its data is staged, so a gap in R never
 holds the link in the middle of a message. RREADY is low only while both lines are full.
 Responses are sent in the order they become ready. Responses to requests that arrived in an
-earlier link session are dropped and counted.
+earlier link session are dropped and counted, including a response that is ready to leave in the
+cycle of the loss.
 
 ===========================
 Ordering and races
@@ -1025,10 +1088,12 @@ the order is free. Two definitions are used.
 * A register write takes effect at the rising edge where psel, penable and pready are all high.
   A management operation takes effect in its commit cycle inside dsl_csr, in which no APB
   access completes. An APB write that completes before the commit cycle is ordered first, and
-  one that completes later is ordered after, so the two never take effect in the same cycle.
-  The cycle rules are given in the register map.
-* A request uses the configuration it finds at its lookup. The outbound window lookup is at the
-  AW or AR handshake of the burst. The identifier and link state are read at tag allocation. The
+  one that completes later is ordered after, so the two never take effect in the same cycle. An
+  APB access phase that falls in the commit cycle gets one wait state and is ordered after the
+  management operation. The cycle rules are given in the register map.
+* A request uses the configuration it finds at its lookup. The outbound window hit is decided at
+  the AW or AR handshake of the burst, and the window's destination and remote base are read for
+  each piece as the burst is split. The identifier and link state are read at tag allocation. The
   inbound identifier, inbound window and firewall row are read at the inbound lookup, which
   follows the arrival of the request's last flit at pcs_rx.
 
@@ -1059,17 +1124,26 @@ An atomic and a write of one source            Ordered by arrival at the target.
 Two atomics from two sources on one address    Order free. Each is one atomic operation of the
                                                network-on-chip.
 APB write and management operation on one      Ordered by the cycle in which they take effect,
-register                                       which is never the same cycle.
+register                                       which is never the same cycle. An APB access
+                                               phase in the commit cycle gets one wait state
+                                               and is ordered after the management operation.
 Two conditional writes on one register         Ordered by arrival at dsl_csr. The first succeeds
                                                if the register holds its reset value. The second
                                                fails (FAILED) and returns the first's value.
 Release (RESET) and claim (CWRITE) racing      Ordered by arrival at dsl_csr. A claim that
                                                arrives before the release fails.
-Window reprogramming under traffic             A burst uses the window state at its lookup. A
+Window reprogramming under traffic             A burst keeps the hit decided at its lookup. A
                                                write applies to every burst accepted 4 or more
-                                               cycles after it took effect and to none accepted
-                                               before. A window with several changed registers
-                                               is changed safely by disabling it first.
+                                               cycles after it took effect. Pieces of a burst
+                                               that is still being split when the write takes
+                                               effect can use the old and the new destination
+                                               and remote base. Software must therefore change
+                                               a window only while no burst that hits it is
+                                               being split, and a window with several changed
+                                               registers is changed by disabling it first.
+Reads and writes waiting together at the        Accepted in alternation. Order holds within
+subordinate port                               each direction, and between a read and a write
+                                               it is free.
 Firewall or inbound window reprogramming       A request uses the state at its inbound lookup.
 under traffic                                  A change applies to every request whose last
                                                flit arrives 16 or more cycles after the change
@@ -1150,16 +1224,24 @@ never waits for the window.
 Tag timeout precision
 =====================
 
-A tag times out later than 3 x TMO_TICK cycles and no later than 4 x TMO_TICK + 2 cycles after
-its request started to leave (section 5.6). A response whose last flit arrives at pcs_rx up to
-3 x TMO_TICK - 16 cycles after the start always commits. The SLVERR of a timed-out tag then
-appears at the port in per-ID order.
+Let s be the cycle in which a tag's request message starts (section 5.6) and T = TMO_TICK. The
+tag times out in a cycle t within the following window.
+
+.. code-block:: text
+
+    s + 2T + 2  <=  t  <=  s + 3T + 256 + H
+
+The third tick after the start falls between s + 2T + 1 and s + 3T, and the sweep reaches the
+tag within 256 cycles after its age saturates. H is the number of cycles in which a completion of
+higher priority (section 5.4) was taken meanwhile, which is 0 on an otherwise idle tracker. A
+response whose last flit arrives at pcs_rx up to 2 x TMO_TICK - 16 cycles after the start always
+commits. The SLVERR of a timed-out tag then appears at the port in per-ID order.
 
 Abort completion
 ================
 
-Let t_L be the cycle in which the link leaves UP or RETRAIN at the first loss at which a tag is
-outstanding. With RREADY and BREADY held high from t_L, the last SLVERR response of such tags
+This bound belongs to the abort of section 5.7, which is not in this release. Let t_L be the
+cycle in which the link leaves UP or RETRAIN at the first loss at which a tag is outstanding. With RREADY and BREADY held high from t_L, the last SLVERR response of such tags
 appears at the subordinate port no later than the following cycles.
 
 .. code-block:: text
@@ -1257,8 +1339,10 @@ First cycle after reset
 
 An access in the first cycle after reset is handled as follows.
 
-* APB: the access is accepted normally and sees the reset values.
-* AXI5 subordinate: the request is accepted and answered with SLVERR, because the link is not UP.
+* APB: PREADY is low in that cycle, so an access phase that falls in it gets one wait state. The
+  access then completes normally and sees the reset values.
+* AXI5 subordinate: AWREADY, WREADY and ARREADY are low in that cycle. A request presented in it
+  is accepted one cycle later and answered with SLVERR, because the link is not UP.
 * AXI5 manager: nothing is issued until the link has been UP and a peer has sent a request.
 * PCS: pcs_enable rises because LINK_CTRL.EN resets to 1, and no flit is sent before the end
   of the quiet period. A node therefore brings its link up without local software, and a
@@ -1274,16 +1358,21 @@ Packets and routes
 Management packets use the MGT VC and run alongside data traffic. A fabric manager reaches a
 controller either by path, before the controller has an identity, or by node ID. A path-addressed
 request arrives with its forward path consumed by the switches and its return path in the route
-field. The response copies the route field and sets path = 1. An ID-addressed response is sent
-to dst_id = the request's src_id with path = 0. Every response carries src_id = the node ID and
-the request's op, tid, manager and paddr. The agent does not check the dst_id of a
-request.
+field. Every response is sent to dst_id = the request's src_id and carries the request's path,
+op, tid, manager and paddr. A path-addressed response (path = 1) copies the request's route
+length and route, and an ID-addressed response (path = 0) has both zero. The src_id of a response
+is the node ID held after the operation, so the response to a write of DEV_ID carries the new
+ID. The agent does not check the dst_id of a request.
 
 Operations and statuses
 =======================
 
-The management agent answers every MGT_REQ with exactly one MGT_RSP, in arrival order. The
-response's value is the register value held after the operation. The operations are listed in
+The management agent executes one register operation at a time, in arrival order, and answers
+every MGT_REQ with exactly one MGT_RSP. The exception is a link loss, at which the requests the
+agent holds are dropped without a response (section 4.10), and the manager retries them. The
+response's value is the register value held after the operation. An MGT_RSP or MGT_NTF received
+by the controller is dropped and counted on CNT_MGT_BAD. An MGT_NTF_ACK is accepted without
+effect (section 10.5). The operations are listed in
 the following table.
 
 =======  ==================================================================================
@@ -1291,7 +1380,7 @@ Op       Effect
 =======  ==================================================================================
 READ     Returns the register value
 WRITE    Plain write of the register, as an APB write with all strobes set
-CWRITE   Writes the register only if it holds its reset value, otherwise fails
+CWRITE   Writes the register only if its full 32-bit value is the reset value, else fails
 RESET    Returns the register to its reset value
 =======  ==================================================================================
 
@@ -1348,7 +1437,8 @@ conditional writes back to back and an APB write racing them are ordered as in s
 Notifications
 =============
 
-This function is specified here. See the known-issues list for its status.
+Notifications are not in this release, so no MGT_NTF is sent and a received MGT_NTF_ACK has no
+effect.
 
 Every attach and detach event is reported to each registered manager in an MGT_NTF, routed by the
 entry's route (path or node ID). The notification carries the entry's registrant as manager, a

@@ -1,9 +1,5 @@
-=========
-Registers
-=========
-
-1 Register block
-================
+Register block
+==============
 
 dsl_csr holds every software-visible register of the controller. It has two
 ports onto one register space: the APB4 subordinate port for local software and
@@ -11,7 +7,7 @@ the management port, through which dsl_mgt executes the operations of
 management packets. A management parameter address is the register byte
 address, so managers reach every register. Addresses are 16-bit byte addresses
 of 32-bit registers. An address with bits [1:0] not zero, and every address not
-listed in section 2, is unmapped. Unused bits read as zero and ignore writes.
+listed in the register table, is unmapped. Unused bits read as zero and ignore writes.
 
 The access types used in the tables are listed below.
 
@@ -27,7 +23,7 @@ The access types used in the tables are listed below.
      - Read and write.
    * - RWC
      - Claim register. APB reads and writes it as RW. Management access follows
-       the claim rules of section 1.2.
+       the claim rules of the management port.
    * - RC
      - Read only counter. A write of any value clears the bytes selected by
        PSTRB. An event in the clearing cycle is counted after the clear.
@@ -40,8 +36,8 @@ The access types used in the tables are listed below.
    * - CMD
      - Command. A write starts an action. Refused while FW_STATUS.BUSY = 1.
 
-1.1 APB port
-------------
+APB port
+--------
 
 An APB read is sampled in the cycle before the cycle in which PREADY is high,
 which for a zero-wait access is the setup phase. An APB write takes effect at
@@ -50,8 +46,9 @@ value. PREADY is high in the access phase, so accesses complete with zero wait
 states. The exception is the commit cycle of a management operation (section
 1.3), in which PREADY is low, so an access phase that falls in that cycle gets
 one wait state. PREADY is low while the block is in reset and in the first
-cycle after reset, and an access whose setup phase lies in that first cycle
-completes normally. PPROT is not checked.
+cycle after reset. An access phase that falls in that first cycle completes one
+cycle later, and an access whose setup phase lies in it completes normally.
+PPROT is not checked.
 
 PSLVERR is raised for the cases listed below. The access then changes nothing
 and a read returns zero.
@@ -73,8 +70,8 @@ and a read returns zero.
    * - Any other access
      - 0
 
-1.2 Management port
--------------------
+Management port
+---------------
 
 dsl_mgt presents one operation at a time on mgt_csr_req_* (op, addr, wdata and
 the requesting manager id mgr). Each accepted operation gets exactly one
@@ -133,8 +130,8 @@ manager's claim fails and its response carries the first owner's id. RESET
 succeeds only for the manager whose id the register holds, so a retried release
 cannot erase a later claim. A plain WRITE of a claim register is DENIED.
 
-1.3 Ordering
-------------
+Ordering
+--------
 
 A management operation is executed in four steps. The request is accepted in a
 cycle with mgt_csr_req_valid and mgt_csr_req_ready high. The register is read in
@@ -157,7 +154,7 @@ Counters, interrupt status and the event fields change without a write. For
 these, a management compare uses the value of the read cycle, which can be one
 event behind.
 
-2 Register map
+Register table
 ==============
 
 The registers are listed in the following table. n is the notification entry
@@ -316,7 +313,7 @@ The registers are listed in the following table. n is the notification entry
      - CNT_*
      - RC
      - 0x0000_0000
-     - Event counter i, listed in section 6
+     - Event counter i, listed under event counters
    * - 0x0800 + 0x20·w
      - OBW_CTRL(w)
      - RW
@@ -358,8 +355,8 @@ The registers are listed in the following table. n is the notification entry
      - 0x0000_0000
      - Base, address bits [47:32]
 
-3 Device, link and notification fields
-======================================
+Device, link and notification fields
+====================================
 
 The fields of the device, link and notification registers are given below.
 Registers not listed hold one field at bit 0 of the width given.
@@ -436,8 +433,8 @@ Registers not listed hold one field at bit 0 of the width given.
 The notification entries are storage for the notification sender, which is not
 part of this release. Their registers are read and written like any other.
 
-4 Timing fields
-===============
+Timing fields
+=============
 
 The timing registers drive the configuration outputs listed below. Each field
 sits at bit 0 of its register, except in ACK_COAL.
@@ -490,8 +487,8 @@ sits at bit 0 of its register, except in ACK_COAL.
 Every configuration output, cfg_node_id and cfg_id_set included, changes at
 the end of the cycle in which the write takes effect.
 
-5 Windows
-=========
+Windows
+=======
 
 Each outbound window w is described by OBW_CTRL(w) and its two bases, and each
 inbound window by IBW_CTRL(w) and its base. The control fields are listed below.
@@ -533,11 +530,11 @@ covers address bit 12 + b, is 1 when 12 + b >= S. SIZE reads back as written.
 Bases are stored as written. Software must align every base to the window size,
 because the base bits below S are not compared and not translated.
 
-6 Firewall, counters and interrupts
-===================================
+Firewall, counters and interrupts
+=================================
 
-6.1 Firewall access
--------------------
+Firewall access
+---------------
 
 The firewall SRAM in dsl_ib_exe holds one 64-bit row per source node. Bit 2w of
 a row allows reads through inbound window w and bit 2w+1 allows writes. Software
@@ -585,8 +582,8 @@ FW_STATUS or waits for the interrupt. dsl_ib_exe clears every row after reset
 and serves software accesses only after that, so an access started just after
 reset stays busy for about 1,024 cycles.
 
-6.2 Event counters
-------------------
+Event counters
+--------------
 
 Each counter is 32 bits wide, counts one for every cycle in which its event input
 is high, stops at 0xFFFF_FFFF and is cleared by a write (type RC). An event input
@@ -672,8 +669,8 @@ The counters are listed in the following table.
      - CNT_DETACH
      - lnk_detach
 
-6.3 Interrupts
---------------
+Interrupts
+----------
 
 IRQ_STATUS and IRQ_ENABLE share the bit layout below. A status bit is cleared by
 writing 1 (W1C). An event input that is high in cycle t sets its bit at the end
@@ -727,10 +724,10 @@ EVT_STATUS change at the same edge as their counters.
      - CRC
      - chk_evt_crc
 
-7 Reset
-=======
+Reset
+=====
 
-Every register returns to the reset value of section 2 while rst_n is low, and
+Every register returns to the reset value of the register table while rst_n is low, and
 csr_exe_fw_req, csr_mgt_rsp_valid, mgt_csr_req_ready, apb_pready and irq are
 low. A firewall access or management operation in progress at reset is
 abandoned without a response. The names, addresses, fields and reset values of

@@ -316,17 +316,80 @@ alone run with python3 -m pytest dv/model/tests. One top-level test runs with
 python3 -m pytest dv/top -k <name>. The build folder is $DSL_BUILD_DIR and the seed $DSL_SEED.
 
 ===========================
-Status
+Results
 ===========================
 
-The model tests run and pass (47 tests). The top-level bench is complete, but the design does
-not build yet, because the RTL of several units and the file list rtl/dsl_top.f are not in the
-tree. Each top-level test therefore fails with the build message and is marked as an expected
-failure in dv/top/status.py, whose entries the integrator removes as the tests start to pass. An
-entry whose test passes fails the run (strict expected failure), so the list stays current.
-The bench infrastructure (AXI driver, memory agent, PCS path and link end) was exercised against
-a throwaway loopback outside the project, and the checkers fired on every deliberate fault of
-that loopback.
+The results below are those of make test on the integrated design. The model tests run and pass
+(47 tests). Eleven of the eighteen top-level tests pass, and they are listed in the following
+table.
+
+=========================  ====================================================================
+Test                       Result
+=========================  ====================================================================
+bringup_switch             Pass
+bringup_peers              Pass
+bringup_direct             Pass
+rw_directed                Pass
+errors_target              Pass
+management                 Pass
+random_traffic             Pass
+same_id_reads_monotonic    Pass
+tag_behind_responses       Pass
+target_read_stream         Pass
+target_idle_latency        Pass
+=========================  ====================================================================
+
+The other seven fail and are held as expected failures in dv/top/status.py. An entry whose test
+passes fails the run, so the list stays current. The failing tests and their reasons are listed
+in the following table.
+
+=========================  ====================================================================
+Test                       Reason
+=========================  ====================================================================
+atomics_all                AtomicCompare strobes, the bench check is being aligned with the
+                           specification
+errors_local               A reserved AWATOP is sent over the link instead of being answered
+                           with SLVERR at the subordinate port
+link_faults                Reads after link faults complete with SLVERR
+reset_mid_traffic          Read data after a reset in mid-traffic differs from the model
+short_reset_peer_loss      Reads after the short reset of the peer complete with SLVERR
+credits_after_loss         The bench does not go idle after a loss with inbound writes pending
+target_write_stream        The 256-byte write stream reaches 26.3% payload against 85%
+=========================  ====================================================================
+
+The units with a testbench of their own have their tests in the folders of the following table,
+each run by pytest through make test.
+
+=====================  ========================================================================
+Folder                 Units
+=====================  ========================================================================
+dv/unit/common         FIFO, register slice, single-port RAM, CRC-32, arbiter, free list, reset
+                       synchronizer, checker self-test
+dv/unit/ob_axi         dsl_ob_axi
+dv/unit/ob_trk         dsl_ob_trk
+dv/unit/tx_pack        dsl_tx_pack
+dv/unit/crd            dsl_crd
+dv/unit/link           dsl_tx_rply with dsl_rx_chk, and dsl_lnk
+dv/unit/csr            dsl_csr
+dv/unit/ib_exe         dsl_ib_exe
+dv/unit/rx_unpk        dsl_rx_unpk
+dv/unit/mgt            dsl_mgt with dsl_csr, and dsl_mgt alone
+=====================  ========================================================================
+
+The targets measured by make test are given in the following table.
+
+=================================================  ==========  ========  =====================
+Target                                             Measured    Limit     Result
+=================================================  ==========  ========  =====================
+Idle latency, AR to the first flit on pcs_tx       12 cycles   14        Met
+Idle latency, last inbound flit to local AR        13 cycles   14        Met
+256-byte reads at a 1.2 us peer round trip, share  85.5%       80%       Met
+of the 120-byte body bandwidth
+256-byte write stream, payload share               26.3%       85%       Missed, known issue
+=================================================  ==========  ========  =====================
+
+Coverage (make coverage), formal proofs (make formal) and place and route (make pnr) were not
+run.
 
 The following are not yet tested at the top level:
 
@@ -340,7 +403,7 @@ The following are not yet tested at the top level:
   lookup,
 * the R gap and RREADY-low cases of the manager port (the memory agent never interleaves and
   returns bursts whole),
-* coverage collection (make coverage) and the cover-point counts, which need the full design.
+* the cover-point counts, because coverage was not run.
 
 ===========================
 Interpretations
