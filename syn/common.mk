@@ -30,6 +30,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     :=
 
+# The flop storage listed in syn/elab_staging.txt is read and written every
+# cycle, so it stays in flops; every larger table is a macro behind dsl_ram_1p
+export SYNTH_MEMORY_MAX_BITS = 5120
+
 # ----------------------------------------------------------------------------
 # SRAM macros
 # ----------------------------------------------------------------------------
