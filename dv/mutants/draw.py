@@ -11,8 +11,9 @@ A unit's files are the entries of the file list (rtl/dsl_top.f unless
 an underscore, plus every .v file in
 rtl/<unit without dsl_>/ if that folder exists. Lines inside `ifdef
 SYNTHESIS are skipped, because simulation never runs them. A wire declared
-with an assignment counts as logic, and ranges and part selects are never
-mutated.
+with an assignment counts as logic, and ranges, part selects and replication
+counts are never mutated. Loop headers are skipped too, because a changed bound or step
+unrolls the loop forever or past its range instead of changing the logic.
 
 A line counts as control logic when it holds an if, a case item, a
 conditional operator, or an assignment to a signal whose name looks like
@@ -63,7 +64,7 @@ ASSIGN_LHS = re.compile(
 )
 SKIP_LINE = re.compile(
     r"^\s*(input|output|inout|wire(?![^=]*=[^=])|reg|integer|genvar|localparam|parameter|module|"
-    r"endmodule|`|function|endfunction|task|endtask|generate|endgenerate|initial|"
+    r"endmodule|`|function|endfunction|task|endtask|generate|endgenerate|initial|for\b|"
     r"begin|end\b(?!\s+else\s+if\b)|endcase|else\s*$|else\s+begin|default\s*:\s*;|\)|\);)"
 )
 
@@ -151,21 +152,25 @@ def classify(code):
     return "data"
 
 
-RANGE = re.compile(r"\[[^\[\]]*:[^\[\]]*\]")
+# A range or part select, or the count of a replication ({COUNT{...}})
+WIDTH = re.compile(r"\[[^\[\]]*:[^\[\]]*\]|(?<=\{)[^{},]*[^{},\s][^{},]*(?=\{)")
 
 
 def mutate(code, function):
-    """Apply one operator with every range and part select ([msb:lsb],
-    [lsb+:width]) masked, because a changed width is no logic fault and
-    mostly fails to build."""
-    ranges = RANGE.findall(code)
-    masked = code
-    for index, text in enumerate(ranges):
-        masked = masked.replace(text, f"@{index}@", 1)
+    """Apply one operator with every range, part select ([msb:lsb],
+    [lsb+:width]) and replication count masked, because a changed width is no
+    logic fault and mostly fails to build."""
+    widths = []
+
+    def hide(match):
+        widths.append(match.group(0))
+        return f"@{len(widths) - 1}@"
+
+    masked = WIDTH.sub(hide, code)
     result = function(masked)
     if result is None:
         return None
-    for index, text in enumerate(ranges):
+    for index, text in enumerate(widths):
         result = result.replace(f"@{index}@", text, 1)
     return result
 

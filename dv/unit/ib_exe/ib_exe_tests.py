@@ -652,3 +652,45 @@ async def read_stream_rate(dut):
     bench, span, nominal = await run_stream(dut, "rstream", make, 600)
     assert span <= nominal * 1.02 + 4, f"reads throttled: {span} cycles for {nominal:.0f}"
     assert bench.max_credits < 128
+
+
+@watchdog(20000)
+async def atomic_waits_for_b(dut):
+    """Data-returning atomics with their B held back: the R beats arrive and
+    are staged, but no ATM_RSP leaves before the B of its atomic."""
+    bench = Bench(dut, "atomic_b")
+    configure(bench)
+    await bench.reset()
+    rng = bench.rng
+    tags = Tags()
+    sources = [4, 9]
+    assert bucket(sources[0]) != bucket(sources[1])
+    await grant_all(bench, sources)
+    mem = bench.mem
+    mem.b_valid_p = 0.0
+    atomics = []
+    for src, atop in zip(sources, [ATOP_LOAD_ADD, ATOP_SWAP]):
+        page = WRITE_BASE + (src % 64) * 0x1000
+        req = atomic_req(tags, rng, src, page + 0x40, 3, atop)
+        atomics.append(req)
+        bench.submit(req)
+
+    # Both atomics performed and their R beats taken, every B still held
+    for _ in range(2000):
+        await FallingEdge(dut.clk)
+        performed = not (bench.queue or mem.aw or mem.pending_ops or mem.pending_r)
+        if performed and len(mem.pending_b) == len(atomics):
+            break
+    else:
+        raise AssertionError("the atomics were not performed while B was held")
+    for _ in range(100):
+        await FallingEdge(dut.clk)
+    early = [req.key for req in atomics if req.key in bench.response_cycles]
+    assert not early, f"ATM_RSP sent before the B of its atomic: {early}"
+
+    release = bench.cycle
+    mem.b_valid_p = 1.0
+    await bench.drain()
+    waits = [bench.response_cycles[req.key] - release for req in atomics]
+    dut._log.info("responses %s cycles after B was released", waits)
+    bench.finish()

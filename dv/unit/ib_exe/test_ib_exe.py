@@ -36,6 +36,7 @@ TESTS = [
     "orphan_responses",
     "write_stream_rate",
     "read_stream_rate",
+    "atomic_waits_for_b",
 ]
 
 
