@@ -98,6 +98,9 @@ module dsl_ob_axi_dec #(
 
   // Burst classes
   wire atomic_s1 = (WRITE != 0) & (|in_atop);
+  wire atop_listed_s1 = (in_atop[5:4] == 2'b01) | (in_atop[5:4] == 2'b10) |
+                        (in_atop == 6'b110000) | (in_atop == 6'b110001);
+  wire atop_reserved_s1 = atomic_s1 & ~atop_listed_s1;
   wire wrap_s1 = (in_burst == AXI_BURST_WRAP) & ~atomic_s1;
   wire small_wrap_s1 = wrap_s1 & (container_s1[11:8] == 4'd0);
   wire big_wrap_s1 = wrap_s1 & ~small_wrap_s1;
@@ -107,11 +110,12 @@ module dsl_ob_axi_dec #(
   wire single_s1 = (end_block_s1[14:8] == 7'd0);
 
   // Protocol errors answered with SLVERR. A FIXED burst of one beat is INCR.
+  // A reserved AWATOP leaves as a plain write error, so it gets a B and no R.
   wire fixed_long_s1 = (in_burst == AXI_BURST_FIXED) & (in_len != 8'd0);
   wire reserved_s1 = (in_burst == 2'b11);
   wire bad_wrap_s1 = wrap_s1 & ~(wrap_len_ok_s1 & aligned_s1);
   wire page_cross_s1 = ~wrap_s1 & (|end_page_s1[14:12]);
-  wire        slverr_s1 = atomic_s1 ? (in_len != 8'd0) :
+  wire        slverr_s1 = atomic_s1 ? ((in_len != 8'd0) | atop_reserved_s1) :
                           (fixed_long_s1 | reserved_s1 | bad_wrap_s1 | page_cross_s1);
 
   // First, last and middle piece shapes
@@ -223,7 +227,7 @@ module dsl_ob_axi_dec #(
       cache_s2_q       <= in_cache;
       prot_s2_q        <= in_prot;
       qos_s2_q         <= in_qos;
-      atop_s2_q        <= (WRITE != 0) ? in_atop : 6'd0;
+      atop_s2_q        <= ((WRITE != 0) & ~atop_reserved_s1) ? in_atop : 6'd0;
       first_lo_s2_q    <= first_lo_s1;
       first_nbm1_s2_q  <= first_nbm1_s1;
       first_beats_s2_q <= first_beats_s1;

@@ -286,9 +286,13 @@ module dsl_ob_axi_wbuf #(
     end
   end
 
+  // An atomic refused for AWLEN drops all of its W beats but owes one R beat
   always @(*) begin
     ctx_record                         = ctx_piece_q;
     ctx_record[PC_LINE_LSB+:OWL_IDX_W] = ctx_err ? {OWL_IDX_W{1'b0}} : res_line_q;
+    if (ctx_atomic) begin
+      ctx_record[PC_BEATS_LSB+:8] = 8'd0;
+    end
   end
 
   always @(posedge clk) begin

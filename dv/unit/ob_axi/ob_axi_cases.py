@@ -199,6 +199,20 @@ async def atomics(dut):
     burst.length = 1
     bench.queue_burst(burst)
     await bench.drain()
+    # A refused data-returning atomic still owes exactly one R beat
+    for kind in ("load", "swap", "compare"):
+        burst = bench.random_atomic(REGION, PAGES, kind=kind)
+        burst.length = bench.rng.randint(1, 3)
+        bench.queue_burst(burst)
+    await bench.drain()
+    # Reserved AWATOP values are refused with a B only
+    for atop in [*range(0x01, 0x10), *range(0x32, 0x40)]:
+        burst = bench.random_atomic(REGION, PAGES, kind="store")
+        burst.atop = atop
+        pieces = bench.queue_burst(burst)
+        assert pieces[0].atomic == 0 and pieces[0].err != 0
+    await mixed_traffic(bench, 40, kinds=("incr", "wrap", "atomic"))
+    await bench.drain()
 
 
 # ----------------------------------------------------------------------------

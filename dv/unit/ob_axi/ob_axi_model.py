@@ -32,6 +32,11 @@ def atop_returns_data(atop):
     return atop != 0 and (atop >> 4) != 0b01
 
 
+def atop_listed(atop):
+    """AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare encodings."""
+    return (atop >> 4) in (0b01, 0b10) or atop in (ATOP_SWAP, ATOP_COMPARE)
+
+
 # ----------------------------------------------------------------------------
 # Windows
 # ----------------------------------------------------------------------------
@@ -166,8 +171,8 @@ class Piece:
 def burst_error(burst, hit):
     if not hit:
         return DECERR
-    if burst.atop:
-        return SLVERR if burst.length != 0 else OKAY
+    if burst.write and burst.atop:
+        return SLVERR if burst.length != 0 or not atop_listed(burst.atop) else OKAY
     if burst.burst == 3:
         return SLVERR
     if burst.burst == FIXED and burst.length != 0:
@@ -190,11 +195,17 @@ def split(burst, windows, beats_before=0):
     index, remote = decode(windows, burst.addr)
     err = burst_error(burst, index is not None)
     atomic = int(burst.write and burst.atop != 0)
+    if atomic and not atop_listed(burst.atop):
+        # A reserved AWATOP is refused as a plain write, answered on B only
+        atomic = 0
     common = dict(write=int(burst.write), atomic=atomic, id=burst.id, size=burst.size,
-                  atop=burst.atop, prot=burst.prot, cache=burst.cache, qos=burst.qos)
+                  atop=burst.atop if atomic else 0, prot=burst.prot, cache=burst.cache,
+                  qos=burst.qos)
     if err != OKAY:
+        # A refused atomic owes one R beat however many W beats it had
         return [Piece(dst=0, addr=burst.addr, nbm1=0, full=0, err=err, last=1,
-                      beat_addr=burst.addr & 0xFF, beats_m1=burst.length, wrap_mask=0xFF,
+                      beat_addr=burst.addr & 0xFF, beats_m1=0 if atomic else burst.length,
+                      wrap_mask=0xFF,
                       beats_through=beats_before + burst.length + 1, **common)]
 
     offset = remote - burst.addr
