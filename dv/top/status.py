@@ -5,11 +5,8 @@
 # passes is reported as XPASS and fails the run, so the list stays current.
 
 EXPECTED_FAIL = {
-    "atomics_all": "AtomicCompare strobes: bench check being aligned with the specification",
-    "errors_local": "a reserved AWATOP is sent over the link instead of SLVERR at the subordinate",
     "link_faults": "reads after link faults complete with SLVERR",
     "reset_mid_traffic": "read data after a reset in mid-traffic differs from the model",
     "short_reset_peer_loss": "reads after the peer's short reset complete with SLVERR",
     "credits_after_loss": "the bench does not go idle after a loss with inbound writes pending",
-    "target_write_stream": "256-byte write stream reaches 26.3% payload against 85%",
 }

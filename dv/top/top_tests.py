@@ -678,7 +678,9 @@ async def target_write_stream(dut):
     env = Env(dut, wire_latency=118)
     await env.start()
     await env.bring_up()
-    count = 400
+    # The stream must outlast the measured window: at the full link rate about
+    # 0.44 writes leave per cycle, so 1,200 writes cover cycles 600 to 2,100
+    count = 1200
     txns = [env.write("a", remote_of(0, 0x100 * k), k, 1, 7, axi_id=k % 4) for k in range(count)]
     flits = env.sides["a"].monitor
     port = env.ends["a"]
