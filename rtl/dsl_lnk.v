@@ -190,9 +190,12 @@ module dsl_lnk (
 
           // Clean-up after a loss must be done before going UP
           if (echoed_n & exe_lnk_ready & pack_lnk_ready) begin
-            state_n   = LST_UP;
-            enter_up  = 1'b1;
-            peer_up_n = echo_up_n;
+            state_n     = LST_UP;
+            enter_up    = 1'b1;
+            peer_up_n   = echo_up_n;
+            // A peer already UP waits for a CTRL flit marked UP before it
+            // sends DATA, so it is told at once instead of at its next PARAM.
+            send_answer = echo_up_n;
           end
         end
       end
@@ -224,9 +227,9 @@ module dsl_lnk (
           end
 
           // A peer that still waits for this side is answered at once
-          if (is_param & f_current & (f_state == LST_PARAM)) begin
-            send_answer = peer_up_q;
-            send_now    = ~peer_up_q;
+          if (is_param & f_current) begin
+            send_answer = peer_up_n;
+            send_now    = ~peer_up_n;
           end
           if (is_resume & f_current & (f_round == round_q) & (f_state == LST_RETRAIN)) begin
             send_now = resuming_q & ~peer_up_q;

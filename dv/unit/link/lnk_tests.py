@@ -127,6 +127,33 @@ async def one_sided_reset(dut):
     await traffic(tb, 100)
 
 
+@watchdog(120000)
+async def late_peer_answer(dut):
+    """End A is reset while B is UP. B's PARAM flits that echo no epoch are
+    lost, so A goes UP first and B goes UP on A's UP-marked PARAM. B answers
+    at once, and both ends allow DATA long before the next PARAM interval."""
+    interval = 512
+    tb = await start(dut, "late", param_interval=interval)
+    a, b = tb.a, tb.b
+    await tb.wait_for(lambda: both_up(tb), QUIET + 3000, "both ends UP")
+    tb.ch["b"].hooks.append(
+        lambda f, i: "drop" if not f.is_data and f.ctype == CTRL_PARAM and f.pepoch == 0 else "pass")
+    dut.a_rst_n.value = 0
+    tb.new_session(a)
+    a.lnk.clear()
+    await tb.cycles(500)
+    dut.a_rst_n.value = 1
+    await tb.wait_for(lambda: b.lnk.get("lnk_loss", 0) == 1, 2000, "loss at B")
+    await tb.wait_for(lambda: a.get("lnk_state") == LST_UP, QUIET + 3000, "A in UP again")
+    assert b.get("lnk_state") == LST_PARAM, "B went UP first"
+    await tb.wait_for(lambda: b.get("lnk_state") == LST_UP, 200, "B in UP again")
+    both_states = tb.cycle
+    await tb.wait_for(lambda: both_up(tb), 64, "DATA allowed at both ends")
+    assert tb.cycle - both_states < interval // 4
+    assert agreed(tb)
+    await traffic(tb, 50)
+
+
 @watchdog(80000)
 async def one_way_corruption(dut):
     """Every flit from B to A is corrupted for longer than the loss limit. A

@@ -40,6 +40,7 @@ LNK_TESTS = [
     "lost_param",
     "lost_up_flit",
     "one_sided_reset",
+    "late_peer_answer",
     "one_way_corruption",
     "retrain_lost_resume",
 ]
