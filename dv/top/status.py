@@ -5,8 +5,7 @@
 # passes is reported as XPASS and fails the run, so the list stays current.
 
 EXPECTED_FAIL = {
-    "link_faults": "reads after link faults complete with SLVERR",
-    "reset_mid_traffic": "read data after a reset in mid-traffic differs from the model",
-    "short_reset_peer_loss": "reads after the peer's short reset complete with SLVERR",
-    "credits_after_loss": "the bench does not go idle after a loss with inbound writes pending",
+    "link_faults": "the switch model sends RESUME flits without the round and echo bits, so the resume never completes",
+    "reset_mid_traffic": "the reference model applies a write abandoned by the reset",
+    "credits_after_loss": "the network-on-chip model refuses W beats that arrive before their AW",
 }
