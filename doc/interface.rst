@@ -245,7 +245,9 @@ A request with remote address A, byte count N and size S (the AxSIZE of the orig
 is issued as one INCR burst with AxADDR = A, AxSIZE = S and
 AxLEN = ((A mod 2^S) + N + 2^S - 1) / 2^S - 1. Write strobes are the request's byte mask. An
 atomic is issued as one beat with AWADDR as carried in the request, AWSIZE = S and AWATOP as
-carried, and its write strobes cover the whole container.
+carried, and its write strobes cover the whole container. The port may present the W beats of
+a write before its AW has been accepted, as AXI allows, so the network-on-chip must accept W
+ahead of AW.
 
 Manager IDs
 ===========
@@ -795,7 +797,8 @@ pcs_retrain, or when pcs_locked falls in UP, because a retrain of the other end 
 local lock. Sequence numbers, replay contents and credit counters are kept. Flits in flight on
 the channel are lost.
 
-Every entry to RETRAIN toggles the side's round bit. After pcs_locked rises again, each side
+The round bit is 0 at every entry to PARAM, and every entry to RETRAIN toggles it, so the
+first retrain of a session is round 1. After pcs_locked rises again, each side
 sends a RESUME flit at once and then every PARAM_INTERVAL cycles. A RESUME flit carries the
 session's epochs and the sender's state in quantum 0, and its current ack, its round bit and an
 echo bit in quantum 1. The echo bit is set once the sender holds a RESUME of the same round from
