@@ -206,8 +206,8 @@ table.
      - Critical
      - After reset no flit is sent until the PCS has been locked for 2,048 cycles, so a peer
        that is still UP sees no flit for longer than the loss limit and leaves UP first.
-     - Handshake model handshake.m (one-sided restart). Top-level reset_mid_traffic and
-       short_reset_peer_loss fail, listed as a known issue.
+     - Handshake model handshake.m (one-sided restart), unit test_link.py one_sided_reset and
+       late_peer_answer, top-level short_reset_peer_loss.
    * - 3
      - The firewall memory holds undefined contents after reset, so an arbitrary source can be
        granted access before software programs it.
