@@ -75,6 +75,16 @@ write's B) except in the cases where the specification fixes the order, which ha
 their own. Registers that change without a write (counters, interrupt and link status) are
 predicted as volatile, and only their access status is checked.
 
+A reset abandons every transaction in progress at every port, so a write that is outstanding
+when its requester or its target is reset may or may not have been performed. The model records
+the bytes each write changed, and at such a reset it marks them uncertain. An uncertain byte
+holds the set of values it may have (the value before and after each such write), and a write
+predicted later makes it certain again. A read or the end-of-test memory comparison accepts any
+value of the set for an uncertain byte and checks every other byte exactly. An atomic whose
+operand holds an uncertain byte leaves its container unknown and its R data unchecked. In
+switch mode only the writes of the reset instance and the writes into its memory are affected,
+and in direct mode, where the other instance loses its link as well, every outstanding write.
+
 ===========================
 PCS-and-switch model
 ===========================
@@ -86,9 +96,9 @@ Each switch port toward an RTL instance is a cycle-by-cycle link end (dv/model/l
 that follows the link-layer section of the specification: the parameter handshake with link
 epochs, sequence numbers modulo 1,024, the 256-flit window, go-back-N replay on NAK or timer
 with the NAK-during-replay rule, the retrain request after the replay run limit, the resume
-handshake, cumulative acks with the coalescing count and timer, ack-only and keepalive IDLE
-flits, loss detection and link credits per VC. Its packer follows the three packing rules with
-a free placement, and its unpacker checks them.
+handshake with its round and echo bits, cumulative acks with the coalescing count and timer,
+ack-only and keepalive IDLE flits, loss detection and link credits per VC. Its packer follows
+the three packing rules with a free placement, and its unpacker checks them.
 
 The link end also checks the far end. The checks are listed in the following table.
 
@@ -168,13 +178,18 @@ Memory contents                        Each memory equals the reference model's 
 Flit CRC                               zlib.crc32 of bytes 0 to 123 on every flit presented
 CTRL format                            Magic, type, zero seq and credit fields, zero
                                        unlisted bits
+RESUME round and echo                  Round 1 in the first RESUME of a session, a new round
+                                       only in a RESUME marked RETRAIN, echo set in every
+                                       RESUME marked UP, the session's epoch
 Quiet period                           No flit before pcs_locked has been high for 2,048
                                        cycles since reset
 Transmit sequence and replay           New DATA flits numbered in order from 0 in each epoch,
                                        replays identical to the first copy
 Packing rules                          On the in-order DATA stream of each instance
 Manager port                           INCR bursts, AxLOCK low, ID bit 7 rules, unique atomic
-                                       IDs, strobes within the beat lanes, WLAST
+                                       IDs, strobes within the beat lanes, WLAST. W beats
+                                       ahead of their AW are held in order and checked and
+                                       performed when the AW arrives
 Reset                                  No ready or valid of a port while its instance is in
                                        reset, PCS outputs low in reset
 Link-end checks                        Section 3.1
@@ -193,19 +208,24 @@ File                       What it checks
 =========================  ==================================================================
 test_model_defs.py         The include files against numbers typed from the specification
                            (header and message fields, opcodes, CTRL fields, registers)
-test_model_flit.py         CRC with zlib, header and CTRL bit positions, message encodings
-                           and lengths, 2,000 random messages round trip, the packer against
+test_model_flit.py         CRC with zlib, header and CTRL bit positions (RESUME round and echo
+                           included), message encodings and lengths, 2,000 random messages
+                           round trip, the packer against
                            the unpacker on six seeds with padding and VC shuffling, detection
                            of each packing-rule break and of an unlisted opcode
 test_model_link.py         Two link ends through faults: bring-up, clean streams with credit
                            conservation, prompt acks, keepalive, random corruption, drops and
                            uncorrectable flits, CRC error on the only ack, NAK during replay,
-                           lost NAK, retrain, replay run limit, long cut as a loss, one-sided
-                           restart, one-way corruption past the loss limit, lost PARAM and UP
-                           flits, credits advertised after a loss while writes drain
+                           lost NAK, retrain, two retrains with a lost RESUME, a lost echo and
+                           lost RESUME flits marked UP (rounds 1 then 0), the round rules of a
+                           RESUME received in UP and in RETRAIN, replay run limit, long cut as
+                           a loss, one-sided restart, one-way corruption past the loss limit,
+                           lost PARAM and UP flits, credits advertised after a loss while
+                           writes drain
 test_model_ref.py          Piece split, read and write prediction, window miss, FIXED burst,
                            firewall denials and the row-less source, local errors, atomics,
-                           management claims, peers and path routing
+                           management claims, peers and path routing, uncertain bytes after
+                           an abandoned write
 =========================  ==================================================================
 
 ===========================
@@ -252,11 +272,17 @@ link_faults               CRC error on the flit that carries the only ack, a NAK
                           replay, a short cut (retrain without loss), a long cut (loss, abort,
                           re-attach), one-way corruption past the loss limit
 reset_mid_traffic         Reset of each instance in mid-traffic, an APB read and an AXI read
-                          in the first cycle after reset, recovery of both links
+                          in the first cycle after reset, recovery of both links, read-back of
+                          the regions written before and during the reset and of untouched
+                          bytes, memory contents with the bytes of abandoned writes uncertain
 short_reset_peer_loss     A reset shorter than 1,024 cycles with the PCS still locked, after
                           which the peer counts exactly one detach and both sides re-attach
-credits_after_loss        PARAM flits after a loss while inbound writes drain, one captured
-                          free-slot count per epoch, credits conserved afterwards
+credits_after_loss        Inbound writes held in REQ slots (the memory takes no AW or W) over a
+                          loss by RETRAIN_TMO, so the next epoch advertises fewer than 128
+                          slots. The switch port delays the handshake to receive several
+                          PARAM flits of the epoch and checks that each epoch's PARAM flits
+                          carry one count. After the writes are released, the returned
+                          credits must bring the port's REQ counter to exactly 128
 same_id_reads_monotonic   Two same-ID reads of one address while a local write changes it
 tag_behind_responses      A read queued behind a saturating stream of inbound reads with a
                           short TMO_TICK completes OKAY
@@ -319,9 +345,10 @@ python3 -m pytest dv/top -k <name>. The build folder is $DSL_BUILD_DIR and the s
 Results
 ===========================
 
-The results below are those of make test on the integrated design. The model tests run and pass
-(47 tests). Eleven of the eighteen top-level tests pass, and they are listed in the following
-table.
+The results below are those of the model tests (python3 -m pytest dv/model/tests) and of the
+top-level suite run with every test enabled (python3 -m pytest -n 4 dv/top --runxfail) on the
+integrated design. The model tests pass (51 tests), and all eighteen top-level tests pass, as
+listed in the following table.
 
 =========================  ====================================================================
 Test                       Result
@@ -330,32 +357,24 @@ bringup_switch             Pass
 bringup_peers              Pass
 bringup_direct             Pass
 rw_directed                Pass
+atomics_all                Pass
+errors_local               Pass
 errors_target              Pass
 management                 Pass
 random_traffic             Pass
+link_faults                Pass
+reset_mid_traffic          Pass
+short_reset_peer_loss      Pass
+credits_after_loss         Pass
 same_id_reads_monotonic    Pass
 tag_behind_responses       Pass
+target_write_stream        Pass
 target_read_stream         Pass
 target_idle_latency        Pass
 =========================  ====================================================================
 
-The other seven fail and are held as expected failures in dv/top/status.py. An entry whose test
-passes fails the run, so the list stays current. The failing tests and their reasons are listed
-in the following table.
-
-=========================  ====================================================================
-Test                       Reason
-=========================  ====================================================================
-atomics_all                AtomicCompare strobes, the bench check is being aligned with the
-                           specification
-errors_local               A reserved AWATOP is sent over the link instead of being answered
-                           with SLVERR at the subordinate port
-link_faults                Reads after link faults complete with SLVERR
-reset_mid_traffic          Read data after a reset in mid-traffic differs from the model
-short_reset_peer_loss      Reads after the short reset of the peer complete with SLVERR
-credits_after_loss         The bench does not go idle after a loss with inbound writes pending
-target_write_stream        The 256-byte write stream reaches 26.3% payload against 85%
-=========================  ====================================================================
+Tests that are expected to fail are held in dv/top/status.py, and pytest runs them as strict
+expected failures. An entry whose test passes fails the run, so the list stays current.
 
 The units with a testbench of their own have their tests in the folders of the following table,
 each run by pytest through make test.
@@ -376,16 +395,16 @@ dv/unit/rx_unpk        dsl_rx_unpk
 dv/unit/mgt            dsl_mgt with dsl_csr, and dsl_mgt alone
 =====================  ========================================================================
 
-The targets measured by make test are given in the following table.
+The targets measured in that run are given in the following table.
 
 =================================================  ==========  ========  =====================
 Target                                             Measured    Limit     Result
 =================================================  ==========  ========  =====================
 Idle latency, AR to the first flit on pcs_tx       12 cycles   14        Met
 Idle latency, last inbound flit to local AR        13 cycles   14        Met
-256-byte reads at a 1.2 us peer round trip, share  85.5%       80%       Met
+256-byte reads at a 1.2 us peer round trip, share  85.8%       80%       Met
 of the 120-byte body bandwidth
-256-byte write stream, payload share               26.3%       85%       Missed, known issue
+256-byte write stream, payload share               88.0%       85%       Met
 =================================================  ==========  ========  =====================
 
 Coverage (make coverage), formal proofs (make formal) and place and route (make pnr) were not
@@ -399,6 +418,8 @@ The following are not yet tested at the top level:
 * the quarantine interval and late responses into a quarantined tag,
 * window, firewall and identifier reprogramming under traffic at the stated cycle distances,
 * the replay run limit at the RTL (it is covered in the model tests),
+* a RESUME of the other round received in UP at the RTL, because the PCS model drops the lock
+  of both ends together (the switch-port rule is covered in the model tests),
 * APB and management access ordering in one cycle, and the firewall software access racing a
   lookup,
 * the R gap and RREADY-low cases of the manager port (the memory agent never interleaves and
@@ -434,7 +455,19 @@ R data of a data-returning atomic               Checked on the lanes AXI5 define
                                                 container, or the addressed half for Compare)
 Time of a memory effect                         A peer performs a request when it arrives and
                                                 answers after its latency, the memory agent
-                                                performs a write at its last W beat and a read
-                                                at AR acceptance
+                                                performs a write beat when both the beat and
+                                                its AW have arrived and a read at AR
+                                                acceptance
+RESUME of the other round marked RETRAIN,       The side enters RETRAIN, holds that RESUME (its
+received in UP                                  own RESUME flits carry echo = 1) and sends a
+                                                RESUME at once because the lock is up. The same
+                                                flit does not also return it to UP
+RESUME flits after going UP from RETRAIN        One at once, then one every PARAM_INTERVAL
+                                                until the peer is seen UP
+End of the RESUME repeats in UP                 A RESUME ends them only when it is of the own
+                                                round and marked UP. Any other CTRL flit with
+                                                the session's epochs and state UP ends them too
+A second lock loss within one RETRAIN           The round is kept, and a RESUME held earlier in
+                                                it stays held
 PCS ready while unlocked                        Low, so a presented flit waits for the relock
 ==============================================  ===============================================

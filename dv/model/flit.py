@@ -115,6 +115,8 @@ class Ctrl:
     capabilities: int = 0
     free: dict = dc_field(default_factory=dict)
     resume_ack: int = 0
+    round: int = 0
+    echo: int = 0
 
     def quanta(self) -> list:
         q0 = (
@@ -134,7 +136,11 @@ class Ctrl:
                 | D.put(self.free.get(D.VC_MGT, 0), D.CP_ADV_MGT_LSB, D.ADV_W)
             )
         elif self.type == D.CTRL_RESUME:
-            body |= D.put(self.resume_ack, D.CR_ACK_LSB, D.SEQ_W)
+            body |= (
+                D.put(self.resume_ack, D.CR_ACK_LSB, D.SEQ_W)
+                | D.put(self.round, D.CR_ROUND, 1)
+                | D.put(self.echo, D.CR_ECHO, 1)
+            )
         return [body & QUANTUM_MASK, body >> 64] + [0] * (BODY_Q - 2)
 
     @classmethod
@@ -163,6 +169,8 @@ class Ctrl:
             }
         elif ctrl_type == D.CTRL_RESUME:
             ctrl.resume_ack = D.field(body, D.CR_ACK_LSB, D.SEQ_W)
+            ctrl.round = D.field(body, D.CR_ROUND, 1)
+            ctrl.echo = D.field(body, D.CR_ECHO, 1)
         return ctrl
 
     def reserved_clear(self, quanta) -> bool:

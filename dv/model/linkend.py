@@ -247,6 +247,8 @@ class LinkEnd:
         self.resume_due = False
         self.resume_sending = False
         self.resume_timer = 0
+        self.round = 0
+        self.resume_held = False
         self.param_timer = 0
         self.param_due = False
         self.quiet_cycles = 0
@@ -304,6 +306,14 @@ class LinkEnd:
         self.returns = {vc: 0 for vc in D.VCS}
         self.param_due = True
         self._event(f"PARAM epoch {self.epoch}")
+
+    def _enter_retrain(self, why):
+        self.state = RETRAIN
+        self.round ^= 1
+        self.resume_held = False
+        self.resume_sending = False
+        self.retrain_timer = 0
+        self._event(f"retrain ({why})")
 
     def _go_up(self):
         self.state = UP
@@ -514,26 +524,42 @@ class LinkEnd:
         self._apply_ack(header.ack, header.nak)
         if ctrl.type == D.CTRL_PARAM and self.state == UP:
             self.idle_answer = True
-        if ctrl.state == UP:
-            self.resume_sending = False
-            if self.state == UP:
+        if ctrl.type != D.CTRL_RESUME:
+            if ctrl.state == UP and self.state == UP:
+                self.resume_sending = False
                 self.peer_known_up = True
-        if ctrl.type == D.CTRL_RESUME:
-            self._apply_ack(ctrl.resume_ack, 0)
-            if self.state == RETRAIN and self.was_locked:
+            return
+
+        # Resume handshake
+        self._apply_ack(ctrl.resume_ack, 0)
+        if self.state == UP and ctrl.round != self.round and ctrl.state == RETRAIN:
+            # The peer has started a retrain this end has not seen. Its RESUME
+            # is of the new round and is held, but it was received in UP, so it
+            # cannot also complete the handshake.
+            self._enter_retrain("peer RESUME")
+            self.resume_held = True
+            self.resume_sending = True
+            self.resume_due = True
+            self.resume_timer = 0
+            return
+        if ctrl.round != self.round:
+            return
+        if self.state == RETRAIN and self.was_locked:
+            self.resume_held = True
+            if ctrl.echo or ctrl.state == UP:
                 self._resume_up()
-                if ctrl.state == RETRAIN:
-                    self.resume_sending = True
-                    self.resume_due = True
-            elif self.state == UP and ctrl.state == RETRAIN:
-                self.resume_due = True
-                if self.outstanding():
-                    self._trigger_nak(ctrl.resume_ack)
+        elif self.state == UP and ctrl.state == UP:
+            self.resume_sending = False
 
     def _resume_up(self):
         self.state = UP
         self.peer_known_up = True
         self._event("resume")
+        # One RESUME marked UP at once, then the usual repeats until the
+        # peer shows that it is UP too
+        self.resume_sending = True
+        self.resume_due = True
+        self.resume_timer = 0
         if self.outstanding():
             self.replay_ptr = self.oldest
             self.replay_resent = set()
@@ -550,6 +576,8 @@ class LinkEnd:
             peer_epoch=self.peer_epoch,
             free=self.adv_captured,
             resume_ack=self.ack,
+            round=self.round if ctrl_type == D.CTRL_RESUME else 0,
+            echo=int(self.resume_held) if ctrl_type == D.CTRL_RESUME else 0,
         )
         header = F.Header(kind=D.KIND_CTRL, ack=self.ack, nak=nak)
         return F.build_flit(header, ctrl.quanta())
@@ -649,9 +677,7 @@ class LinkEnd:
         elif self.state == PARAM and not locked:
             self.state = WAIT_PCS
         elif self.state == UP and not locked:
-            self.state = RETRAIN
-            self.retrain_timer = 0
-            self._event("retrain (lock lost)")
+            self._enter_retrain("lock lost")
         if self.state == RETRAIN:
             self.retrain_timer += 1
             if locked and not self.was_locked:

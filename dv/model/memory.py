@@ -13,12 +13,22 @@ def initial_byte(node: int, addr: int) -> int:
     return (addr * 131 + (addr >> 8) * 17 + node * 59 + 0x5A) & 0xFF
 
 
+ANY = None
+
+
 class SparseMemory:
-    """Bytes not yet written read as initial_byte(node, addr)."""
+    """Bytes not yet written read as initial_byte(node, addr).
+
+    A byte whose last write may or may not have been performed (its target
+    was reset in between) holds a set of values it may have, or ANY. A later
+    write makes it certain again.
+    """
 
     def __init__(self, node: int = 0):
         self.node = node
         self.data = {}
+        self.choices = {}  # addr -> frozenset of possible values, or ANY
+        self.journal = None  # (addr, value before, value after) while recording
 
     def read(self, addr: int, nbytes: int) -> bytes:
         get = self.data.get
@@ -30,7 +40,58 @@ class SparseMemory:
         """strobes is a list of booleans per byte, or None for all."""
         for i, byte in enumerate(data):
             if strobes is None or strobes[i]:
-                self.data[addr + i] = byte
+                a = addr + i
+                if self.journal is not None:
+                    self.journal.append((a, self.expect(a), byte))
+                self.data[a] = byte
+                self.choices.pop(a, None)
+
+    # ------------------------------------------------------------------
+    # Uncertain bytes
+    # ------------------------------------------------------------------
+    def expect(self, addr: int):
+        """The value of one byte: an int, a frozenset of values or ANY."""
+        if addr in self.choices:
+            return self.choices[addr]
+        return self.data.get(addr, initial_byte(self.node, addr))
+
+    def certain(self, addr: int, nbytes: int) -> bool:
+        return not any(a in self.choices for a in range(addr, addr + nbytes))
+
+    def allows(self, addr: int, value: int) -> bool:
+        return byte_allowed(value, self.expect(addr))
+
+    def mark_uncertain(self, addr: int, before, after=ANY):
+        """The write that took the byte from before to after may not have
+        been performed, nor any write recorded after it."""
+        current = self.expect(addr)
+        values = set()
+        for value in (current, before, after):
+            if value is ANY:
+                self.choices[addr] = ANY
+                return
+            values |= value if isinstance(value, frozenset) else {value}
+        self.choices[addr] = frozenset(values)
+
+    def make_unknown(self, addr: int, nbytes: int):
+        for a in range(addr, addr + nbytes):
+            self.choices[a] = ANY
+
+
+def byte_allowed(value: int, expected) -> bool:
+    if expected is ANY:
+        return True
+    if isinstance(expected, frozenset):
+        return value in expected
+    return value == expected
+
+
+def byte_text(expected) -> str:
+    if expected is ANY:
+        return "any value"
+    if isinstance(expected, frozenset):
+        return " or ".join(f"{v:#04x}" for v in sorted(expected))
+    return f"{expected:#04x}"
 
 
 # ----------------------------------------------------------------------------

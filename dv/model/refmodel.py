@@ -359,6 +359,7 @@ class Outcome:
     has_r: bool = False
     note: str = ""
     atomic_rresp: int = OKAY
+    effects: list = field(default_factory=list)  # (memory, addr, value before, value after)
 
 
 @dataclass
@@ -437,6 +438,21 @@ class System:
     # Outbound prediction
     # ------------------------------------------------------------------
     def predict(self, requester: str, burst: Burst, link_data_allowed: Optional[bool] = None) -> Outcome:
+        """The outcome of one burst, with the memory bytes it changed, so that
+        a reset of its target can make them uncertain."""
+        memories = [node.memory for node in self.nodes.values()]
+        for memory in memories:
+            memory.journal = []
+        try:
+            out = self._predict(requester, burst, link_data_allowed)
+        finally:
+            effects = [(memory, *entry) for memory in memories for entry in memory.journal]
+            for memory in memories:
+                memory.journal = None
+        out.effects = effects
+        return out
+
+    def _predict(self, requester: str, burst: Burst, link_data_allowed: Optional[bool] = None) -> Outcome:
         node = self.nodes[requester]
         csr = node.csr
         beats = burst.len + 1
@@ -503,7 +519,7 @@ class System:
                 else:
                     out.rresp.append(status)
                     if status == OKAY:
-                        raw = {b % BUS_BYTES: target.memory.read(translate(entry, b), 1)[0] for b in lanes}
+                        raw = {b % BUS_BYTES: target.memory.expect(translate(entry, b)) for b in lanes}
                     else:
                         raw = {}
                     out.rdata.append(raw)
@@ -529,6 +545,12 @@ class System:
         if status == OKAY:
             lane0 = container % BUS_BYTES
             wdata = bytes(burst.data[0][lane0 : lane0 + nbytes])
+            target_container = remote & ~(nbytes - 1)
+            if not target.memory.certain(target_container, nbytes):
+                # An operand byte is uncertain, so are the result and the R data
+                perform_atomic(target.memory, remote, burst.size, burst.atop, wdata)
+                target.memory.make_unknown(target_container, nbytes)
+                return out
             original = perform_atomic(target.memory, remote, burst.size, burst.atop, wdata)
             if returns_data:
                 if atomic_kind(burst.atop) == "COMPARE":

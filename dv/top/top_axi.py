@@ -21,7 +21,7 @@ from dataclasses import dataclass, field
 from typing import Optional
 
 from model import defs as D
-from model.memory import SparseMemory, atomic_returns_data, perform_atomic
+from model.memory import SparseMemory, atomic_returns_data, byte_allowed, byte_text, perform_atomic
 from model.refmodel import OKAY, SLVERR, Burst, Outcome
 
 BUS_BYTES = D.AXI_DATA_W // 8
@@ -292,13 +292,13 @@ class AxiDriver:
         if rresp == OKAY and want == OKAY and beat < len(txn.outcome.rdata):
             expected = txn.outcome.rdata[beat]
             if expected:
-                wrong = [lane for lane, byte in expected.items() if data[lane] != byte]
+                wrong = [lane for lane, byte in expected.items() if not byte_allowed(data[lane], byte)]
                 if wrong and not txn.uncertain:
                     lane = wrong[0]
                     self._error(
                         cycle,
                         f"{txn.label}: R beat {beat} lane {lane} is {data[lane]:#04x}, "
-                        f"expected {expected[lane]:#04x} ({len(wrong)} lanes differ)",
+                        f"expected {byte_text(expected[lane])} ({len(wrong)} lanes differ)",
                     )
                 self.r_bytes += len(expected)
         txn.r_resp.append(rresp)
@@ -350,6 +350,9 @@ class NocMemory:
         self.latency = 8
         self.ready_chance = 1.0
         self.aw_pending = deque()
+        self.w_early = deque()  # (cycle, data, strobes, last) ahead of their AW
+        self.hold_aw = False
+        self.hold_w = False
         self.b_queue = deque()  # (due cycle, id, resp, atomic)
         self.r_queue = deque()  # (due cycle, id, [(data int, resp)], atomic)
         self.r_current = None
@@ -374,6 +377,7 @@ class NocMemory:
 
     def abandon(self):
         self.aw_pending.clear()
+        self.w_early.clear()
         self.b_queue.clear()
         self.r_queue.clear()
         self.r_current = self.b_current = None
@@ -381,7 +385,7 @@ class NocMemory:
         self.atomic_ids.clear()
 
     def idle(self):
-        return not (self.aw_pending or self.b_queue or self.r_queue or self.r_current or self.b_current)
+        return not (self.aw_pending or self.w_early or self.b_queue or self.r_queue or self.r_current or self.b_current)
 
     # ------------------------------------------------------------------
     def pre(self, cycle):
@@ -393,8 +397,8 @@ class NocMemory:
             for name in ("awready", "wready", "arready", "bvalid", "rvalid"):
                 s.set(name, 0)
             return
-        self.awready = int(self.rng.random() < self.ready_chance)
-        self.wready = int(self.rng.random() < self.ready_chance)
+        self.awready = int(self.rng.random() < self.ready_chance and not self.hold_aw)
+        self.wready = int(self.rng.random() < self.ready_chance and not self.hold_w)
         self.arready = int(self.rng.random() < self.ready_chance)
         s.set("awready", self.awready)
         s.set("wready", self.wready)
@@ -469,6 +473,8 @@ class NocMemory:
         self.outstanding_ids[burst.id] += 1
         self.aw_pending.append(burst)
         self.aw_log.append((cycle, burst))
+        while self.w_early and self.aw_pending:
+            self._take_beat(cycle, *self.w_early.popleft()[1:])
 
     def _beat_address(self, burst, beat):
         step = 1 << burst.size
@@ -488,18 +494,20 @@ class NocMemory:
 
     def _on_w(self, cycle):
         s = self.sig
-        if not self.aw_pending:
-            self._error(cycle, "W beat before its AW")
-            return
+        beat = (cycle, int(s.get("wdata")).to_bytes(BUS_BYTES, "little"), s.get("wstrb"), s.get("wlast"))
+        # W may lead its AW, as AXI allows, so early beats wait in order
+        if self.aw_pending and not self.w_early:
+            self._take_beat(*beat)
+        else:
+            self.w_early.append(beat)
+
+    def _take_beat(self, cycle, data, strobes, last):
         burst = self.aw_pending[0]
         beat = burst.beats_seen
-        data = int(s.get("wdata")).to_bytes(BUS_BYTES, "little")
-        strobes = s.get("wstrb")
         lanes = self._beat_lanes(burst, beat)
         allowed = sum(1 << lane for lane, _ in lanes)
         if strobes & ~allowed:
             self._error(cycle, f"WSTRB {strobes:#x} outside the lanes of beat {beat}")
-        last = s.get("wlast")
         if last != int(beat == burst.len):
             self._error(cycle, f"WLAST {last} on beat {beat} of {burst.len + 1}")
         burst.beats_seen += 1

@@ -19,6 +19,7 @@ from cocotbext.apb import ApbBus, ApbMaster  # noqa: E402
 
 from model import defs as D  # noqa: E402
 from model import flit as F  # noqa: E402
+from model.memory import byte_text  # noqa: E402
 from model.linkend import Channel, LinkConfig, LinkEnd, PcsLink  # noqa: E402
 from model.refmodel import OKAY, Burst, System  # noqa: E402
 from model.switch import PortWire, PythonPeer, Switch  # noqa: E402
@@ -75,10 +76,12 @@ class TxMonitor:
     def reset(self):
         self.locked_cycles = 0
         self.epoch = None
+        self.resume_round = None
         self.next_new = 0
         self.copies = {}
         self.unpacker = F.Unpacker()
         self.params = []
+        self.resumes = []
         self.flits = 0
         self.data_flits = 0
         self.first_flit_cycle = None
@@ -91,6 +94,22 @@ class TxMonitor:
     def on_locked(self, locked):
         if locked:
             self.locked_cycles += 1
+
+    def on_resume(self, cycle, ctrl):
+        # A round can only begin in RETRAIN, because going UP needs the
+        # peer's RESUME of the round, which needs one from this side first
+        self.resumes.append((cycle, ctrl))
+        if ctrl.state not in (D.LST_RETRAIN, D.LST_UP):
+            self.error(cycle, f"RESUME with state {D.LST_NAMES.get(ctrl.state, ctrl.state)}")
+        if ctrl.epoch != self.epoch:
+            self.error(cycle, f"RESUME with epoch {ctrl.epoch} in session {self.epoch}")
+        if self.resume_round is None and ctrl.round != 1:
+            self.error(cycle, "first RESUME of a session with round 0")
+        if ctrl.round != self.resume_round and ctrl.state != D.LST_RETRAIN:
+            self.error(cycle, f"round {ctrl.round} begins with a RESUME marked UP")
+        if ctrl.state == D.LST_UP and not ctrl.echo:
+            self.error(cycle, "RESUME marked UP with echo 0")
+        self.resume_round = ctrl.round
 
     def on_flit(self, cycle, flit):
         self.flits += 1
@@ -116,9 +135,12 @@ class TxMonitor:
                 self.params.append((cycle, ctrl))
                 if ctrl.epoch != self.epoch:
                     self.epoch = ctrl.epoch
+                    self.resume_round = None
                     self.next_new = 0
                     self.copies = {}
                     self.unpacker = F.Unpacker()
+            elif ctrl.type == D.CTRL_RESUME:
+                self.on_resume(cycle, ctrl)
             return
         self.data_flits += 1
         self.data_flit_cycles.append(cycle)
@@ -350,10 +372,14 @@ class Env:
         side.rst.value = 0
         side.in_reset = True
         side.axi.in_reset = side.mem.in_reset = True
+        abandoned = side.axi.outstanding()
+        survivors = self.sides[other(name)].axi.outstanding()
         side.axi.abandon()
         side.mem.abandon()
-        for txn in self.sides[other(name)].axi.outstanding():
+        for txn in survivors:
             txn.uncertain = True
+        self._effects_uncertain(abandoned, None)
+        self._effects_uncertain(survivors, None if self.mode == "direct" else self.system.nodes[name].memory)
         node = self.system.nodes[name]
         node.csr.reset()
         node.link_up = False
@@ -363,6 +389,15 @@ class Env:
             self.pcs_of(name).hold = True
         await self.cycles(cycles)
         self._release(side)
+
+    @staticmethod
+    def _effects_uncertain(txns, memory):
+        """The writes of txns may or may not be performed. memory limits this
+        to one target, None means every target."""
+        for txn in txns:
+            for target, addr, before, after in txn.outcome.effects:
+                if memory is None or target is memory:
+                    target.mark_uncertain(addr, before, after)
 
     # ------------------------------------------------------------------
     # Registers
@@ -600,13 +635,13 @@ class Env:
             self._compare(f"peer {node_id:#x}", peer.memory, ref)
 
     def _compare(self, label, bench, ref):
-        addrs = set(bench.data) | set(ref.data)
-        wrong = [a for a in sorted(addrs) if bench.read(a, 1) != ref.read(a, 1)]
+        addrs = set(bench.data) | set(ref.data) | set(ref.choices)
+        wrong = [a for a in sorted(addrs) if not ref.allows(a, bench.read(a, 1)[0])]
         if wrong:
             a = wrong[0]
             self.errors.append(
                 f"{label} memory differs at {len(wrong)} bytes, first {a:#x}: "
-                f"{bench.read(a, 1)[0]:#04x}, expected {ref.read(a, 1)[0]:#04x}"
+                f"{bench.read(a, 1)[0]:#04x}, expected {byte_text(ref.expect(a))}"
             )
 
     def check_link_ends(self, credits=True):

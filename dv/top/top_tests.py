@@ -17,6 +17,7 @@ from top_env import (
     UNMAPPED,
     BenchError,
     Env,
+    all_okay,
     other,
 )
 from model import defs as D
@@ -487,6 +488,9 @@ async def link_faults(dut):
     await env.wait_done(txns)
     if env.ends["a"].detach_count:
         env.errors.append("a short cut ended in a loss instead of a retrain")
+    resumes = env.sides["a"].monitor.resumes
+    if not any(ctrl.round == 1 and ctrl.echo for _, ctrl in resumes):
+        env.errors.append(f"a sent no RESUME of round 1 with echo set ({len(resumes)} RESUME flits)")
 
     txns = [env.read("a", remote_of(0, 0x1000 * k), 1, axi_id=4) for k in range(8)]
     await env.cycles(20)
@@ -522,8 +526,10 @@ async def reset_mid_traffic(dut):
     await env.bring_up(timing=FAST_TIMING)
     for victim in ("b", "a"):
         survivor = other(victim)
+        settled = [env.write(survivor, remote_of(0, 0x1000 * k + 0x400), 50 + k, 1, 7, axi_id=3) for k in range(4)]
+        await env.wait_done(settled)
         txns = [env.write(survivor, remote_of(0, 0x1000 * k), k, 3, 7, axi_id=k % 3) for k in range(12)]
-        txns += [env.read(survivor, remote_of(0, 0x1000 * k), 1, axi_id=4) for k in range(6)]
+        txns += [env.read(survivor, remote_of(0, 0x1000 * k + 0x800), 1, axi_id=4) for k in range(6)]
         await env.cycles(60)
         await env.reset_side(victim, 40)
         first = env.read(victim, remote_of(0, 0x40), 0, axi_id=7, label="read in the first cycle after reset")
@@ -538,8 +544,20 @@ async def reset_mid_traffic(dut):
         await env.wait_data_allowed()
         await env.wait_done([env.read(survivor, remote_of(0, 0x40), 0, axi_id=1),
                              env.read(victim, remote_of(0, 0x40), 0, axi_id=1)])
+        # Bytes of abandoned writes may hold old or new data, the rest exactly
+        # what was written or never touched
+        reads = [env.read(survivor, remote_of(0, 0x1000 * k), 3, axi_id=5, label=f"read-back {k}") for k in range(12)]
+        reads += [env.read(survivor, remote_of(0, 0x1000 * k + 0x400), 1, axi_id=6, label=f"settled {k}")
+                  for k in range(4)]
+        reads += [env.read(survivor, remote_of(0, 0x1000 * k + 0x800), 1, axi_id=6, label=f"untouched {k}")
+                  for k in range(12)]
+        await env.wait_done(reads)
+        uncertain = len(env.system.nodes[victim].memory.choices)
+        report(dut, f"{uncertain} bytes of {victim}'s memory uncertain after its reset")
+        if not all_okay(reads):
+            env.errors.append(f"{survivor}: read-back after the recovery of {victim} not OKAY")
     await env.quiesce()
-    await env.finish(memories=False)
+    await env.finish()
 
 
 @top_test()
@@ -572,38 +590,90 @@ async def short_reset_peer_loss(dut):
 # ----------------------------------------------------------------------------
 # Second-review cases
 # ----------------------------------------------------------------------------
+def is_param(flit):
+    header, quanta = F.split_flit(flit)
+    ctrl = F.Ctrl.decode(quanta) if header.kind == D.KIND_CTRL else None
+    return ctrl is not None and ctrl.type == D.CTRL_PARAM
+
+
 @top_test()
 async def credits_after_loss(dut):
-    """PARAM flits after a loss, while inbound writes drain, advertise one
-    captured free-slot count, and credits are conserved afterwards."""
+    """Inbound writes hold REQ slots of a over a loss, so the next epoch
+    advertises fewer than 128. Every PARAM flit of an epoch carries one
+    captured count, and the returns that follow make the credits exact."""
     env = Env(dut, link_config=LinkConfig(param_interval=128, retrain_tmo=3000))
     await env.start()
-    await env.bring_up(timing={**FAST_TIMING, D.REG_RETRAIN_TMO: 3000})
-    env.sides["a"].mem.ready_chance = 0.05
+    await env.bring_up(timing={**FAST_TIMING, D.REG_RETRAIN_TMO: 3000, D.REG_PARAM_INTERVAL: 64})
+    port = env.ends["a"]
+    to_a, _ = env.channels("a")
+
+    # PARAM flits as the switch port receives them
+    received = []
+
+    def on_rx(end, flit, good):
+        if good and is_param(flit):
+            received.append((env.cycle, F.Ctrl.decode(F.split_flit(flit)[1])))
+
+    port.on_flit_rx = on_rx
+
+    # Writes that stay in a's REQ slots, because a's memory takes no W
+    memory = env.sides["a"].mem
+    memory.hold_aw = memory.hold_w = True
     peer = env.peers[PEER_NODES[0]]
+    reference = env.system.nodes["a"].memory
     for k in range(60):
         data = bytes((k + j) % 256 for j in range(256))
         msg = F.Request(D.OPC_WR, NODE["a"], 0, 0, 0, INBOUND_BASE + 0x100 * k, 256, size=7, data=data)
         env.peer_request(peer, msg)
-        env.system.nodes["a"].memory.write(INBOUND_BASE + 0x100 * k, data)
+        # A write cut off by the loss is dropped, so each may or may not land
+        reference.journal = []
+        reference.write(INBOUND_BASE + 0x100 * k, data)
+        for addr, before, after in reference.journal:
+            reference.mark_uncertain(addr, before, after)
+        reference.journal = None
     await env.cycles(300)
+
+    # Loss by RETRAIN_TMO, then a new epoch whose handshake the switch
+    # delays, so a sends several PARAM flits with its captured counts
+    first_epoch = port.epoch
     env.wires["a"].pcs.cut(env.cycle, 5000)
+    to_a.drop_when += [is_param] * 3
     await env.cycles(5200)
     await env.wait_link_state("a", D.LST_UP, limit=40000)
-    env.sides["a"].mem.ready_chance = 1.0
-    by_epoch = {}
-    for cycle, ctrl in env.sides["a"].monitor.params:
-        by_epoch.setdefault(ctrl.epoch, set()).add(tuple(sorted(ctrl.free.items())))
-    for epoch, values in by_epoch.items():
-        if len(values) != 1:
-            env.errors.append(f"epoch {epoch}: PARAM flits advertise {sorted(values)}")
-    if len(by_epoch) < 2:
-        env.errors.append("no new epoch after the loss")
     await env.wait_data_allowed(("a",))
-    await env.cycles(4000)
-    env.system.nodes["a"].link_up = True
+    if port.epoch == first_epoch or port.detach_count == 0:
+        env.errors.append("no loss and new epoch at the switch port")
+    advertised = port.peer_free[D.VC_REQ]
+    if advertised >= D.REQ_SLOTS:
+        env.errors.append(f"a advertises {advertised} REQ slots although writes hold slots")
+
+    by_epoch = {}
+    for _, ctrl in received:
+        by_epoch.setdefault(ctrl.epoch, set()).add(tuple(sorted(ctrl.free.items())))
+    for epoch, values in sorted(by_epoch.items()):
+        if len(values) != 1:
+            env.errors.append(f"switch port: epoch {epoch} PARAM flits advertise {sorted(values)}")
+    last = [ctrl for _, ctrl in received if ctrl.epoch == port.peer_epoch]
+    if len(last) < 3:
+        env.errors.append(f"switch port received {len(last)} PARAM flits in the new epoch, the test needs 3")
+    by_epoch = {}
+    for _, ctrl in env.sides["a"].monitor.params:
+        by_epoch.setdefault(ctrl.epoch, set()).add(tuple(sorted(ctrl.free.items())))
+    for epoch, values in sorted(by_epoch.items()):
+        if len(values) != 1:
+            env.errors.append(f"a: epoch {epoch} PARAM flits advertise {sorted(values)}")
+
+    # Release the writes. Their slots come back as credit returns, which
+    # must bring the switch port exactly to the slot count.
+    report(dut, f"new epoch advertises {advertised} REQ slots in {len(last)} PARAM flits")
+    memory.hold_aw = memory.hold_w = False
     await env.quiesce()
-    await env.finish(memories=False)
+    if port.tx_credits[D.VC_REQ] != D.REQ_SLOTS:
+        env.errors.append(
+            f"REQ credits {port.tx_credits[D.VC_REQ]} after the writes drained, advertised {advertised}, "
+            f"expected {D.REQ_SLOTS}"
+        )
+    await env.finish()
 
 
 @top_test()

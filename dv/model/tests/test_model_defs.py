@@ -40,7 +40,7 @@ def test_ctrl_fields():
     assert (D.CQ_TYPE_LSB, D.CQ_STATE_LSB, D.CQ_EPOCH_LSB, D.CQ_PEPOCH_LSB) == (0, 4, 8, 16)
     assert (D.CP_VER_LSB, D.CP_CAP_LSB) == (64, 72)
     assert (D.CP_ADV_REQ_LSB, D.CP_ADV_RSP_LSB, D.CP_ADV_MGT_LSB) == (80, 89, 98)
-    assert D.CR_ACK_LSB == 64
+    assert (D.CR_ACK_LSB, D.CR_ROUND, D.CR_ECHO) == (64, 74, 75)
 
 
 def test_link_numbers():

@@ -110,6 +110,27 @@ def test_resume_ack():
     assert F.Ctrl.decode(quanta).resume_ack == 0x2F1
 
 
+def test_resume_round_and_echo():
+    for round_bit, echo in ((0, 0), (1, 0), (0, 1), (1, 1)):
+        ctrl = F.Ctrl(type=D.CTRL_RESUME, state=D.LST_RETRAIN, epoch=3, peer_epoch=4,
+                      resume_ack=0x155, round=round_bit, echo=echo)
+        quanta = ctrl.quanta()
+        body = quanta[0] | (quanta[1] << 64)
+        assert (body >> 64) & 0x3FF == 0x155
+        assert (body >> 74) & 1 == round_bit and (body >> 75) & 1 == echo
+        assert body >> 76 == 0
+        decoded = F.Ctrl.decode(quanta)
+        assert decoded == ctrl and decoded.reserved_clear(quanta)
+    # bit 76 is not listed
+    quanta = F.Ctrl(type=D.CTRL_RESUME, round=1, echo=1).quanta()
+    quanta[1] |= 1 << 12
+    assert not F.Ctrl.decode(quanta).reserved_clear(quanta)
+    # round and echo belong to RESUME only
+    quanta = F.Ctrl(type=D.CTRL_IDLE).quanta()
+    quanta[1] |= 1 << 10
+    assert not F.Ctrl.decode(quanta).reserved_clear(quanta)
+
+
 # ----------------------------------------------------------------------------
 # Messages
 # ----------------------------------------------------------------------------

@@ -201,6 +201,112 @@ def test_retrain_keeps_session():
     assert pair.a.epoch == 1 and pair.a.detach_count == 0
 
 
+def resume_in(flit):
+    header, quanta = F.split_flit(flit)
+    ctrl = F.Ctrl.decode(quanta) if header.kind == D.KIND_CTRL else None
+    return ctrl if ctrl is not None and ctrl.type == D.CTRL_RESUME else None
+
+
+def record_resumes(channel, log):
+    push = channel.push
+
+    def recording(cycle, flit):
+        ctrl = resume_in(flit)
+        if ctrl is not None:
+            log.append((cycle, ctrl))
+        push(cycle, flit)
+
+    channel.push = recording
+
+
+def test_retrain_with_lost_resume():
+    pair = Pair(latency=10)
+    pair.run(2000, until=pair.up)
+    from_a, from_b = [], []
+    record_resumes(pair.wire.to_far, from_a)
+    record_resumes(pair.wire.from_far, from_b)
+
+    # First retrain: a's first RESUME and b's first echo are lost
+    sent = stream(pair, 150)
+    pair.run(200)
+    pair.wire.pcs.cut(pair.cycle, 400)
+    pair.wire.to_far.drop_when.append(lambda f: resume_in(f) is not None)
+    pair.wire.from_far.drop_when.append(lambda f: bool(resume_in(f) and resume_in(f).echo))
+    pair.run(100)
+    assert pair.a.state == D.LST_RETRAIN and pair.b.state == D.LST_RETRAIN
+    assert pair.a.round == 1 and pair.b.round == 1
+    assert pair.run(3000, until=pair.up)
+    assert not pair.wire.to_far.drop_when and not pair.wire.from_far.drop_when
+    assert from_a[0][1].echo == 0 and from_a[0][1].state == D.LST_RETRAIN
+
+    # Second retrain: the first UP-marked RESUME of each side is lost
+    more = stream(pair, 150, seed=8)
+    pair.run(200)
+    second = pair.cycle
+    pair.wire.pcs.cut(pair.cycle, 400)
+    pair.wire.to_far.drop_when.append(lambda f: bool(resume_in(f) and resume_in(f).state == D.LST_UP))
+    pair.wire.from_far.drop_when.append(lambda f: bool(resume_in(f) and resume_in(f).state == D.LST_UP))
+    pair.run(100)
+    assert pair.a.round == 0 and pair.b.round == 0
+    assert drain(pair)
+    pair.run(2 * 64)
+    assert all(c.round == int(cycle < second) for cycle, c in from_a + from_b)
+    assert not pair.wire.to_far.drop_when and not pair.wire.from_far.drop_when
+
+    for name in ("a", "b"):
+        sent[name] += more[name]
+    check_delivery(pair, sent)
+    for log in (from_a, from_b):
+        assert all(c.echo for _, c in log if c.state == D.LST_UP)
+        assert all(c.epoch == 1 for _, c in log)
+    assert pair.a.detach_count == 0 and pair.b.detach_count == 0
+    assert pair.a.epoch == 1 and pair.b.epoch == 1
+    assert not pair.a.resume_sending and not pair.b.resume_sending
+    assert pair.a.check_credits_conserved() == [] and pair.b.check_credits_conserved() == []
+
+
+def test_resume_round_rules():
+    """A RESUME of the other round is ignored in RETRAIN and starts a retrain
+    in UP, and echo = 1 is needed to go UP from RETRAIN."""
+    pair = Pair()
+    pair.run(2000, until=pair.up)
+    a, b = pair.a, pair.b
+    sent = []
+
+    def feed(state, round_bit, echo):
+        ctrl = F.Ctrl(type=D.CTRL_RESUME, state=state, epoch=b.epoch, peer_epoch=a.epoch,
+                      resume_ack=b.ack, round=round_bit, echo=echo)
+        flit = F.build_flit(F.Header(kind=D.KIND_CTRL, ack=b.ack), ctrl.quanta())
+        pair.cycle += 1
+        out = a.tick(pair.cycle, True, (flit, False))
+        for _ in range(3):
+            sent.append(out)
+            pair.cycle += 1
+            out = a.tick(pair.cycle, True)
+        sent.append(out)
+
+    feed(D.LST_RETRAIN, a.round, 0)
+    assert a.state == D.LST_UP and a.round == 0
+    feed(D.LST_RETRAIN, 1, 1)
+    assert a.state == D.LST_RETRAIN and a.round == 1
+    resumes = [resume_in(f) for f in sent if f is not None and resume_in(f)]
+    assert resumes and resumes[0].round == 1 and resumes[0].echo == 1
+    assert resumes[0].state == D.LST_RETRAIN
+    feed(D.LST_UP, 0, 1)
+    assert a.state == D.LST_RETRAIN
+    sent.clear()
+    a.resume_held = False
+    feed(D.LST_RETRAIN, 1, 0)
+    assert a.state == D.LST_RETRAIN and a.resume_held
+    feed(D.LST_RETRAIN, 1, 1)
+    assert a.state == D.LST_UP
+    resumes = [resume_in(f) for f in sent if f is not None and resume_in(f)]
+    assert resumes[-1].state == D.LST_UP and resumes[-1].echo == 1 and resumes[-1].round == 1
+    assert a.resume_sending
+    feed(D.LST_UP, 1, 1)
+    assert a.state == D.LST_UP and not a.resume_sending
+
+
 def test_replay_run_requests_retrain():
     pair = Pair(latency=10, config=LinkConfig(replay_tmo=100, retrain_limit=3, param_interval=64))
     pair.run(2000, until=pair.up)

@@ -163,3 +163,38 @@ def test_peer_and_path_routing():
     switch.on_route = lambda port, msg: delivered.append((port, list(msg.route)))
     switch.route(3, request)
     assert delivered[-1] == (2, [3])
+
+
+def test_uncertain_bytes_after_an_abandoned_write():
+    system = two_nodes()
+    grant(system, "b", NODE_A)
+    memory = system.nodes["b"].memory
+    old = memory.read(0x8000_0100, 16)
+    write = full_write(0x1000_0100, 8, seed=5)
+    outcome = system.predict("a", write)
+    assert {addr for _, addr, _, _ in outcome.effects} == set(range(0x8000_0100, 0x8000_0108))
+    for target, addr, before, after in outcome.effects:
+        target.mark_uncertain(addr, before, after)
+
+    read = system.predict("a", Burst(False, 2, 0x1000_0100, 0, 4))
+    lanes = read.rdata[0]
+    for k in range(8):
+        assert lanes[k] == frozenset({old[k], write.data[0][k]}) or old[k] == write.data[0][k]
+        assert memory.allows(0x8000_0100 + k, old[k]) and memory.allows(0x8000_0100 + k, write.data[0][k])
+    for k in range(8, 16):
+        assert lanes[k] == old[k]
+        assert not memory.allows(0x8000_0100 + k, old[k] ^ 1)
+
+    # a later write makes the bytes certain again
+    again = full_write(0x1000_0100, 4, seed=6)
+    system.predict("a", again)
+    assert memory.certain(0x8000_0100, 4) and not memory.certain(0x8000_0104, 4)
+    assert system.predict("a", Burst(False, 2, 0x1000_0100, 0, 2)).rdata[0] == {
+        k: again.data[0][k] for k in range(4)
+    }
+
+    # an atomic on an uncertain operand leaves its container unknown
+    atomic = Burst(True, 0x40, 0x1000_0104, 0, 2, data=[bytes(128)], strb=[0xF0], atop=0x20)
+    result = system.predict("a", atomic)
+    assert result.rdata == [{}]
+    assert all(memory.allows(0x8000_0104 + k, value) for k in range(4) for value in (0, 255))
