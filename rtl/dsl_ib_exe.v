@@ -105,6 +105,8 @@ module dsl_ib_exe (
   localparam [1:0] KIND_RD = 2'd0;
   localparam [1:0] KIND_WR = 2'd1;
   localparam [1:0] KIND_ATM = 2'd2;
+  localparam integer DATA_ROWS = 2;
+  localparam integer ROW_SLOT_W = IB_SLOT_W - 1;
 
   function automatic [1:0] worst;
     input [1:0] a;
@@ -159,7 +161,36 @@ module dsl_ib_exe (
     end
   end
 
-  // Slot headers, written at arrival and read once at issue
+  // Arrival register, so no input port reaches a memory pin. The payload is
+  // sampled every cycle because an enable from unpk_exe_valid would fan out
+  // to every one of its flops.
+  reg                   a1_valid_q;
+  reg                   a1_has_data_q;
+  reg [  DATA_ROWS-1:0] a1_row_we_q;
+  reg [  IB_SLOT_W-1:0] a1_slot_q;
+  reg [  REQ_HDR_W-1:0] a1_hdr_q;
+  reg [LINE_MASK_W-1:0] a1_line_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a1_valid_q    <= 1'b0;
+      a1_has_data_q <= 1'b0;
+      a1_row_we_q   <= {DATA_ROWS{1'b0}};
+    end else begin
+      a1_valid_q <= unpk_exe_valid;
+      a1_has_data_q <= unpk_exe_valid & arr_has_data;
+      a1_row_we_q   <= {DATA_ROWS{unpk_exe_valid & arr_has_data}} &
+          {arr_slot[IB_SLOT_W-1], ~arr_slot[IB_SLOT_W-1]};
+    end
+  end
+
+  always @(posedge clk) begin
+    a1_slot_q <= arr_slot;
+    a1_hdr_q  <= unpk_exe_hdr;
+    a1_line_q <= {unpk_exe_mask, unpk_exe_data};
+  end
+
+  // Slot headers, written after arrival and read once at issue
   wire         issue_grant;
   wire [  6:0] issue_slot;
   wire [127:0] hdr_rdata;
@@ -171,34 +202,59 @@ module dsl_ib_exe (
       .MACRO    ("fakeram7_128x64")
   ) u_hdr_ram (
       .clk   (clk),
-      .en    (unpk_exe_valid | issue_grant),
-      .we    (unpk_exe_valid),
-      .addr  (unpk_exe_valid ? arr_slot : issue_slot),
+      .en    (a1_valid_q | issue_grant),
+      .we    (a1_valid_q),
+      .addr  (a1_valid_q ? a1_slot_q : issue_slot),
       .col_we(2'b11),
-      .wdata (unpk_exe_hdr),
+      .wdata (a1_hdr_q),
       .rdata (hdr_rdata)
   );
 
-  // Write data and byte mask
-  wire          data_write = unpk_exe_valid & arr_has_data;
-  wire          data_rd_en;
-  wire [   6:0] data_rd_slot;
-  wire [2303:0] data_rdata;
+  // Write data and byte mask, one memory per row of 64 slots with its own
+  // write-enable flop, so no enable net drives more than nine macros and the
+  // address select drives none. Writes still block reads of both rows.
+  wire                             data_write = a1_has_data_q;
+  wire                             data_rd_en;
+  wire [            IB_SLOT_W-1:0] data_rd_slot;
+  wire [           ROW_SLOT_W-1:0] data_addr;
+  wire [DATA_ROWS*LINE_MASK_W-1:0] data_row_rdata;
+  reg                              data_rd_row_q;
+  wire [          LINE_MASK_W-1:0] data_rdata;
 
-  dsl_ram_1p #(
-      .WIDTH    (LINE_MASK_W),
-      .DEPTH    (IB_SLOTS),
-      .COL_WIDTH(256),
-      .MACRO    ("fakeram7_64x256")
-  ) u_data_ram (
-      .clk   (clk),
-      .en    (data_write | data_rd_en),
-      .we    (data_write),
-      .addr  (data_write ? arr_slot : data_rd_slot),
-      .col_we({9{1'b1}}),
-      .wdata ({unpk_exe_mask, unpk_exe_data}),
-      .rdata (data_rdata)
-  );
+  assign data_addr = data_write ? a1_slot_q[ROW_SLOT_W-1:0] : data_rd_slot[ROW_SLOT_W-1:0];
+
+  genvar data_row;
+  generate
+    for (data_row = 0; data_row < DATA_ROWS; data_row = data_row + 1) begin : g_data_row
+      localparam [0:0] ROW_INDEX = data_row;
+      wire row_read = data_rd_en & (data_rd_slot[IB_SLOT_W-1] == ROW_INDEX);
+
+      dsl_ram_1p #(
+          .WIDTH    (LINE_MASK_W),
+          .DEPTH    (IB_SLOTS / DATA_ROWS),
+          .COL_WIDTH(256),
+          .MACRO    ("fakeram7_64x256")
+      ) u_data_ram (
+          .clk   (clk),
+          .en    (a1_row_we_q[data_row] | row_read),
+          .we    (a1_row_we_q[data_row]),
+          .addr  (data_addr),
+          .col_we({9{1'b1}}),
+          .wdata (a1_line_q),
+          .rdata (data_row_rdata[data_row*LINE_MASK_W+:LINE_MASK_W])
+      );
+    end
+  endgenerate
+
+  // Row of the last read, the memory outputs have no reset either
+  always @(posedge clk) begin
+    if (data_rd_en) begin
+      data_rd_row_q <= data_rd_slot[IB_SLOT_W-1];
+    end
+  end
+
+  assign data_rdata = data_rd_row_q ? data_row_rdata[LINE_MASK_W+:LINE_MASK_W] :
+      data_row_rdata[0+:LINE_MASK_W];
 
   // ==========================================================================
   // Checks
@@ -377,7 +433,7 @@ module dsl_ib_exe (
   wire pick_write = write_eligible & (~read_eligible | prefer_write_q);
 
   // Arrival writes win the header memory
-  assign issue_grant = ~unpk_exe_valid & (read_eligible | write_eligible);
+  assign issue_grant = ~a1_valid_q & (read_eligible | write_eligible);
   assign issue_slot  = pick_write ? wq_slot : rq_slot;
   assign rq_pop      = issue_grant & ~pick_write;
   assign wq_pop      = issue_grant & pick_write;

@@ -38,6 +38,16 @@ module dsl_ib_exe_chk (
     input logic [6:0] aw_push_slot,
     input logic [1:0] line_alloc,
 
+    // Slot memories and release
+    input logic       hdr_en,
+    input logic       hdr_we,
+    input logic [6:0] hdr_addr,
+    input logic [1:0] data_en,
+    input logic [1:0] data_we,
+    input logic [5:0] data_addr,
+    input logic       slot_free_valid,
+    input logic [6:0] slot_free_index,
+
     // Firewall software port
     input logic csr_exe_fw_req,
     input logic exe_csr_fw_done,
@@ -198,6 +208,55 @@ module dsl_ib_exe_chk (
   else $error("ib_exe: software firewall access starved");
 
   // ==========================================================================
+  // Slot memories read only after the arrival write
+  // ==========================================================================
+  // The memories are written a cycle after arrival, so every read of a slot
+  // must still find the write of its current request. Data slot r*64+a is
+  // address a of row r.
+  logic [127:0] hdr_written_q;
+  logic [127:0] data_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_written_q  <= '0;
+      data_written_q <= '0;
+    end else begin
+      if (slot_free_valid) begin
+        hdr_written_q[slot_free_index]  <= 1'b0;
+        data_written_q[slot_free_index] <= 1'b0;
+      end
+      if (hdr_en && hdr_we) begin
+        hdr_written_q[hdr_addr] <= 1'b1;
+      end
+      if (data_en[0] && data_we[0]) begin
+        data_written_q[{1'b0, data_addr}] <= 1'b1;
+      end
+      if (data_en[1] && data_we[1]) begin
+        data_written_q[{1'b1, data_addr}] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   hdr_en && !hdr_we |-> hdr_written_q[hdr_addr])
+  else $error("ib_exe: slot header read before its arrival write");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   data_en[0] && !data_we[0] |-> data_written_q[{
+    1'b0, data_addr
+  }])
+  else $error("ib_exe: slot data read before its arrival write");
+  assert property (@(posedge clk) disable iff (!checking)
+                   data_en[1] && !data_we[1] |-> data_written_q[{
+    1'b1, data_addr
+  }])
+  else $error("ib_exe: slot data read before its arrival write");
+
+  // The two rows share one port budget, one access per cycle
+  assert property (@(posedge clk) disable iff (!checking) !(data_en[0] && data_en[1]))
+  else $error("ib_exe: both data memory rows accessed in one cycle");
+
+  // ==========================================================================
   // Responses
   // ==========================================================================
   logic [5:0] rsp_opcode;
@@ -339,6 +398,14 @@ bind dsl_ib_exe dsl_ib_exe_chk u_dsl_ib_exe_chk (
     .err_ready         (u_ctx.err_ready),
     .aw_push_slot      (i1_slot_q),
     .line_alloc        (u_ctx.line_alloc_q),
+    .hdr_en            (u_hdr_ram.en),
+    .hdr_we            (u_hdr_ram.we),
+    .hdr_addr          (u_hdr_ram.addr),
+    .data_en           ({g_data_row[1].u_data_ram.en, g_data_row[0].u_data_ram.en}),
+    .data_we           ({g_data_row[1].u_data_ram.we, g_data_row[0].u_data_ram.we}),
+    .data_addr         (data_addr),
+    .slot_free_valid   (slot_free_valid),
+    .slot_free_index   (slot_free_index),
     .csr_exe_fw_req    (csr_exe_fw_req),
     .exe_csr_fw_done   (exe_csr_fw_done),
     .m_axi_awvalid     (m_axi_awvalid),
