@@ -74,9 +74,7 @@ module dsl_tx_pack (
   wire [      PK_VCS-1:0] head_ready;
   wire [      PK_VCS-1:0] head_slot;
   wire [      QLEN_W-1:0] req_len;
-  wire [      QPOS_W-1:0] req_ncmin;
   wire [      QLEN_W-1:0] rsp_len;
-  wire [      QPOS_W-1:0] rsp_ncmin;
   wire [       TAG_W-1:0] req_tag;
   wire                    req_write;
   wire [      PK_VCS-1:0] claim;
@@ -185,7 +183,6 @@ module dsl_tx_pack (
       .line_idx     (pack_axi_line_idx),
       .head_ready   (head_ready[PK_REQ]),
       .head_len     (req_len),
-      .head_ncmin   (req_ncmin),
       .head_slot    (head_slot[PK_REQ]),
       .head_tag     (req_tag),
       .head_write   (req_write),
@@ -212,7 +209,6 @@ module dsl_tx_pack (
       .in_data      (exe_pack_rsp_data),
       .head_ready   (head_ready[PK_RSP]),
       .head_len     (rsp_len),
-      .head_ncmin   (rsp_ncmin),
       .head_slot    (head_slot[PK_RSP]),
       .claim        (claim[PK_RSP]),
       .release_valid(release_valid[PK_RSP]),
@@ -252,9 +248,7 @@ module dsl_tx_pack (
       .head_ready   (head_ready),
       .avail        (crd_pack_avail),
       .req_len      (req_len),
-      .req_ncmin    (req_ncmin),
       .rsp_len      (rsp_len),
-      .rsp_ncmin    (rsp_ncmin),
       .head_slot    (head_slot),
       .req_tag      (req_tag),
       .req_write    (req_write),

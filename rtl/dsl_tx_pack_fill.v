@@ -11,9 +11,7 @@ module dsl_tx_pack_fill (
     input  wire [ 2:0] head_ready,
     input  wire [ 2:0] avail,
     input  wire [ 5:0] req_len,
-    input  wire [ 3:0] req_ncmin,
     input  wire [ 5:0] rsp_len,
-    input  wire [ 3:0] rsp_ncmin,
     input  wire [ 2:0] head_slot,
     input  wire [ 7:0] req_tag,
     input  wire        req_write,
@@ -46,7 +44,6 @@ module dsl_tx_pack_fill (
   localparam [QPOS_W-1:0] LAST_POS = 4'd15;
   localparam [QLEN_W-1:0] BODY_LEN = 6'd15;
   localparam [QLEN_W-1:0] MGT_LEN = 6'd5;
-  localparam [QPOS_W-1:0] MGT_NCMIN = 4'd11;
 
   // --------------------------------------------------------------------------
   // Loop state: the message in progress
@@ -69,93 +66,169 @@ module dsl_tx_pack_fill (
   reg  [       TAG_W-1:0] start_tag_q;
 
   wire [      QLEN_W-1:0] len             [0:PK_VCS-1];
-  wire [      QPOS_W-1:0] ncmin           [0:PK_VCS-1];
   wire [      QPOS_W-1:0] fit_last        [0:PK_VCS-1];
 
   assign len[PK_REQ]      = req_len;
   assign len[PK_RSP]      = rsp_len;
   assign len[PK_MGT]      = MGT_LEN;
-  assign ncmin[PK_REQ]    = req_ncmin;
-  assign ncmin[PK_RSP]    = rsp_ncmin;
-  assign ncmin[PK_MGT]    = MGT_NCMIN;
   assign fit_last[PK_REQ] = FIT_LAST_REQ;
   assign fit_last[PK_RSP] = FIT_LAST_RSP;
   assign fit_last[PK_MGT] = FIT_LAST_MGT;
 
   // --------------------------------------------------------------------------
-  // Fill loop
+  // End positions
+  // --------------------------------------------------------------------------
+  // Every position the loop can reach is the start position plus the lengths
+  // of a set of VCs started before it. All eight sums and their compares are
+  // formed in parallel, so the loop itself only selects among them.
+  localparam integer SETS = 1 << PK_VCS;
+  localparam integer END_W = REM_W + 1;
+  localparam integer DECISION_W = 4 * PK_VCS + 3;
+
+  wire [QPOS_W-1:0] base_pos;
+  wire [PK_VCS-1:0] cont_done;
+  wire [ END_W-1:0] end_pos   [  0:SETS-1];
+  wire [  SETS-1:0] end_over;
+  wire [  SETS-1:0] end_fits  [0:PK_VCS-1];
+  wire [ END_W-1:0] pair_len;
+
+  assign base_pos = (cont_rem_q >= BODY_LEN) ? LAST_POS : cont_rem_q[QPOS_W-1:0];
+  assign cont_done = ((cont_rem_q != {REM_W{1'b0}}) && (cont_rem_q <= BODY_LEN)) ?
+      ({{(PK_VCS - 1) {1'b0}}, 1'b1} << (cont_vc_q - 2'd1)) : {PK_VCS{1'b0}};
+  assign pair_len = {1'b0, len[PK_REQ]} + {1'b0, len[PK_RSP]};
+
+  genvar y, f;
+  generate
+    for (y = 0; y < SETS; y = y + 1) begin : g_end
+      wire [END_W-1:0] set_len;
+      if (y == 0) begin : g_none
+        assign set_len = {END_W{1'b0}};
+      end else if (y == 1) begin : g_req
+        assign set_len = {1'b0, len[PK_REQ]};
+      end else if (y == 2) begin : g_rsp
+        assign set_len = {1'b0, len[PK_RSP]};
+      end else if (y == 3) begin : g_req_rsp
+        assign set_len = pair_len;
+      end else if (y == 4) begin : g_mgt
+        assign set_len = {1'b0, len[PK_MGT]};
+      end else if (y == 5) begin : g_req_mgt
+        assign set_len = {1'b0, len[PK_REQ]} + {1'b0, len[PK_MGT]};
+      end else if (y == 6) begin : g_rsp_mgt
+        assign set_len = {1'b0, len[PK_RSP]} + {1'b0, len[PK_MGT]};
+      end else begin : g_all
+        assign set_len = pair_len + {1'b0, len[PK_MGT]};
+      end
+      assign end_pos[y]  = {{(END_W - QPOS_W) {1'b0}}, base_pos} + set_len;
+      assign end_over[y] = (end_pos[y] > {1'b0, BODY_LEN});
+      for (f = 0; f < PK_VCS; f = f + 1) begin : g_fit
+        assign end_fits[f][y] = (end_pos[y] <= {{(END_W - QPOS_W) {1'b0}}, fit_last[f]});
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Start decision
   // --------------------------------------------------------------------------
   // The continuation comes first. Then, at each boundary, the highest VC that
   // is staged, has a credit, has not started in this flit, fits its header
-  // and keeps one completion per VC starts. Management is highest.
-  reg [      PK_VCS-1:0] fill_start;
-  reg [PK_VCS*POS_W-1:0] fill_pos;
-  reg                    fill_spill;
-  reg [             1:0] fill_spill_idx;
-  reg [       REM_W-1:0] fill_spill_rem;
-  reg [       REM_W-1:0] cont_rem_next;
-
-  reg [      QPOS_W-1:0] position;
-  reg [      PK_VCS-1:0] completed;
-  reg [      PK_VCS-1:0] eligible;
-  reg                    done;
-  reg [             1:0] pick;
-  reg [       REM_W-1:0] sum;
-  integer step, v;
-
-  always @(*) begin
-    fill_start     = {PK_VCS{1'b0}};
-    fill_pos       = {PK_VCS * POS_W{1'b0}};
-    fill_spill     = 1'b0;
-    fill_spill_idx = 2'd0;
-    fill_spill_rem = {REM_W{1'b0}};
-    completed      = {PK_VCS{1'b0}};
-    done           = 1'b0;
-    pick           = 2'd0;
-    sum            = {REM_W{1'b0}};
-    eligible       = {PK_VCS{1'b0}};
-
-    // Continuation
-    if (cont_rem_q >= BODY_LEN) begin
-      position = LAST_POS;
-    end else begin
-      position = cont_rem_q[QPOS_W-1:0];
-    end
-    if ((cont_rem_q != {REM_W{1'b0}}) && (cont_rem_q <= BODY_LEN)) begin
-      completed[cont_vc_q-2'd1] = 1'b1;
-    end
-
-    // New messages
-    for (step = 0; step < PK_VCS; step = step + 1) begin
-      for (v = 0; v < PK_VCS; v = v + 1) begin
-        eligible[v] = !done && head_ready[v] && avail[v] && !fill_start[v] &&
-            (position <= fit_last[v]) && (!completed[v] || (position >= ncmin[v]));
-      end
-      if (!done) begin
-        if (eligible[PK_MGT]) begin
-          pick = PK_MGT[1:0];
-        end else if (eligible[PK_RSP]) begin
-          pick = PK_RSP[1:0];
-        end else begin
-          pick = PK_REQ[1:0];
-        end
-        if (eligible == {PK_VCS{1'b0}}) begin
-          done = 1'b1;
-        end else begin
-          fill_start[pick]            = 1'b1;
-          fill_pos[pick*POS_W+:POS_W] = position;
-          sum                         = {2'd0, position} + len[pick];
-          if (sum > BODY_LEN) begin
-            fill_spill     = 1'b1;
-            fill_spill_idx = pick;
-            fill_spill_rem = sum - BODY_LEN;
-            done           = 1'b1;
+  // and keeps one completion per VC starts. Management is highest. The
+  // decision is formed for all eight masks of staged heads with a credit, and
+  // the mask itself, late from dsl_crd, only selects one of them.
+  function automatic [DECISION_W-1:0] decide;
+    input [PK_VCS-1:0] vc_mask;
+    input [PK_VCS-1:0] done_vc;
+    input [SETS-1:0] over;
+    input [SETS-1:0] fit_req;
+    input [SETS-1:0] fit_rsp;
+    input [SETS-1:0] fit_mgt;
+    reg [PK_VCS-1:0] started;
+    reg [PK_VCS-1:0] eligible;
+    reg [1:0] pick;
+    reg stop;
+    reg spill;
+    reg [1:0] spill_idx;
+    reg [3*PK_VCS-1:0] prior_sets;
+    integer i;
+    begin
+      started    = {PK_VCS{1'b0}};
+      stop       = 1'b0;
+      spill      = 1'b0;
+      spill_idx  = 2'd0;
+      prior_sets = {3 * PK_VCS{1'b0}};
+      for (i = 0; i < PK_VCS; i = i + 1) begin
+        if (!stop) begin
+          eligible[PK_REQ] = vc_mask[PK_REQ] && !started[PK_REQ] && fit_req[started] &&
+              (!done_vc[PK_REQ] || over[started|3'b001]);
+          eligible[PK_RSP] = vc_mask[PK_RSP] && !started[PK_RSP] && fit_rsp[started] &&
+              (!done_vc[PK_RSP] || over[started|3'b010]);
+          eligible[PK_MGT] = vc_mask[PK_MGT] && !started[PK_MGT] && fit_mgt[started] &&
+              (!done_vc[PK_MGT] || over[started|3'b100]);
+          if (eligible[PK_MGT]) begin
+            pick = PK_MGT[1:0];
+          end else if (eligible[PK_RSP]) begin
+            pick = PK_RSP[1:0];
           end else begin
-            completed[pick] = 1'b1;
-            position        = sum[QPOS_W-1:0];
+            pick = PK_REQ[1:0];
+          end
+          if (eligible == {PK_VCS{1'b0}}) begin
+            stop = 1'b1;
+          end else begin
+            prior_sets[pick*3+:3] = started;
+            started[pick]         = 1'b1;
+            if (over[started]) begin
+              spill     = 1'b1;
+              spill_idx = pick;
+              stop      = 1'b1;
+            end
           end
         end
       end
+      decide = {prior_sets, spill_idx, spill, started};
+    end
+  endfunction
+
+  wire [PK_VCS-1:0] ready_mask;
+  wire [DECISION_W-1:0] mask_decision[0:SETS-1];
+  wire [DECISION_W-1:0] decision;
+
+  assign ready_mask = head_ready & avail;
+
+  genvar c;
+  generate
+    for (c = 0; c < SETS; c = c + 1) begin : g_dec
+      assign mask_decision[c] = decide(
+          c[PK_VCS-1:0], cont_done, end_over, end_fits[PK_REQ], end_fits[PK_RSP], end_fits[PK_MGT]
+      );
+    end
+  endgenerate
+
+  assign decision = mask_decision[ready_mask];
+
+  // --------------------------------------------------------------------------
+  // Plan from the decision
+  // --------------------------------------------------------------------------
+  wire    [      PK_VCS-1:0] fill_start;
+  reg     [PK_VCS*POS_W-1:0] fill_pos;
+  wire                       fill_spill;
+  wire    [             1:0] fill_spill_idx;
+  wire    [       REM_W-1:0] fill_spill_rem;
+  reg     [       REM_W-1:0] cont_rem_next;
+  // A spilling message ends before quantum 64, so the top bit is zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [       END_W-1:0] spill_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer                    p;
+
+  assign fill_start     = decision[PK_VCS-1:0];
+  assign fill_spill     = decision[PK_VCS];
+  assign fill_spill_idx = decision[PK_VCS+1+:2];
+  assign spill_end      = end_pos[fill_start];
+  assign fill_spill_rem = spill_end[REM_W-1:0] - BODY_LEN;
+
+  always @(*) begin
+    for (p = 0; p < PK_VCS; p = p + 1) begin
+      fill_pos[p*POS_W+:POS_W] = fill_start[p] ? end_pos[decision[PK_VCS+3+p*3+:3]][QPOS_W-1:0] :
+          {POS_W{1'b0}};
     end
 
     // Message in progress after this flit
@@ -175,11 +248,10 @@ module dsl_tx_pack_fill (
   assign has_content = (cont_rem_q != {REM_W{1'b0}}) || (fill_start != {PK_VCS{1'b0}});
   assign flit = enable && (has_content || ret_valid);
   assign claim = enable ? fill_start : {PK_VCS{1'b0}};
-  assign ret_taken = flit && ret_valid;
+  assign ret_taken = enable && ret_valid;
 
   // At most one request completes in a body
-  assign req_done = ((cont_vc_q == VC_REQ) && (cont_rem_q != {REM_W{1'b0}}) &&
-                     (cont_rem_q <= BODY_LEN)) ||
+  assign req_done = cont_done[PK_REQ] ||
       (fill_start[PK_REQ] && !(fill_spill && (fill_spill_idx == PK_REQ[1:0])));
 
   // --------------------------------------------------------------------------

@@ -21,7 +21,6 @@ module dsl_tx_pack_req (
     output wire [   5:0] line_idx,
     output wire          head_ready,
     output wire [   5:0] head_len,
-    output wire [   3:0] head_ncmin,
     output wire          head_slot,
     output wire [   7:0] head_tag,
     output wire          head_write,
@@ -64,18 +63,6 @@ module dsl_tx_pack_req (
     begin
       is_write = (opcode == OPC_WR) || (opcode == OPC_WRP) ||
           ((opcode == OPC_ATM) && (atop_class == ATOP_STORE));
-    end
-  endfunction
-
-  // Positions from which the message no longer completes in the flit
-  function automatic [QPOS_W-1:0] no_complete_min;
-    input [QLEN_W-1:0] len;
-    begin
-      if (len >= 6'd16) begin
-        no_complete_min = 4'd0;
-      end else begin
-        no_complete_min = 4'd15 - len[QPOS_W-1:0] + 4'd1;
-      end
     end
   endfunction
 
@@ -127,7 +114,6 @@ module dsl_tx_pack_req (
   reg  [   REQ_HDR_W-1:0] hdr_q             [0:PK_SLOTS-1];
   reg  [   OWL_IDX_W-1:0] line_q            [0:PK_SLOTS-1];
   reg  [      QLEN_W-1:0] len_q             [0:PK_SLOTS-1];
-  reg  [      QPOS_W-1:0] ncmin_q           [0:PK_SLOTS-1];
   reg                     load_ptr_q;
   reg                     head_ptr_q;
 
@@ -267,10 +253,9 @@ module dsl_tx_pack_req (
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (load_fire) begin
-      hdr_q[target]   <= load_hdr;
-      line_q[target]  <= load_line;
-      len_q[target]   <= load_hdr[MQ_LEN_LSB+:QLEN_W];
-      ncmin_q[target] <= no_complete_min(load_hdr[MQ_LEN_LSB+:QLEN_W]);
+      hdr_q[target]  <= load_hdr;
+      line_q[target] <= load_line;
+      len_q[target]  <= load_hdr[MQ_LEN_LSB+:QLEN_W];
     end
   end
 
@@ -310,11 +295,12 @@ module dsl_tx_pack_req (
   // Outputs
   // --------------------------------------------------------------------------
   // A line arriving in this cycle counts as staged, because the assembly
-  // stage reads the slot one cycle after the claim
+  // stage reads the slot one cycle after the claim. The read pipeline flag
+  // stands in for the data valid input, which arrives exactly two cycles
+  // after the read, so the port stays out of the fill decision.
   assign head_ready = (state_q[head_ptr_q] == SLOT_READY) ||
-      ((state_q[head_ptr_q] == SLOT_WAIT) && arrive && (read_pipe1_slot_q == head_ptr_q));
+      ((state_q[head_ptr_q] == SLOT_WAIT) && read_pipe1_q && (read_pipe1_slot_q == head_ptr_q));
   assign head_len = len_q[head_ptr_q];
-  assign head_ncmin = ncmin_q[head_ptr_q];
   assign head_slot = head_ptr_q;
   assign head_tag = hdr_q[head_ptr_q][RQ_TAG_LSB+:TAG_W];
   assign head_write = is_write(

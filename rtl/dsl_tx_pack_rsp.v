@@ -13,7 +13,6 @@ module dsl_tx_pack_rsp (
     input  wire [2047:0] in_data,
     output wire          head_ready,
     output wire [   5:0] head_len,
-    output wire [   3:0] head_ncmin,
     output wire          head_slot,
     input  wire          claim,
     input  wire          release_valid,
@@ -28,18 +27,6 @@ module dsl_tx_pack_rsp (
   `include "dsl_defs.vh"
   `include "dsl_tx_pack.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  // Positions from which the message no longer completes in the flit
-  function automatic [QPOS_W-1:0] no_complete_min;
-    input [QLEN_W-1:0] len;
-    begin
-      if (len >= 6'd16) begin
-        no_complete_min = 4'd0;
-      end else begin
-        no_complete_min = 4'd15 - len[QPOS_W-1:0] + 4'd1;
-      end
-    end
-  endfunction
 
   // Data quanta from the line at offset[7:3], zeros after them
   function automatic [LINE_W-1:0] linearize;
@@ -65,7 +52,6 @@ module dsl_tx_pack_rsp (
   reg  [   RSP_HDR_W-1:0] hdr_q      [0:PK_SLOTS-1];
   reg  [      LINE_W-1:0] data_q     [0:PK_SLOTS-1];
   reg  [      QLEN_W-1:0] len_q      [0:PK_SLOTS-1];
-  reg  [      QPOS_W-1:0] ncmin_q    [0:PK_SLOTS-1];
   reg                     load_ptr_q;
   reg                     head_ptr_q;
 
@@ -130,13 +116,11 @@ module dsl_tx_pack_rsp (
           in_hdr[MQ_LEN_LSB+:QLEN_W], in_hdr[RS_OFFS_LSB+3+:5], in_data
       );
       len_q[load_ptr_q] <= in_hdr[MQ_LEN_LSB+:QLEN_W];
-      ncmin_q[load_ptr_q] <= no_complete_min(in_hdr[MQ_LEN_LSB+:QLEN_W]);
     end
   end
 
   assign head_ready   = (state_q[head_ptr_q] == SLOT_READY);
   assign head_len     = len_q[head_ptr_q];
-  assign head_ncmin   = ncmin_q[head_ptr_q];
   assign head_slot    = head_ptr_q;
   assign slot0_stream = {data_q[0], hdr_q[0]};
   assign slot1_stream = {data_q[1], hdr_q[1]};

@@ -134,6 +134,10 @@ module dsl_tx_pack_chk (
   assert property (@(posedge clk) disable iff (!armed) axi_pack_rd_data_valid |-> read_pipe1)
   else $error("dsl_tx_pack: line data arrived without a read two cycles before");
 
+  // The head slot counts as staged on the read latency alone
+  assert property (@(posedge clk) disable iff (!armed) read_pipe1 |-> axi_pack_rd_data_valid)
+  else $error("dsl_tx_pack: line data missing two cycles after the read");
+
   assert property (@(posedge clk) disable iff (!armed)
                    pack_lnk_ready |-> req_empty && mgt_empty && cont_rem == 6'd0 && !drain)
   else $error("dsl_tx_pack: link ready with queued requests or a message in progress");
