@@ -263,8 +263,8 @@ RD (AR)                  ARID = {1'b0, src[6:0] ^ {4'b0000, src[9:7]}}
 ATM, every type (AW)     AWID = {1'b1, ctx[6:0]}, R and B return on this ID
 =======================  ===========================================================
 
-The hash of the source is provisional and the integrator may change it. Only these properties are
-required: every plain write and every read of one source uses one ID, plain writes and reads use
+A network-on-chip may rely only on these properties of the rule: every plain write and every read
+of one source uses one ID, plain writes and reads use
 IDs with bit 7 clear, and atomics use IDs with bit 7 set that no other outstanding transaction
 uses, as AXI5 requires for atomics. B responses map back to their contexts through one FIFO of
 contexts per AWID, and R data through one FIFO of contexts per ARID.
