@@ -531,6 +531,17 @@ module dsl_ob_trk (
   );
 
   // --------------------------------------------------------------------------
+  // Response line staging
+  // --------------------------------------------------------------------------
+  // The reorder line is written one cycle after the response, in the second
+  // match stage, so the line is held in one register without an enable.
+  reg [LINE_W-1:0] rsp_line_q;
+
+  always @(posedge clk) begin
+    rsp_line_q <= unpk_trk_data;
+  end
+
+  // --------------------------------------------------------------------------
   // R and B generators
   // --------------------------------------------------------------------------
   dsl_ob_trk_rgen u_rgen (
@@ -547,7 +558,7 @@ module dsl_ob_trk (
       .info_wr_ready    (r_info_ready),
       .line_wr_valid    (line_wr_valid),
       .line_wr_tag      (line_wr_tag),
-      .line_wr_data     (unpk_trk_data),
+      .line_wr_data     (rsp_line_q),
       .line_wr_hold     (line_wr_hold),
       .dlv_valid        (rdlv_valid),
       .dlv_tag          (rdlv_tag),

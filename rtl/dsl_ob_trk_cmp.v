@@ -159,8 +159,8 @@ module dsl_ob_trk_cmp (
   // Source priority
   // --------------------------------------------------------------------------
   // The receive side cannot stall and always wins, so a timeout never meets a
-  // commit of the same tag in one cycle: the commit goes first and the sweep
-  // finds the tag no longer outstanding.
+  // commit of the same tag in one cycle: the commit goes first and the later
+  // timeout finds the tag no longer outstanding.
   wire sel_rsp = rsp_valid;
   wire sel_drop = ~rsp_valid & drop_head_valid;
   wire sel_local = ~rsp_valid & ~drop_head_valid & local_head_valid;
@@ -173,53 +173,151 @@ module dsl_ob_trk_cmp (
   assign wtmo_grant = sel_wtmo;
 
   // --------------------------------------------------------------------------
-  // Response match
+  // Match stage 1: lookup
   // --------------------------------------------------------------------------
   wire [MQ_OPC_W-1:0] rsp_opc = rsp_hdr[MQ_OPC_LSB+:MQ_OPC_W];
-  wire [  NODE_W-1:0] rsp_src = rsp_hdr[MQ_SRC_LSB+:NODE_W];
   wire [   TAG_W-1:0] rsp_tag = rsp_hdr[RS_TAG_LSB+:TAG_W];
-  wire [   GEN_W-1:0] rsp_gen = rsp_hdr[RS_GEN_LSB+:GEN_W];
-  wire [         1:0] rsp_status = rsp_hdr[RS_STAT_LSB+:2];
-  wire                rsp_is_rd = (rsp_opc == OPC_RD_RSP);
-  wire                rsp_is_atm = (rsp_opc == OPC_ATM_RSP);
-  wire                rsp_is_wr = (rsp_opc == OPC_WR_RSP);
 
   assign rlook_tag = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : rtmo_tag);
-  assign wlook_tag = sel_rsp ? rsp_tag : drop_head_tag;
+  assign wlook_tag = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : wtmo_tag);
 
-  wire             look_atomic = atomic_q[rlook_tag];
+  wire look_atomic = atomic_q[rlook_tag];
   wire [TAG_W-1:0] look_pair = pair_q[rlook_tag];
 
-  wire             rsp_rmatch = rlook_outstanding & (rlook_gen == rsp_gen) & (rlook_src == rsp_src);
-  wire             rsp_wmatch = wlook_outstanding & (wlook_gen == rsp_gen) & (wlook_src == rsp_src);
-  wire             rsp_rok = rsp_rmatch & ((rsp_is_rd & ~look_atomic) | (rsp_is_atm & look_atomic));
-  wire             rsp_wok = rsp_wmatch & rsp_is_wr;
-
-  // --------------------------------------------------------------------------
-  // Completion event
-  // --------------------------------------------------------------------------
-  // A read-tag completion of a data atomic also completes its write tag
-  assign rcmp_valid = sel_rsp ? rsp_rok :
-      sel_drop  ? (~drop_head_write & rlook_outstanding) :
-      sel_local ? lh_rvalid : sel_rtmo;
-  assign rcmp_tag = sel_local ? lh_rtag : rlook_tag;
-
-  assign wcmp_valid = sel_rsp ? (rsp_wok | (rsp_rok & rsp_is_atm)) :
-      sel_drop  ? (drop_head_write ? wlook_outstanding : (rlook_outstanding & look_atomic)) :
-      sel_local ? lh_wvalid :
-      sel_rtmo  ? look_atomic : sel_wtmo;
-  assign wcmp_tag = sel_rsp ? (rsp_is_atm ? look_pair : rsp_tag) :
+  // Completion tags. Where the write tag's own state matters (write response,
+  // write drop, write timeout) the write tag is the looked-up one.
+  wire look_rsp_atm = (rsp_opc == OPC_ATM_RSP);
+  wire [TAG_W-1:0] rtag_s1 = sel_local ? lh_rtag : rlook_tag;
+  wire [TAG_W-1:0] wtag_s1 = sel_rsp ? (look_rsp_atm ? look_pair : rsp_tag) :
       sel_drop  ? (drop_head_write ? drop_head_tag : look_pair) :
       sel_local ? lh_wtag :
       sel_rtmo  ? look_pair : wtmo_tag;
 
-  assign cmp_status = sel_rsp ? rsp_status : (sel_local ? lh_status : AXI_RESP_SLVERR);
+  // The completion in the write stage lands after this lookup, so it is
+  // applied here
+  reg cw_rvalid_q;
+  reg [TAG_W-1:0] cw_rtag_q;
+  reg cw_wvalid_q;
+  reg [TAG_W-1:0] cw_wtag_q;
+  reg [1:0] cw_status_q;
 
-  // The port hold uses the opcode only, to keep the match out of the read
-  // issue path of the R generator.
-  assign line_wr_valid = sel_rsp & rsp_rok & (rsp_status == AXI_RESP_OKAY);
-  assign line_wr_tag = rsp_tag;
-  assign line_wr_hold = rsp_valid & (rsp_is_rd | rsp_is_atm);
+  wire rout_s1 = rlook_outstanding & ~(cw_rvalid_q & (cw_rtag_q == rlook_tag));
+  wire wout_s1 = wlook_outstanding & ~(cw_wvalid_q & (cw_wtag_q == wlook_tag));
+
+  reg m_rsp_q;
+  reg m_drop_q;
+  reg m_local_q;
+  reg m_rtmo_q;
+  reg m_wtmo_q;
+  reg m_drop_write_q;
+  reg m_local_rvalid_q;
+  reg m_local_wvalid_q;
+  reg [TAG_W-1:0] m_rtag_q;
+  reg [TAG_W-1:0] m_wtag_q;
+  reg m_rout_q;
+  reg m_wout_q;
+  reg [GEN_W-1:0] m_rgen_q;
+  reg [GEN_W-1:0] m_wgen_q;
+  reg [NODE_W-1:0] m_rsrc_q;
+  reg [NODE_W-1:0] m_wsrc_q;
+  reg m_atomic_q;
+  reg [GEN_W-1:0] m_rsp_gen_q;
+  reg [NODE_W-1:0] m_rsp_src_q;
+  reg m_rsp_rd_q;
+  reg m_rsp_atm_q;
+  reg m_rsp_wr_q;
+  reg [1:0] m_status_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_rsp_q   <= 1'b0;
+      m_drop_q  <= 1'b0;
+      m_local_q <= 1'b0;
+      m_rtmo_q  <= 1'b0;
+      m_wtmo_q  <= 1'b0;
+    end else begin
+      m_rsp_q   <= sel_rsp;
+      m_drop_q  <= sel_drop;
+      m_local_q <= sel_local;
+      m_rtmo_q  <= sel_rtmo;
+      m_wtmo_q  <= sel_wtmo;
+    end
+  end
+
+  always @(posedge clk) begin
+    m_drop_write_q <= drop_head_write;
+    m_local_rvalid_q <= lh_rvalid;
+    m_local_wvalid_q <= lh_wvalid;
+    m_rtag_q <= rtag_s1;
+    m_wtag_q <= wtag_s1;
+    m_rout_q <= rout_s1;
+    m_wout_q <= wout_s1;
+    m_rgen_q <= rlook_gen;
+    m_wgen_q <= wlook_gen;
+    m_rsrc_q <= rlook_src;
+    m_wsrc_q <= wlook_src;
+    m_atomic_q <= look_atomic;
+    m_rsp_gen_q <= rsp_hdr[RS_GEN_LSB+:GEN_W];
+    m_rsp_src_q <= rsp_hdr[MQ_SRC_LSB+:NODE_W];
+    m_rsp_rd_q <= (rsp_opc == OPC_RD_RSP);
+    m_rsp_atm_q <= look_rsp_atm;
+    m_rsp_wr_q <= (rsp_opc == OPC_WR_RSP);
+    m_status_q <= sel_rsp ? rsp_hdr[RS_STAT_LSB+:2] : (sel_local ? lh_status : AXI_RESP_SLVERR);
+  end
+
+  // --------------------------------------------------------------------------
+  // Match stage 2: compare
+  // --------------------------------------------------------------------------
+  // The completion decided one cycle ahead is not in the lookup yet. A tag it
+  // completes counts as no longer outstanding, so a commit and a timeout or
+  // drop of one tag in neighbouring cycles complete it once.
+  wire m_rout = m_rout_q & ~(cw_rvalid_q & (cw_rtag_q == m_rtag_q));
+  wire m_wout = m_wout_q & ~(cw_wvalid_q & (cw_wtag_q == m_wtag_q));
+
+  wire rsp_rmatch = m_rout & (m_rgen_q == m_rsp_gen_q) & (m_rsrc_q == m_rsp_src_q);
+  wire rsp_wmatch = m_wout & (m_wgen_q == m_rsp_gen_q) & (m_wsrc_q == m_rsp_src_q);
+  wire rsp_rok = m_rsp_q & rsp_rmatch & ((m_rsp_rd_q & ~m_atomic_q) | (m_rsp_atm_q & m_atomic_q));
+  wire rsp_wok = m_rsp_q & rsp_wmatch & m_rsp_wr_q;
+
+  // A read-tag completion of a data atomic also completes its write tag
+  wire cmp_rvalid_s2 = rsp_rok | (m_drop_q & ~m_drop_write_q & m_rout) |
+      (m_local_q & m_local_rvalid_q) | (m_rtmo_q & m_rout);
+  wire cmp_wvalid_s2 = rsp_wok | (rsp_rok & m_rsp_atm_q) |
+      (m_drop_q & (m_drop_write_q ? m_wout : (m_rout & m_atomic_q))) |
+      (m_local_q & m_local_wvalid_q) | (m_rtmo_q & m_rout & m_atomic_q) | (m_wtmo_q & m_wout);
+
+  // The line is written in this stage from the staged response data. The port
+  // hold uses the opcode only, to keep the match out of the read issue path
+  // of the R generator.
+  assign line_wr_valid = rsp_rok & (m_status_q == AXI_RESP_OKAY);
+  assign line_wr_tag   = m_rtag_q;
+  assign line_wr_hold  = m_rsp_q & (m_rsp_rd_q | m_rsp_atm_q);
+
+  // --------------------------------------------------------------------------
+  // Tag state write stage
+  // --------------------------------------------------------------------------
+  // Registered ahead of the 256-way write decoders of the tag tables
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cw_rvalid_q <= 1'b0;
+      cw_wvalid_q <= 1'b0;
+    end else begin
+      cw_rvalid_q <= cmp_rvalid_s2;
+      cw_wvalid_q <= cmp_wvalid_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    cw_rtag_q   <= m_rtag_q;
+    cw_wtag_q   <= m_wtag_q;
+    cw_status_q <= m_status_q;
+  end
+
+  assign rcmp_valid = cw_rvalid_q;
+  assign rcmp_tag   = cw_rtag_q;
+  assign wcmp_valid = cw_wvalid_q;
+  assign wcmp_tag   = cw_wtag_q;
+  assign cmp_status = cw_status_q;
 
   // --------------------------------------------------------------------------
   // Events
@@ -235,8 +333,8 @@ module dsl_ob_trk_cmp (
       timeout_q  <= 1'b0;
     end else begin
       crd_free_q <= rsp_valid;
-      stale_q    <= rsp_valid & ~(rsp_rok | rsp_wok);
-      timeout_q  <= sel_rtmo | sel_wtmo;
+      stale_q    <= m_rsp_q & ~(rsp_rok | rsp_wok);
+      timeout_q  <= (m_rtmo_q & m_rout) | (m_wtmo_q & m_wout);
     end
   end
 

@@ -117,6 +117,59 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
 );
 
 // ----------------------------------------------------------------------------
+// Response match and completion pipeline
+// ----------------------------------------------------------------------------
+module dsl_ob_trk_cmp_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [4:0] match_sources,
+    input logic       match_rvalid,
+    input logic [7:0] match_rtag,
+    input logic       match_wvalid,
+    input logic [7:0] match_wtag,
+    input logic       write_rvalid,
+    input logic [7:0] write_rtag,
+    input logic       write_wvalid,
+    input logic [7:0] write_wtag,
+    input logic       line_wr_valid,
+    input logic [7:0] line_wr_tag
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match_sources))
+  else $error("ob_trk cmp: more than one completion source in the match stage");
+
+  // Forwarding keeps two neighbouring completions off one tag
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   match_rvalid && write_rvalid |-> match_rtag != write_rtag)
+  else $error("ob_trk cmp: read tag completed in two neighbouring cycles");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   match_wvalid && write_wvalid |-> match_wtag != write_wtag)
+  else $error("ob_trk cmp: write tag completed in two neighbouring cycles");
+
+  // A line is written only for the read tag that completes next
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   line_wr_valid |-> match_rvalid && match_rtag == line_wr_tag)
+  else $error("ob_trk cmp: reorder line written without its completion");
+
+endmodule
+
+bind dsl_ob_trk_cmp dsl_ob_trk_cmp_chk u_dsl_ob_trk_cmp_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .match_sources({m_rsp_q, m_drop_q, m_local_q, m_rtmo_q, m_wtmo_q}),
+    .match_rvalid (cmp_rvalid_s2),
+    .match_rtag   (m_rtag_q),
+    .match_wvalid (cmp_wvalid_s2),
+    .match_wtag   (m_wtag_q),
+    .write_rvalid (cw_rvalid_q),
+    .write_rtag   (cw_rtag_q),
+    .write_wvalid (cw_wvalid_q),
+    .write_wtag   (cw_wtag_q),
+    .line_wr_valid(line_wr_valid),
+    .line_wr_tag  (line_wr_tag)
+);
+
+// ----------------------------------------------------------------------------
 // Tag states and queues
 // ----------------------------------------------------------------------------
 module dsl_ob_trk_tags_chk (

@@ -283,3 +283,95 @@ async def idle_latency(dut):
     cocotb.log.info("idle latency %d cycles", latency)
     bench.req_ready_prob = 1.0
     await bench.drain()
+
+
+# ----------------------------------------------------------------------------
+# Completion races
+# ----------------------------------------------------------------------------
+@watchdog(40000)
+async def completion_race(dut):
+    """Responses and drops meet timeouts of the same tag in the same or the
+    neighbouring cycles. A response in the cycle a timeout is requested
+    commits, a response one or two cycles after the timeout is stale, and a
+    drop right after the timeout does nothing, so every tag completes once
+    (the bound checker asserts it) and only real timeouts are counted."""
+    tick = 40
+    bench = Bench(dut, "race")
+    bench.start_prob = 1.0
+    bench.error_status_prob = 0.0
+    await bench.start(tmo_tick=tick)
+    rng = bench.rng
+    rtags = dut.u_rtags
+    wtags = dut.u_wtags
+
+    issued = 0
+    decided = set()
+    due = {}
+    commits = 0
+    late = 0
+    for _ in range(6000):
+        bench.lose_next = True
+        if issued < 120 and len(bench.pending_pieces) < 2 and bench.lines_needed(1):
+            write = rng.random() < 0.5
+            axi_id = rng.choice([1, 2, 3])
+            if rng.random() < 0.1:
+                transaction = bench.maker.atomic(axi_id, DSTS[issued % 4], 0x20, 3,
+                                                 line_source=bench.take_line)
+            else:
+                transaction = bench.maker.burst(write, axi_id, DSTS[issued % 4], 7, 1,
+                                                line_source=bench.take_line)
+            bench.add(transaction)
+            issued += 1
+        await bench.step()
+
+        # Timeout requests of this cycle, ahead of the edge
+        request = None
+        if int(rtags.tmo_valid.value):
+            request = (True, int(rtags.tmo_tag.value))
+        elif int(wtags.tmo_valid.value):
+            request = (False, int(wtags.tmo_tag.value))
+        # A queued drop or local completion would take the edge first
+        granted = not int(dut.u_cmp.drop_head_valid.value) and \
+            not int(dut.u_cmp.local_head_valid.value)
+        lost = None
+        if request is not None and granted:
+            for candidate in bench.lost:
+                if (candidate.read_tag, candidate.tag) == request and id(candidate) not in decided:
+                    lost = candidate
+                    break
+
+        sending = due.pop(bench.cycle, None)
+        if sending is not None:
+            bench.send_response(sending)
+            bench.stale_sent += 1
+            late += 1
+        elif lost is not None:
+            decided.add(id(lost))
+            mode = rng.choice(["commit", "late1", "late2", "drop"])
+            if mode == "commit":
+                data = rng.getrandbits(2048) if lost.piece.returns_data else 0
+                bench.send_response(lost, data=data)
+                lost.piece.outcome = 0
+                lost.piece.data = data
+                commits += 1
+            elif mode == "drop":
+                dut.pack_trk_drop.value = 1
+                dut.pack_trk_drop_write.value = int(not lost.read_tag)
+                dut.pack_trk_drop_tag.value = lost.tag
+            else:
+                offset = 1 if mode == "late1" else 2
+                if bench.cycle + offset not in due:
+                    due[bench.cycle + offset] = lost
+
+        if issued >= 120 and not bench.pending_pieces and bench.driving is None and \
+                len(decided) == len(bench.lost) and not due:
+            break
+
+    cocotb.log.info("%d timed-out requests, %d commits, %d late responses",
+                    len(bench.lost), commits, late)
+    assert len(bench.lost) == 120, f"only {len(bench.lost)} requests were sent"
+    assert commits > 10 and late > 10, f"{commits} commits and {late} late responses"
+    await bench.drain()
+    assert bench.timeout_seen == len(bench.lost) - commits, (
+        f"{bench.timeout_seen} timeouts for {len(bench.lost) - commits} timed-out tags"
+    )

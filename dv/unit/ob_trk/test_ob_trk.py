@@ -44,3 +44,15 @@ def test_ob_trk(testcase):
         test_dir=HERE,
         testcase=testcase,
     )
+
+
+# Timeout requests are watched inside the tag tables to place races exactly
+def test_ob_trk_completion_race():
+    build_and_test(
+        toplevel="dsl_ob_trk",
+        sources=SOURCES,
+        test_module="ob_trk_tests",
+        test_dir=HERE,
+        extra_args=["--public-flat-rw"],
+        testcase="completion_race",
+    )
