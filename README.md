@@ -113,8 +113,8 @@ found by review, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Flip-flops over the limit | The requirement is at most 85,000 outside SRAM macros. The stock flow's `synth` target, run by hand on each unit's `syn/units/<unit>.mk` (no project make target wraps this yet), adds up to about 126,000: ob_trk 32,800, ib_exe 32,200, tx_pack 14,900, rx_unpk 12,000, ob_axi 11,300, tx_rply 8,500, csr 8,400, rx_chk 4,400, mgt 1,500, lnk 190, crd 120. `make synth` of the whole design was started and stopped unfinished after an hour in ABC, so the target has not measured it. The largest stores are per-tag state in ob_trk, per-context tables and queues in ib_exe, and full-width two-entry register slices on the 1024-bit and 2048-bit paths. |
-| Timing at 480 MHz not closed | Synthesis and floorplan timing of each unit at the slow corner, before placement, leaves at least 700 ps of slack in every unit except ob_trk, whose one-cycle response match (tag lookup, generation and source compare, reorder SRAM write enable) has TRK_SLACK ps. Nothing was placed or routed, so these figures are optimistic, and the credit loop between dsl_crd and tx_pack is only timed unit by unit. |
+| Flip-flops over the limit | The requirement is at most 85,000 outside SRAM macros. The stock flow's `synth` target, run by hand on each unit's `syn/units/<unit>.mk` (no project make target wraps this yet), adds up to about 128,600: ob_trk 35,000, ib_exe 32,200, tx_pack 14,900, rx_unpk 12,000, ob_axi 11,300, tx_rply 8,500, csr 8,400, rx_chk 4,400, mgt 1,500, lnk 190, crd 120. `make synth` of the whole design was started and stopped unfinished after an hour in ABC, so the target has not measured it. The largest stores are per-tag state in ob_trk, per-context tables and queues in ib_exe, and full-width two-entry register slices on the 1024-bit and 2048-bit paths. |
+| Timing at 480 MHz not shown after placement | The same hand-run synthesis, followed by the flow's floorplan and a timing report at the slow corner before placement, leaves at least 700 ps of the 2,083 ps cycle in every unit (ob_trk 701 ps, tx_pack 733 ps, rx_unpk 760 ps, ib_exe 833 ps, the rest more). No unit was placed or routed, the whole design was not timed, and the credit loop between dsl_crd and tx_pack was timed only unit by unit, so closure at 480 MHz is not shown. |
 | Link-loss abort bound, tag quarantine and notifications not built | Specified in `doc/interface.rst` and not in this release. Until the abort is built, outstanding tags after a loss complete only by the tag timeout, so the requirement that every tag completes within the programmed abort bound is not met. |
 | Firewall software access can wait | The software access goes ahead of lookups only while fewer than 15 lookups wait; up to 43 cycles of wait were measured under a saturating read stream, where the architecture lets the next lookup wait one cycle. |
 | Stray B or R at the manager port is not counted | A B or R with no outstanding transaction is accepted and dropped, but no counter exists for it, while the specification says it is counted. |
