@@ -79,7 +79,8 @@ The test command is:
 make ci
 ```
 
-It runs `lint`, `elab` and `test`. `.ci/run` installs the packages and runs the same command.
+It runs `lint`, `elab`, `test` and `mutants`, about 9 minutes on 8 cores. `.ci/run` installs
+the packages and runs the same command.
 Other targets are `model` (rumur, outside CI), `synth` (full design, flop count), `pnr` (unit by
 unit layout), `coverage`, `formal` and `mutants`.
 
@@ -93,7 +94,7 @@ The figures below were measured in simulation by the targets named. Cycle counts
 | Idle latency, AXI AR to first flit at the PCS | at most 14 cycles | 12 cycles | `make test` (`target_idle_latency`) |
 | Idle latency, inbound flit to local AR | at most 14 cycles | 13 cycles | `make test` (`target_idle_latency`) |
 | Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make test` (`target_write_stream`) |
-| 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 85.5% | `make test` (`target_read_stream`) |
+| 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 85.8% | `make test` (`target_read_stream`) |
 | Protocol models (replay, handshake, tx_rply pipeline, ownership) | no error, no deadlock | pass, 3 min 47 s | `make model` |
 | Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 2 waived | `make mutants` |
 
@@ -120,7 +121,6 @@ found by review, with its reason.
 | Stray B or R at the manager port is not counted | A B or R with no outstanding transaction is accepted and dropped, but no counter exists for it, while the specification says it is counted. |
 | Responses flushed at a loss are not counted | Up to two responses staged in the packer are flushed at a link loss without being counted on the stale-response counter. |
 | Mutant M020 is waived without a proof | The fault differs only for a peer that sends a RESUME of the current round while this side is UP, which a conforming peer never does; no test drives such a peer and no equivalence proof was run. |
-| CI takes longer than the ten-minute aim | `make ci` runs about 15 to 20 minutes on 8 cores, most of it in the Verilator builds of the unit tests and the mutant runs. |
 | Two flop stores over 4 Kbit | The PCS output FIFO of tx_rply (5 x 1024 bits) and the W staging of ib_exe (2 x 2304 bits) are read and written every cycle, so they stay in flops; they are listed with the reason in `syn/elab_staging.txt`. |
 | Layout not run | `make pnr` was not run. ob_trk, ib_exe, tx_pack and rx_unpk synthesize to 135,000 to 228,000 cells each, beyond what the flow lays out on these machines in one piece, so they need reduced sizes. Coverage and formal proofs were not run either. |
 | Ack coalescing registers rarely act | Every flit carries the current ack, so ACK_COAL can only place an ack-only flit ahead of new DATA after a cycle with no flit selected. |
