@@ -61,7 +61,7 @@ every table over 4 Kbit.
 
 | Folder   | Contents |
 |----------|----------|
-| `rtl/`   | RTL, include files, common primitives, file lists `dsl_top.f` and `dsl_top_syn.f` |
+| `rtl/`   | RTL, include files, common primitives, file list `dsl_top.f` (simulation, and synthesis with `SYNTHESIS` defined) |
 | `dv/`    | Unit tests, top-level two-instance bench, Python models, bound checkers, mutants |
 | `doc/`   | Interface specification, register map, design review, protocol models, test plan |
 | `model/` | rumur models of the replay protocol, the handshake, the tx_rply pipeline and ownership |
@@ -82,7 +82,8 @@ make ci
 It runs `lint`, `elab`, `test` and `mutants`, about 9 minutes on 8 cores. `.ci/run` installs
 the packages and runs the same command.
 Other targets are `model` (rumur, outside CI), `synth` (full design, flop count), `pnr` (unit by
-unit layout), `coverage`, `formal` and `mutants`.
+unit layout), `coverage` and `formal`. `synth`, `pnr`, `coverage` and `formal` have not been run
+to completion in this release, and `formal` has no proofs yet.
 
 ## Results
 
@@ -99,9 +100,8 @@ The figures below were measured in simulation by the targets named. Cycle counts
 | Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 The unit tests of every unit, the pure-Python model tests and the top-level tests in `dv/top`
-run under `make test`. Top-level tests that fail are listed in `dv/top/status.py` and below;
-pytest reports them as expected failures, and one that starts to pass fails the run until it
-is taken off the list.
+run under `make test`. A top-level test that fails is listed in `dv/top/status.py`, which pytest
+runs as a strict expected failure; the list is empty in this release.
 
 The bench drives the AXI5 subordinate ports with an AXI5 driver and network-on-chip memory of
 its own, because the cocotbext-axi release served (0.1.28) has no AWATOP signal. cocotbext-apb
