@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/dsl_rst_sync.v
 rtl/common/dsl_ram_1p.v
+rtl/common/dsl_rf_1r1w.v
 rtl/common/dsl_fifo.v
 rtl/common/dsl_reg_slice.v
 rtl/common/dsl_crc32.v

@@ -41,7 +41,10 @@ DSL_MACROS = fakeram7_256x256 \
              fakeram7_64x256  \
              fakeram7_128x64  \
              fakeram7_256x32  \
-             fakeram_256x64
+             fakeram_256x64   \
+             fakeregfile_128x64 \
+             fakeregfile_64x64  \
+             fakeregfile_32x46
 
 export ADDITIONAL_LEFS  = $(foreach m,$(DSL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(DSL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
