@@ -66,6 +66,9 @@ module dsl_csr (
     exe_evt_nowin,
     exe_evt_dstmis,
     exe_evt_stale,
+    exe_evt_stray,
+    pack_evt_rsp_flush,
+    trk_evt_abort,
     mgt_evt_bad,
     axi_evt_decerr,
     axi_evt_slverr
@@ -179,6 +182,12 @@ module dsl_csr (
   input wire exe_evt_nowin;
   input wire exe_evt_dstmis;
   input wire exe_evt_stale;
+  // Counted once the register map has their fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire exe_evt_stray;
+  input wire [1:0] pack_evt_rsp_flush;
+  input wire trk_evt_abort;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire mgt_evt_bad;
   input wire axi_evt_decerr;
   input wire axi_evt_slverr;

@@ -84,7 +84,8 @@ module dsl_ib_exe (
     output wire exe_evt_denied,
     output wire exe_evt_nowin,
     output wire exe_evt_dstmis,
-    output wire exe_evt_stale
+    output wire exe_evt_stale,
+    output wire exe_evt_stray
 );
 
   // Shared tables, most entries unused here
@@ -773,5 +774,8 @@ module dsl_ib_exe (
   assign exe_pack_rsp_data  = {LINE_W{out_has_line_q}} & (out_line_q ? line1_data : line0_data);
   assign exe_evt_stale      = evt_stale_q;
   assign exe_lnk_ready      = lnk_ready_q;
+
+  // Stray responses at the manager port are not counted yet
+  assign exe_evt_stray      = 1'b0;
 
 endmodule

@@ -73,7 +73,8 @@ module dsl_ob_trk (
     // Credits and events
     output wire trk_crd_free,
     output wire trk_evt_stale,
-    output wire trk_evt_timeout
+    output wire trk_evt_timeout,
+    output wire trk_evt_abort
 );
 
   // Shared definitions, most of them used elsewhere
@@ -600,5 +601,8 @@ module dsl_ob_trk (
       .b_id         (trk_axi_b_id),
       .b_resp       (trk_axi_b_resp)
   );
+
+  // Abort deadlines are not built yet
+  assign trk_evt_abort = 1'b0;
 
 endmodule

@@ -327,10 +327,13 @@ module dsl_top (
   wire                         unpk_evt_malformed;
   wire                         trk_evt_stale;
   wire                         trk_evt_timeout;
+  wire                         trk_evt_abort;
   wire                         exe_evt_denied;
   wire                         exe_evt_nowin;
   wire                         exe_evt_dstmis;
   wire                         exe_evt_stale;
+  wire                         exe_evt_stray;
+  wire [                  1:0] pack_evt_rsp_flush;
   wire                         mgt_evt_bad;
   wire                         axi_evt_decerr;
   wire                         axi_evt_slverr;
@@ -402,6 +405,9 @@ module dsl_top (
       .exe_evt_nowin     (exe_evt_nowin),
       .exe_evt_dstmis    (exe_evt_dstmis),
       .exe_evt_stale     (exe_evt_stale),
+      .exe_evt_stray     (exe_evt_stray),
+      .pack_evt_rsp_flush(pack_evt_rsp_flush),
+      .trk_evt_abort     (trk_evt_abort),
       .mgt_evt_bad       (mgt_evt_bad),
       .axi_evt_decerr    (axi_evt_decerr),
       .axi_evt_slverr    (axi_evt_slverr)
@@ -695,7 +701,8 @@ module dsl_top (
       .unpk_trk_data       (unpk_trk_data),
       .trk_crd_free        (trk_crd_free),
       .trk_evt_stale       (trk_evt_stale),
-      .trk_evt_timeout     (trk_evt_timeout)
+      .trk_evt_timeout     (trk_evt_timeout),
+      .trk_evt_abort       (trk_evt_abort)
   );
 
   // ==========================================================================
@@ -741,7 +748,8 @@ module dsl_top (
       .pack_rply_ready       (pack_rply_ready),
       .pack_rply_body        (pack_rply_body),
       .pack_rply_cvc         (pack_rply_cvc),
-      .pack_rply_ccnt        (pack_rply_ccnt)
+      .pack_rply_ccnt        (pack_rply_ccnt),
+      .pack_evt_rsp_flush    (pack_evt_rsp_flush)
   );
 
   // ==========================================================================
@@ -841,7 +849,8 @@ module dsl_top (
       .exe_evt_denied    (exe_evt_denied),
       .exe_evt_nowin     (exe_evt_nowin),
       .exe_evt_dstmis    (exe_evt_dstmis),
-      .exe_evt_stale     (exe_evt_stale)
+      .exe_evt_stale     (exe_evt_stale),
+      .exe_evt_stray     (exe_evt_stray)
   );
 
   // ==========================================================================

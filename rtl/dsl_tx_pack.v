@@ -42,7 +42,10 @@ module dsl_tx_pack (
     input  wire          pack_rply_ready,
     output wire [ 959:0] pack_rply_body,
     output wire [   1:0] pack_rply_cvc,
-    output wire [   7:0] pack_rply_ccnt
+    output wire [   7:0] pack_rply_ccnt,
+
+    // Responses flushed at a link loss
+    output wire [1:0] pack_evt_rsp_flush
 );
 
   // Shared tables, most entries unused here
@@ -310,5 +313,8 @@ module dsl_tx_pack (
   assign pack_trk_drop_tag = drop_tag_q;
   assign pack_lnk_ready      = !drain_q && req_empty && rsp_empty && mgt_empty && !cont_active &&
       !sent_valid;
+
+  // Flushed responses are not counted yet
+  assign pack_evt_rsp_flush = 2'd0;
 
 endmodule
