@@ -52,9 +52,9 @@ class Channel:
     """One direction of the wire. Keeps order, at most one flit per cycle.
 
     Knobs (rates are per flit): corrupt_rate, drop_rate, uncorr_rate,
-    delay_max (extra random latency), and one-shot lists of predicates
+    delay_max (extra random latency), one-shot lists of predicates
     (corrupt_when, drop_when, uncorr_when) that act on the first flit they
-    match.
+    match, and drop_filter, a predicate that drops every flit it matches.
     """
 
     def __init__(self, name="ch", latency=8, rng=None):
@@ -70,6 +70,7 @@ class Channel:
         self.corrupt_when = []
         self.drop_when = []
         self.uncorr_when = []
+        self.drop_filter: Optional[Callable] = None
         self.faults = 0
         self.fault_log = []
         self.on_fault: Optional[Callable] = None
@@ -80,6 +81,7 @@ class Channel:
         self.corrupt_rate = self.drop_rate = self.uncorr_rate = 0.0
         self.delay_max = 0
         self.corrupt_when, self.drop_when, self.uncorr_when = [], [], []
+        self.drop_filter = None
 
     def _take(self, rules, flit):
         for i, rule in enumerate(rules):
@@ -91,7 +93,8 @@ class Channel:
     def push(self, cycle, flit):
         self.sent += 1
         uncorr = False
-        if self._take(self.drop_when, flit) or self.rng.random() < self.drop_rate:
+        dropped = self.drop_filter is not None and self.drop_filter(flit)
+        if dropped or self._take(self.drop_when, flit) or self.rng.random() < self.drop_rate:
             self._fault(cycle, "drop", flit)
             self.lost_before_next = True
             return

@@ -136,6 +136,73 @@ class PythonPeer:
 
 
 # ----------------------------------------------------------------------------
+# Fabric manager
+# ----------------------------------------------------------------------------
+class Manager(PythonPeer):
+    """A fabric manager on its own switch port.
+
+    It sends path-addressed management requests and sinks every response and
+    notification. ack_after decides when a notification is acknowledged: 0 at
+    its first copy, k at its (k + 1)-th copy (after the k-th resend), None
+    never. Every copy from then on is acknowledged too.
+    """
+
+    def __init__(self, node_id, manager_id, ack_after=0):
+        super().__init__(node_id, latency=1)
+        self.manager_id = manager_id
+        self.ack_after = ack_after
+        self.ack_notifications = False
+        self.copies = defaultdict(int)  # tid -> copies received
+        self.acks = []  # (cycle, tid)
+        self.next_tid = 1
+
+    def receive(self, msg, cycle):
+        super().receive(msg, cycle)
+        if not isinstance(msg, F.Mgt) or msg.opcode != D.OPC_MGT_NTF:
+            return
+        self.copies[msg.tid] += 1
+        if self.ack_after is None or self.copies[msg.tid] <= self.ack_after:
+            return
+        self.acks.append((cycle, msg.tid))
+        self.outbox.append(
+            F.Mgt(
+                opcode=D.OPC_MGT_NTF_ACK,
+                dst=msg.src,
+                src=self.node_id,
+                path=msg.path,
+                tid=msg.tid,
+                manager=msg.manager,
+                route=list(msg.route),
+            )
+        )
+
+    def request(self, op, paddr, value, route):
+        """Queue one path-addressed MGT_REQ and return its tid."""
+        tid = self.next_tid
+        self.next_tid = self.next_tid % 0xFFFF + 1
+        self.mgt_responses.pop(tid, None)
+        self.outbox.append(
+            F.Mgt(
+                opcode=D.OPC_MGT_REQ,
+                dst=0,
+                src=self.node_id,
+                path=1,
+                op=op,
+                tid=tid,
+                manager=self.manager_id,
+                paddr=paddr,
+                route=list(route),
+                value=value,
+            )
+        )
+        return tid
+
+    def notices(self, since=0):
+        """Notifications received from cycle since on, as (cycle, tid, value)."""
+        return [(cycle, msg.tid, msg.value) for cycle, msg in self.notifications if cycle >= since]
+
+
+# ----------------------------------------------------------------------------
 # Switch
 # ----------------------------------------------------------------------------
 class Switch:

@@ -17,6 +17,7 @@ TESTS = [
     "bringup_peers",
     "bringup_direct",
     "rw_directed",
+    "rw_directed_bursts",
     "atomics_all",
     "errors_local",
     "errors_target",
@@ -33,9 +34,16 @@ TESTS = [
     "target_idle_latency",
 ]
 
+MGMT_TESTS = [
+    "interrupts",
+    "firewall_under_reads",
+    "resume_missed_echo",
+    "notifications",
+]
 
-def _params():
-    for name in TESTS:
+
+def _params(names=TESTS):
+    for name in names:
         marks = []
         if name in EXPECTED_FAIL:
             marks.append(pytest.mark.xfail(reason=EXPECTED_FAIL[name], strict=True))
@@ -44,6 +52,15 @@ def _params():
 
 @pytest.mark.parametrize("testcase", list(_params()))
 def test_top(testcase):
+    _run("top_tests", testcase)
+
+
+@pytest.mark.parametrize("testcase", list(_params(MGMT_TESTS)))
+def test_mgmt(testcase):
+    _run("mgmt_tests", testcase)
+
+
+def _run(module, testcase):
     try:
         sources, includes, defines = read_filelist(FILELIST)
         build_and_test(
@@ -51,7 +68,7 @@ def test_top(testcase):
             sources=[str(s) for s in sources] + [BENCH],
             defines=defines,
             extra_args=[f"-I{d}" for d in includes] + ["-Wno-fatal"],
-            test_module="top_tests",
+            test_module=module,
             test_dir=HERE,
             testcase=testcase,
         )

@@ -4,9 +4,11 @@
 """Cycle-stepped AXI5 agents for the top-level bench.
 
 The installed cocotbext-axi (0.1.28) has no AWATOP signal and derives write
-strobes from the address, so the bench drives every AXI5 request, atomics
-included, with its own driver, and models the network-on-chip memory with its
-own agent, which also performs atomics and returns programmed SLVERR.
+strobes from the address, so the bench drives atomics, WRAP and FIXED bursts
+and sparse strobes with its own driver, and models the network-on-chip memory
+with its own agent, which also performs atomics and returns programmed SLVERR.
+In passive mode both agents only watch their port, which cocotbext-axi's
+AxiMaster or AxiRam drives, and keep every check.
 
 Each agent has pre(cycle), called after a rising edge to drive inputs for the
 cycle, and post(cycle), called in the read-only phase to sample outputs. A
@@ -111,14 +113,41 @@ class AxiDriver:
         self.first_ar_cycle = None
         self.ar_accept_cycles = []
         self.in_reset = False
+        self.master = None
+
+    def attach_master(self, master):
+        """Hand the port to a cocotbext-axi AxiMaster and only watch it."""
+        self.master = master
+        self.sig.set("awatop", 0)
 
     # ------------------------------------------------------------------
     def submit(self, txn: Txn):
+        if self.master is not None:
+            self._forward(txn)
         if txn.burst.write:
             self.aw_queue.append(txn)
         else:
             self.ar_queue.append(txn)
         return txn
+
+    def _forward(self, txn: Txn):
+        """Pass an INCR burst with contiguous strobes to the AxiMaster,
+        which builds the same beats from the address and the byte string."""
+        b = txn.burst
+        if b.burst != D.AXI_BURST_INCR or b.atop:
+            raise ValueError(f"{txn.label}: cocotbext-axi carries INCR bursts without AWATOP only")
+        extra = dict(lock=b.lock, cache=b.cache, prot=b.prot, qos=b.qos)
+        if not b.write:
+            nbytes = (b.len + 1 << b.size) - (b.addr % (1 << b.size))
+            self.master.init_read(b.addr, nbytes, arid=b.id, size=b.size, **extra)
+            return
+        data = bytearray()
+        for i, beat_addr in enumerate(b.beat_addrs()):
+            lanes = [a % BUS_BYTES for a in b.beat_bytes(i, beat_addr)]
+            if b.strb[i] != sum(1 << lane for lane in lanes):
+                raise ValueError(f"{txn.label}: cocotbext-axi derives strobes from the address")
+            data += bytes(b.data[i][lane] for lane in lanes)
+        self.master.init_write(b.addr, bytes(data), awid=b.id, size=b.size, **extra)
 
     def idle(self) -> bool:
         return (
@@ -155,6 +184,8 @@ class AxiDriver:
     # ------------------------------------------------------------------
     def pre(self, cycle):
         s = self.sig
+        if self.master is not None:
+            return
         if self.in_reset:
             for name in ("awvalid", "wvalid", "arvalid", "bready", "rready"):
                 s.set(name, 0)
@@ -220,6 +251,8 @@ class AxiDriver:
                 if s.get(name):
                     self._error(cycle, f"{name} high while the instance is in reset")
             return
+        if self.master is not None:
+            self._watch(cycle)
         if self.aw_current is not None and s.get("awready"):
             txn = self.aw_current
             txn.accepted = cycle
@@ -243,6 +276,29 @@ class AxiDriver:
             self._on_b(cycle, s.get("bid"), s.get("bresp"))
         if self.rready and s.get("rvalid"):
             self._on_r(cycle, s.get("rid"), s.get("rresp"), s.get("rlast"))
+
+    def _watch(self, cycle):
+        """Passive mode: take the submitted burst that the AxiMaster presents
+        in a handshake, and sample its ready signals."""
+        s = self.sig
+        self.bready = s.get("bready")
+        self.rready = s.get("rready")
+        for kind, queue in (("aw", self.aw_queue), ("ar", self.ar_queue)):
+            if not (s.get(f"{kind}valid") and s.get(f"{kind}ready")):
+                continue
+            seen = (s.get(f"{kind}id"), s.get(f"{kind}addr"), s.get(f"{kind}len"), s.get(f"{kind}size"))
+            match = next((t for t in queue if (t.burst.id, t.burst.addr, t.burst.len, t.burst.size) == seen), None)
+            if match is None:
+                self._error(cycle, f"{kind.upper()} id {seen[0]:#x} addr {seen[1]:#x} len {seen[2]} "
+                                   f"size {seen[3]} matches no submitted burst")
+                continue
+            queue.remove(match)
+            if kind == "aw":
+                self.aw_current = match
+                self.w_queue.clear()
+            else:
+                self.ar_current = match
+        self.w_current = None
 
     # ------------------------------------------------------------------
     def _status_ok(self, txn, got, want):
@@ -365,6 +421,12 @@ class NocMemory:
         self.awready = self.wready = self.arready = 0
         self.in_reset = False
         self.backdoor = deque()  # (cycle, addr, bytes)
+        self.ram = None
+
+    def attach_ram(self, ram):
+        """Hand the port to a cocotbext-axi AxiRam and only watch it. Writes
+        are mirrored into memory, so the checks of the port stay."""
+        self.ram = ram
 
     def _error(self, cycle, text):
         self.errors.append(f"{self.name} cycle {cycle}: {text}")
@@ -393,9 +455,10 @@ class NocMemory:
         while self.backdoor and self.backdoor[0][0] <= cycle:
             _, addr, data = self.backdoor.popleft()
             self.memory.write(addr, data)
-        if self.in_reset:
-            for name in ("awready", "wready", "arready", "bvalid", "rvalid"):
-                s.set(name, 0)
+        if self.in_reset or self.ram is not None:
+            if self.ram is None:
+                for name in ("awready", "wready", "arready", "bvalid", "rvalid"):
+                    s.set(name, 0)
             return
         self.awready = int(self.rng.random() < self.ready_chance and not self.hold_aw)
         self.wready = int(self.rng.random() < self.ready_chance and not self.hold_w)
@@ -427,6 +490,9 @@ class NocMemory:
                 if s.get(name):
                     self._error(cycle, f"m_axi {name} high while the instance is in reset")
             return
+        if self.ram is not None:
+            self._watch(cycle)
+            return
         if self.awready and s.get("awvalid"):
             self._on_aw(cycle)
         if self.wready and s.get("wvalid"):
@@ -445,6 +511,21 @@ class NocMemory:
                 if not self.r_current[3]:
                     self.outstanding_ids[self.r_current[1]] -= 1
                 self.r_current = None
+
+    def _watch(self, cycle):
+        s = self.sig
+        if s.get("awvalid") and s.get("awready"):
+            self._on_aw(cycle)
+        if s.get("wvalid") and s.get("wready"):
+            self._on_w(cycle)
+        if s.get("arvalid") and s.get("arready"):
+            self._on_ar(cycle)
+        if s.get("bvalid") and s.get("bready"):
+            bid = s.get("bid")
+            self.outstanding_ids[bid] -= 1
+            self.atomic_ids.discard(bid)
+        if s.get("rvalid") and s.get("rready") and s.get("rlast"):
+            self.outstanding_ids[s.get("rid")] -= 1
 
     # ------------------------------------------------------------------
     def _common_checks(self, cycle, kind, burst_type, lock):
@@ -540,7 +621,8 @@ class NocMemory:
             self.write_log.append((cycle, lanes[0][1], strobes))
         if beat == burst.len:
             self.aw_pending.popleft()
-            self.b_queue.append((cycle + self.latency, burst.id, burst.status, False))
+            if self.ram is None:
+                self.b_queue.append((cycle + self.latency, burst.id, burst.status, False))
 
     def _on_ar(self, cycle):
         s = self.sig
@@ -559,4 +641,5 @@ class NocMemory:
                 for lane, addr in lanes:
                     raw[lane] = self.memory.read(addr, 1)[0]
             beats.append((int.from_bytes(raw, "little"), status))
-        self.r_queue.append((cycle + self.latency, burst.id, beats, False))
+        if self.ram is None:
+            self.r_queue.append((cycle + self.latency, burst.id, beats, False))

@@ -3,6 +3,7 @@
 # ============================================================================
 from __future__ import annotations
 
+import logging
 import random
 import sys
 from pathlib import Path
@@ -16,6 +17,7 @@ if str(DV_DIR) not in sys.path:
     sys.path.insert(0, str(DV_DIR))
 
 from cocotbext.apb import ApbBus, ApbMaster  # noqa: E402
+from cocotbext.axi import AxiBus, AxiMaster, AxiRam  # noqa: E402
 
 from model import defs as D  # noqa: E402
 from model import flit as F  # noqa: E402
@@ -54,6 +56,17 @@ PCS_SIGNALS = "pcs_tx_valid pcs_tx_ready pcs_tx_flit pcs_rx_valid pcs_rx_flit pc
 
 class BenchError(AssertionError):
     pass
+
+
+class RamView:
+    """The bytes of an AxiRam at the addresses its port monitor saw written."""
+
+    def __init__(self, ram, mirror):
+        self.ram = ram
+        self.data = mirror.data
+
+    def read(self, addr, nbytes):
+        return bytes(self.ram.read(addr, nbytes))
 
 
 def other(side):
@@ -234,7 +247,7 @@ class Env:
     further ports. mode "direct": the two instances joined flit for flit."""
 
     def __init__(self, dut, mode="switch", seed=None, wire_latency=8, peer_latency=64,
-                 link_config=None, max_cycles=200000):
+                 link_config=None, max_cycles=200000, axi="bench"):
         self.dut = dut
         self.mode = mode
         seed = seed if seed is not None else cocotb.RANDOM_SEED
@@ -243,6 +256,9 @@ class Env:
         self.cycle = 0
         self.max_cycles = max_cycles
         self.sides = {name: Side(self, name) for name in ("a", "b")}
+        if axi == "cocotbext":
+            for name, side in self.sides.items():
+                self._attach_cocotbext(name, side)
         self.system = System()
         for name in ("a", "b"):
             node = self.system.add_controller(name)
@@ -280,6 +296,18 @@ class Env:
         self.mgt_seen = []
         self.clock_task = None
         self.loop_task = None
+
+    def _attach_cocotbext(self, name, side):
+        """cocotbext-axi drives s_axi and models the memory at m_axi, and the
+        bench's agents watch both ports."""
+        master = AxiMaster(AxiBus.from_prefix(self.dut, f"{name}_s_axi"), self.dut.clk, side.rst,
+                           reset_active_level=False)
+        ram = AxiRam(AxiBus.from_prefix(self.dut, f"{name}_m_axi"), self.dut.clk, side.rst,
+                     reset_active_level=False)
+        for agent in (master.write_if, master.read_if, ram.write_if, ram.read_if):
+            agent.log.setLevel(logging.WARNING)
+        side.axi.attach_master(master)
+        side.mem.attach_ram(ram)
 
     # ------------------------------------------------------------------
     # Clock, reset, cycle loop
@@ -630,6 +658,8 @@ class Env:
             bench = self.sides[name].mem.memory
             ref = self.system.nodes[name].memory
             self._compare(name, bench, ref)
+            if self.sides[name].mem.ram is not None:
+                self._compare(f"{name} AxiRam", RamView(self.sides[name].mem.ram, bench), ref)
         for node_id, peer in self.peers.items():
             ref = self.system.nodes[f"peer{node_id:#x}"].memory
             self._compare(f"peer {node_id:#x}", peer.memory, ref)

@@ -141,16 +141,43 @@ def rw_cases():
     return cases
 
 
+def incr_case(case):
+    return case[3] == D.AXI_BURST_INCR and case[4] >= 1.0
+
+
 @top_test()
 async def rw_directed(dut):
+    """INCR bursts of every size and alignment through cocotbext-axi's
+    AxiMaster, into its AxiRam at the other instance."""
+    env = Env(dut, axi="cocotbext")
+    await env.start()
+    await env.bring_up()
+    for side in env.sides.values():
+        side.tx_ready_chance = 0.8
+        pause = random.Random(env.rng.random())
+        side.axi.master.read_if.r_channel.set_pause_generator(iter(lambda: pause.random() < 0.2, None))
+    await rw_run(env, [case for case in rw_cases() if incr_case(case)])
+    await env.quiesce()
+    await env.finish()
+
+
+@top_test()
+async def rw_directed_bursts(dut):
+    """WRAP and FIXED bursts and sparse strobes, which cocotbext-axi cannot
+    express, through the bench's own AXI5 driver."""
     env = Env(dut)
     await env.start()
     await env.bring_up()
     for side in env.sides.values():
         side.tx_ready_chance = 0.8
         side.axi.rready_chance = 0.8
+    await rw_run(env, [case for case in rw_cases() if not incr_case(case)])
+    await env.quiesce()
+    await env.finish()
+
+
+async def rw_run(env, cases):
     targets = [0, peer_window(PEER_NODES[0])]
-    cases = rw_cases()
     for window in targets:
         for chunk in range(0, len(cases), 16):
             writes, reads = [], []
@@ -174,8 +201,6 @@ async def rw_directed(dut):
                              label=f"R{index} size {size} len {length} burst {burst}")
                 )
             await env.wait_done(reads)
-    await env.quiesce()
-    await env.finish()
 
 
 @top_test()
@@ -745,7 +770,7 @@ def report(dut, text):
 async def target_write_stream(dut):
     """Streaming 256-byte writes: payload at least 85% of flit bandwidth, at
     the write round trip of 512 cycles."""
-    env = Env(dut, wire_latency=118)
+    env = Env(dut, wire_latency=118, axi="cocotbext")
     await env.start()
     await env.bring_up()
     # The stream must outlast the measured window: at the full link rate about
@@ -777,7 +802,7 @@ async def target_read_stream(dut):
     """256-byte reads from a peer at a 1.2 us round trip: at least 80% of
     link payload bandwidth."""
     wire = 40
-    env = Env(dut, wire_latency=wire, peer_latency=576 - 2 * wire - 10)
+    env = Env(dut, wire_latency=wire, peer_latency=576 - 2 * wire - 10, axi="cocotbext")
     await env.start()
     await env.bring_up(names=("a",))
     window = peer_window(PEER_NODES[0])
