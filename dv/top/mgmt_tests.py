@@ -285,14 +285,15 @@ async def interrupts(dut):
 # Firewall software access under a read stream
 # ----------------------------------------------------------------------------
 class ReadStream:
-    """A peer keeps `depth` small reads to node a outstanding and checks
+    """A peer keeps `depth` reads of nbytes to node a outstanding and checks
     every response's data. Results are (sent cycle, response cycle, status)."""
 
-    def __init__(self, env, peer, base, depth=100):
+    def __init__(self, env, peer, base, depth=100, nbytes=8):
         self.env = env
         self.peer = peer
         self.base = base
         self.depth = depth
+        self.nbytes = nbytes
         self.sent = {}  # tag -> (cycle, addr)
         self.results = []
         self.running = True
@@ -305,13 +306,13 @@ class ReadStream:
         for tag in [t for t in self.sent if t in peer.responses]:
             rsp_cycle, rsp = peer.responses.pop(tag)
             sent, addr = self.sent.pop(tag)
-            if rsp.status == OKAY and rsp.range_bytes(addr, 8) != memory.read(addr, 8):
+            if rsp.status == OKAY and rsp.range_bytes(addr, self.nbytes) != memory.read(addr, self.nbytes):
                 env.errors.append(f"peer {peer.node_id:#x} read of {addr:#x} returned wrong data")
             self.results.append((sent, rsp_cycle, rsp.status))
         while self.running and len(self.sent) < self.depth:
-            addr = self.base + 8 * (self.count % 4096)
+            addr = self.base + self.nbytes * (self.count % 1024)
             self.count += 1
-            msg = F.Request(D.OPC_RD, NODE["a"], 0, 0, 0, addr, 8, size=3)
+            msg = F.Request(D.OPC_RD, NODE["a"], 0, 0, 0, addr, self.nbytes, size=min(self.nbytes.bit_length() - 1, 7))
             tag = env.peer_request(peer, msg)
             self.sent[tag] = (cycle, addr)
 
@@ -354,9 +355,10 @@ async def timed_firewall(env, probe, row, bits=None):
 
 @top_test()
 async def firewall_under_reads(dut):
-    """Software reads and writes firewall rows while two peers stream small
-    reads into node a. Each access is timed against an idle access, and the
-    row of one streaming peer is toggled to check which lookups see it."""
+    """Software reads and writes firewall rows while two peers stream reads
+    into node a, one of 256 bytes that saturates the response path and one of
+    8 bytes. Each access is timed against an idle access, and the row of the
+    second peer is toggled to check which lookups see it."""
     env = Env(dut, peer_latency=20)
     probe = IrqProbe(env)
     await env.start()
@@ -372,8 +374,11 @@ async def firewall_under_reads(dut):
         idle.append((await timed_firewall(env, probe, row))[2])
     idle_worst = max(idle)
 
-    streams = [ReadStream(env, steady, INBOUND_BASE), ReadStream(env, toggled, INBOUND_BASE + 0x8000)]
+    streams = [ReadStream(env, steady, INBOUND_BASE, nbytes=256),
+               ReadStream(env, toggled, INBOUND_BASE + 0x40000)]
     await env.cycles(400)
+    monitor, port = env.sides["a"].monitor, env.ends["a"]
+    flits_before, requests_before, stream_start = len(monitor.data_flit_cycles), port.stats["msgs_tx"], env.cycle
     loaded = []
     changes = [(0, 0, 0b11)]  # (began, done, row bits) of the toggled peer's row
     for k in range(6):
@@ -386,8 +391,15 @@ async def firewall_under_reads(dut):
         loaded.append(taken)
         changes.append((begin, done, bits))
         await env.cycles(300)
+    cycles = env.cycle - stream_start
+    flit_share = (len(monitor.data_flit_cycles) - flits_before) / cycles
+    request_rate = (port.stats["msgs_tx"] - requests_before) / cycles
     for stream in streams:
         await stream.drain()
+    report(dut, f"during the accesses a sent DATA flits in {100 * flit_share:.1f}% of cycles and received "
+                f"{request_rate:.2f} requests per cycle")
+    if flit_share < 0.8:
+        env.errors.append(f"the read stream is not saturating: DATA flits from a in {100 * flit_share:.1f}% of cycles")
 
     report(dut, f"firewall access: idle {min(idle)} to {idle_worst} cycles, under the read stream "
                 f"{min(loaded)} to {max(loaded)} cycles over {len(loaded)} accesses")
@@ -395,7 +407,8 @@ async def firewall_under_reads(dut):
         env.errors.append(f"a firewall access took {max(loaded)} cycles under the read stream, "
                           f"at most {idle_worst + 1} allowed (idle {idle_worst} and one lookup)")
     received = [len(s.results) for s in streams]
-    if min(received) < 500:
+    report(dut, f"reads completed during the accesses: {received[0]} of 256 bytes, {received[1]} of 8 bytes")
+    if min(received) < 300:
         env.errors.append(f"the read streams completed only {received} reads")
 
     # The steady peer's row never changed

@@ -303,7 +303,7 @@ class Env:
         master = AxiMaster(AxiBus.from_prefix(self.dut, f"{name}_s_axi"), self.dut.clk, side.rst,
                            reset_active_level=False)
         ram = AxiRam(AxiBus.from_prefix(self.dut, f"{name}_m_axi"), self.dut.clk, side.rst,
-                     reset_active_level=False)
+                     reset_active_level=False, size=2**D.ADDR_W)
         for agent in (master.write_if, master.read_if, ram.write_if, ram.read_if):
             agent.log.setLevel(logging.WARNING)
         side.axi.attach_master(master)
