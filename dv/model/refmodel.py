@@ -567,3 +567,184 @@ class System:
     # ------------------------------------------------------------------
     def management(self, name: str, op: int, paddr: int, value: int, manager: int):
         return self.nodes[name].csr.mgt(op, paddr, value, manager)
+
+
+# ----------------------------------------------------------------------------
+# Tag timeout, link-loss abort and quarantine
+# ----------------------------------------------------------------------------
+ABORT_EPOCHS = 2
+ABORT_SETTLE = 16  # cycles from a deadline to the port, owed beats excluded
+QUARANTINE_SLACK = 16
+SWEEP_CYCLES = 256
+GEN_MOD = 1 << D.GEN_W
+
+
+def timeout_window(start: int, tick: int, higher: int = 0):
+    """First and last cycle in which a tag whose request message started in
+    cycle `start` can time out. higher counts completions of higher priority
+    taken meanwhile."""
+    return start + 2 * tick + 2, start + 3 * tick + SWEEP_CYCLES + higher
+
+
+def quarantine_window(completion: int, quarantine: int):
+    """First cycle in which a tag completed by timeout or abort may be
+    allocated again, and the cycle by which it is back on its free list."""
+    return completion + quarantine, completion + 2 * quarantine + QUARANTINE_SLACK
+
+
+def abort_completion_bound(loss: int, abort_bound: int, owed: int) -> int:
+    """Latest cycle of the last aborted R beat (owed = R beats owed at the
+    loss) or B (owed = write tags held plus B owed at the loss)."""
+    return loss + abort_bound + ABORT_SETTLE + owed
+
+
+def piece_statuses_to_outcome(burst: Burst, outcome: Outcome, statuses) -> Outcome:
+    """The outcome of a burst whose pieces completed with `statuses` (one per
+    piece of split_pieces). R data is kept for OKAY pieces only."""
+    pieces = split_pieces(burst)
+    if len(statuses) != len(pieces):
+        raise ValueError(f"{len(statuses)} statuses for {len(pieces)} pieces")
+    out = Outcome(write=outcome.write, id=outcome.id, has_r=outcome.has_r, note="abort")
+    if burst.write:
+        out.bresp = worst(*statuses)
+        if outcome.has_r:
+            out.rresp = [statuses[0]]
+            out.rdata = [outcome.rdata[0] if statuses[0] == OKAY else {}]
+            out.atomic_rresp = statuses[0]
+        return out
+    for piece, status in zip(pieces, statuses):
+        for i, _ in piece.beats:
+            out.rresp.append(status)
+            out.rdata.append(outcome.rdata[i] if status == OKAY else {})
+    return out
+
+
+@dataclass
+class TagState:
+    key: object
+    sent: bool = False
+    deadline: Optional[int] = None
+    end: Optional[str] = None  # "response", "dropped" or "aborted"
+    status: int = OKAY
+    cycle: Optional[int] = None
+
+
+class AbortModel:
+    """Outcome of outstanding tags across link losses.
+
+    A tag is identified by a key chosen by the caller (one per piece). Events
+    must be given in cycle order: issue, sent (the request message has left
+    whole), response commits and losses. Deadlines live in two abort epochs.
+    """
+
+    def __init__(self, abort_bound: int):
+        self.abort_bound = abort_bound
+        self.epochs = [None] * ABORT_EPOCHS  # deadline of each running epoch
+        self.tags = {}
+        self.losses = []  # (cycle, deadline given, dropped keys)
+
+    def issue(self, key):
+        if key in self.tags and self.tags[key].end is None:
+            raise ValueError(f"tag {key!r} issued twice")
+        self.tags[key] = TagState(key)
+
+    def sent(self, key):
+        self.tags[key].sent = True
+
+    def outstanding(self):
+        return [t for t in self.tags.values() if t.end is None]
+
+    def advance(self, cycle: int):
+        """Abort every tag whose deadline lies before `cycle`. A response
+        that commits in the deadline cycle itself wins."""
+        for index, deadline in enumerate(self.epochs):
+            if deadline is not None and deadline < cycle:
+                for tag in self.outstanding():
+                    if tag.deadline == deadline:
+                        tag.end, tag.status, tag.cycle = "aborted", SLVERR, deadline
+                self.epochs[index] = None
+
+    def loss(self, cycle: int):
+        """A loss in `cycle`. Returns (dropped keys, deadline given or None)."""
+        self.advance(cycle)
+        dropped = []
+        waiting = []
+        for tag in self.outstanding():
+            if not tag.sent:
+                tag.end, tag.status, tag.cycle = "dropped", SLVERR, cycle
+                dropped.append(tag.key)
+            elif tag.deadline is None:
+                waiting.append(tag)
+        deadline = None
+        if waiting:
+            idle = [i for i, d in enumerate(self.epochs) if d is None]
+            if idle:
+                deadline = cycle + self.abort_bound
+                self.epochs[idle[0]] = deadline
+            else:
+                deadline = max(self.epochs)
+            for tag in waiting:
+                tag.deadline = deadline
+        self.losses.append((cycle, deadline, dropped))
+        return dropped, deadline
+
+    def commit(self, key, cycle: int, status: int = OKAY) -> bool:
+        """A response for `key` commits in `cycle`. False means it is stale."""
+        self.advance(cycle)
+        tag = self.tags.get(key)
+        if tag is None or tag.end is not None:
+            return False
+        tag.end, tag.status, tag.cycle = "response", status, cycle
+        return True
+
+    def commit_window(self, key, first: int, last: int) -> str:
+        """How a response that commits somewhere in [first, last] ends:
+        "commit", "stale" or "either". Nothing is changed."""
+        tag = self.tags.get(key)
+        if tag is None or tag.end is not None:
+            return "stale"
+        if tag.deadline is None or last <= tag.deadline:
+            return "commit"
+        if first > tag.deadline:
+            return "stale"
+        return "either"
+
+    def status(self, key) -> Optional[int]:
+        tag = self.tags[key]
+        return tag.status if tag.end is not None else None
+
+
+class QuarantineModel:
+    """Reuse rules of tag indexes as seen in request messages: every
+    completion bumps the generation, and a tag completed by timeout or abort
+    is not allocated again for QUARANTINE cycles."""
+
+    def __init__(self, quarantine: int):
+        self.quarantine = quarantine
+        self.last = {}  # (kind, index) -> (gen, cycle seen)
+        self.held = {}  # (kind, index) -> earliest completion of its timeout or abort
+
+    def completed_by_timer(self, kind: str, index: int, earliest: int):
+        """The tag's last use ended by timeout or abort, no earlier than
+        `earliest`."""
+        self.held[(kind, index)] = earliest
+
+    def use(self, kind: str, index: int, gen: int, cycle: int, strict_gen: bool = True):
+        """A request message carrying the tag was seen in `cycle`. Returns
+        the list of rule breaks."""
+        problems = []
+        key = (kind, index)
+        if key in self.last and strict_gen:
+            previous = self.last[key][0]
+            if gen != (previous + 1) % GEN_MOD:
+                problems.append(f"{kind} tag {index}: gen {gen} after gen {previous}")
+        if key in self.held:
+            first, _ = quarantine_window(self.held[key], self.quarantine)
+            if cycle < first:
+                problems.append(
+                    f"{kind} tag {index} reused in cycle {cycle}, before {first} "
+                    f"(completion no earlier than {self.held[key]} plus QUARANTINE)"
+                )
+            del self.held[key]
+        self.last[key] = (gen, cycle)
+        return problems
