@@ -33,17 +33,28 @@ TESTS = [
     "target_idle_latency",
 ]
 
+ABORT_TESTS = [
+    "abort_same_id_three_peers",
+    "abort_random_reattach",
+    "abort_two_losses",
+    "timeout_stale_quarantine",
+    "rready_stall_writes",
+    "bready_stall_reads",
+    "reset_mid_abort",
+]
+
 
 def _params():
-    for name in TESTS:
-        marks = []
-        if name in EXPECTED_FAIL:
-            marks.append(pytest.mark.xfail(reason=EXPECTED_FAIL[name], strict=True))
-        yield pytest.param(name, marks=marks, id=name)
+    for module, names in (("top_tests", TESTS), ("abort_tests", ABORT_TESTS)):
+        for name in names:
+            marks = []
+            if name in EXPECTED_FAIL:
+                marks.append(pytest.mark.xfail(reason=EXPECTED_FAIL[name], strict=True))
+            yield pytest.param(module, name, marks=marks, id=name)
 
 
-@pytest.mark.parametrize("testcase", list(_params()))
-def test_top(testcase):
+@pytest.mark.parametrize("module,testcase", list(_params()))
+def test_top(module, testcase):
     try:
         sources, includes, defines = read_filelist(FILELIST)
         build_and_test(
@@ -51,7 +62,7 @@ def test_top(testcase):
             sources=[str(s) for s in sources] + [BENCH],
             defines=defines,
             extra_args=[f"-I{d}" for d in includes] + ["-Wno-fatal"],
-            test_module="top_tests",
+            test_module=module,
             test_dir=HERE,
             testcase=testcase,
         )
