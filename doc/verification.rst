@@ -67,6 +67,8 @@ Read data per beat and byte lane       Pieces, AXI5 subordinate
 Worst status of a write's pieces       Tags, ordering and responses
 Atomics (Store, Load, Swap, Compare)   Atomics, with the AXI5 arithmetic and endianness
 Management operations and statuses     Management, register map management port
+Abort deadlines in two abort epochs    Link-loss abort, abort completion
+Timeout window and quarantine reuse    Tag timeout, tag timeout precision, quarantine
 =====================================  ======================================================
 
 The model applies the effect of a request when the request is predicted. Tests therefore keep
@@ -226,14 +228,19 @@ test_model_ref.py          Piece split, read and write prediction, window miss, 
                            firewall denials and the row-less source, local errors, atomics,
                            management claims, peers and path routing, uncertain bytes after
                            an abandoned write
+test_model_abort.py        Deadlines of one, two and three losses (no extension, the join of
+                           the later epoch), commits before, at and after a deadline, unsent
+                           tags dropped at the loss, the timeout and quarantine windows, the
+                           abort completion bound, piece statuses of a burst, generation and
+                           quarantine rules of tag reuse
 =========================  ==================================================================
 
 ===========================
 Top-level tests
 ===========================
 
-The top-level tests are in dv/top/top_tests.py, with one pytest entry each in
-dv/top/test_top.py. They are listed in the following table.
+The top-level tests are in dv/top/top_tests.py and dv/top/abort_tests.py, with one pytest entry
+each in dv/top/test_top.py. They are listed in the following table.
 
 ========================  =====================================================================
 Test                      What it checks
@@ -292,7 +299,40 @@ target_read_stream        256-byte reads from a peer at a 576-cycle round trip, 
                           of the 120-byte body bandwidth
 target_idle_latency       AR handshake to the first DATA flit on pcs_tx, and the last flit of
                           a request on pcs_rx to m_axi_arvalid, each at most 14 cycles
+abort_same_id_peers       Reads of one ID spread over three Python peers that hold their
+                          responses, some released before a cut that ends in a loss by
+                          RETRAIN_TMO. Each piece's status, data and per-ID order against the
+                          abort model, no aborted SLVERR before its deadline, the abort
+                          completion bound, and late responses after the re-attach counted
+                          on CNT_TRK_STALE
+abort_random_reattach     Random reads and writes to three peers and to b, a loss while they
+                          are in flight, a re-attach well inside ABORT_BOUND, responses before
+                          the deadline OKAY, later ones SLVERR and counted as stale
+abort_two_losses          Three losses by LINK_CTRL.EN with re-attach in between, the first
+                          deadline not extended, the third loss joining the second epoch
+timeout_stale_quarantine  All 256 read tags time out on a live link inside the timeout
+                          window, the late responses are counted as stale, the next read waits
+                          between QUARANTINE and 2 x QUARANTINE + 16 for a tag, and 600 later
+                          reads reuse no tag inside QUARANTINE, each with the next generation
+rready_stall_writes       RREADY low for 20,000 cycles with 300 reads outstanding while 1,000
+                          writes must complete
+bready_stall_reads        BREADY low for 20,000 cycles with 300 writes outstanding while 1,000
+                          reads must complete
+reset_mid_abort           Reset of a while its tags wait for an abort deadline, an AXI read and
+                          write presented in the first cycle after the reset and accepted one
+                          cycle later, no response of the old abort, and the old responses
+                          counted as stale after the re-attach
 ========================  =====================================================================
+
+The abort tests decide the outcome of every piece after the run. The abort model is given each
+piece's tag allocation (its AXI acceptance), its request at the switch, its response as
+delivered to pcs_rx and the losses, and it is run twice, once with each loss at its earliest
+cycle and each commit at its latest, once the other way round. A piece whose outcome differs
+between the two runs fails the test, so the stimulus must keep every response well away from
+the deadlines. A response is taken to commit between 1 and 48 cycles after its last flit reaches
+pcs_rx. A loss by a cut lies between the fall of pcs_locked plus RETRAIN_TMO and the first
+LINK_STATUS read that shows the link out of RETRAIN, and a loss by LINK_CTRL.EN between the
+register write and the first cycle with pcs_enable low.
 
 The cases of the second review are covered by the rows in the following table.
 
@@ -413,9 +453,7 @@ run.
 The following are not yet tested at the top level:
 
 * notifications (the notification sender is not part of this release),
-* the abort completion bound of a flapping link and the growth term for pieces waiting for
-  tags,
-* the quarantine interval and late responses into a quarantined tag,
+* the growth term of the abort completion bound for pieces waiting for tags,
 * window, firewall and identifier reprogramming under traffic at the stated cycle distances,
 * the replay run limit at the RTL (it is covered in the model tests),
 * a RESUME of the other round received in UP at the RTL, because the PCS model drops the lock
@@ -470,4 +508,14 @@ End of the RESUME repeats in UP                 A RESUME ends them only when it 
 A second lock loss within one RETRAIN           The round is kept, and a RESUME held earlier in
                                                 it stays held
 PCS ready while unlocked                        Low, so a presented flit waits for the relock
+Response committing after its deadline but      Either outcome is allowed, and the tests keep
+before the abort of its tag is taken            every response out of that window
+Deadline of tags that join the later epoch at   The abort completion bound is checked against
+a third loss                                    the joined deadline, which is tighter than the
+                                                bound of their own first loss
+Timeout at the port                             The SLVERR of a timed-out tag appears within
+                                                16 cycles plus the R beats queued ahead of it
+                                                after the latest timeout cycle
+First cycle after reset                         rst_n is sampled high at edge 1, the first
+                                                cycle after reset begins at edge 3
 ==============================================  ===============================================

@@ -509,7 +509,7 @@ async def wait_accepted(env, txns, limit=20000):
 # 1 The link is lost while same-ID reads are pending to three peers
 # ----------------------------------------------------------------------------
 @abort_test()
-async def abort_same_id_three_peers(dut):
+async def abort_same_id_peers(dut):
     """Same-ID reads spread over three peers that hold their responses. Some
     responses arrive before a cut that ends in a loss. Reads whose response
     arrived return their data, the rest SLVERR, in issue order for the ID,

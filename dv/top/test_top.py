@@ -34,7 +34,7 @@ TESTS = [
 ]
 
 ABORT_TESTS = [
-    "abort_same_id_three_peers",
+    "abort_same_id_peers",
     "abort_random_reattach",
     "abort_two_losses",
     "timeout_stale_quarantine",
