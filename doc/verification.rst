@@ -516,6 +516,7 @@ a third loss                                    the joined deadline, which is ti
 Timeout at the port                             The SLVERR of a timed-out tag appears within
                                                 16 cycles plus the R beats queued ahead of it
                                                 after the latest timeout cycle
-First cycle after reset                         rst_n is sampled high at edge 1, the first
-                                                cycle after reset begins at edge 3
+First cycle after reset                         The edge that samples rst_n high counts as the
+                                                first, so the first cycle after reset begins
+                                                at the next edge
 ==============================================  ===============================================

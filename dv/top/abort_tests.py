@@ -89,10 +89,11 @@ def make_holding(peer):
     original = peer.tick
 
     def tick(cycle):
+        released = len(peer.outbox)
         original(cycle)
         if peer.holding:
-            while peer.outbox:
-                peer.held.append(peer.outbox.popleft())
+            due = [peer.outbox.pop() for _ in range(len(peer.outbox) - released)]
+            peer.held.extend(reversed(due))
 
     peer.tick = tick
 
@@ -178,7 +179,7 @@ class Observer:
             queue = axi.reads.get(rid)
             txn = queue[0] if queue else None
             on_r(cycle, rid, rresp, rlast)
-            if txn is not None:
+            if txn is not None and hasattr(txn, "r_cycles"):
                 txn.r_cycles.append(cycle)
 
         def wrapped_b(cycle, bid, bresp):
@@ -458,22 +459,23 @@ class Observer:
             bound_b = abort_completion_bound(loss.last, abort_bound, owed_b)
             latest = None
             for txn in self.txns:
-                if txn in assigned or txn.accepted is None or txn.accepted >= loss.last:
+                if id(txn) in assigned or txn.accepted is None or txn.accepted >= loss.last:
                     continue
                 if txn.done_cycle is not None and txn.done_cycle < loss.first:
                     continue
-                assigned.add(txn)
+                assigned.add(id(txn))
                 if all(decided[p][0] == OKAY for p in txn.pieces):
                     continue
                 ends = []
                 if txn.outcome.has_r:
-                    ends.append((txn.r_cycles[-1] if txn.r_cycles else None, bound_r, "R"))
+                    errors = [c for c, r in zip(txn.r_cycles, txn.r_resp) if r != OKAY]
+                    ends.append((errors[-1] if errors else None, bound_r, "R"))
                 if txn.burst.write:
                     ends.append((txn.b_cycle, bound_b, "B"))
                 for cycle, bound, channel in ends:
                     if cycle is None or cycle > bound:
                         self.env.errors.append(
-                            f"{txn.label}: last {channel} in cycle {cycle}, bound {bound} "
+                            f"{txn.label}: last {channel} error in cycle {cycle}, bound {bound} "
                             f"(loss in {loss.first}..{loss.last}, ABORT_BOUND {abort_bound})"
                         )
                     elif latest is None or cycle - bound > latest:
@@ -486,6 +488,27 @@ class Observer:
 
 async def stale_count(env, name):
     return await env.reg_read(name, D.counter_reg(D.CNT_TRK_STALE), check=False)
+
+
+async def settle(env, txns, limit):
+    """Wait for the responses of txns without failing at once, so that the
+    checks that follow can say which bursts are late."""
+    for _ in range(limit):
+        if all(t.done for t in txns):
+            return True
+        await env.cycles(1)
+    missing = [t.label for t in txns if not t.done]
+    env.errors.append(f"{len(missing)} bursts incomplete after {limit} cycles, first {missing[:4]}")
+    return False
+
+
+async def wait_answers(env, peers, limit=2000):
+    """Wait until every peer has executed the requests it received."""
+    for _ in range(limit):
+        if not any(peer.pending for peer in peers):
+            return
+        await env.cycles(1)
+    raise BenchError("peers did not answer their requests")
 
 
 async def wait_requests(env, observer, pieces, limit=20000):
@@ -540,16 +563,17 @@ async def abort_same_id_peers(dut):
             txns.append(obs.read(remote_of(PEER_WINDOW[peers[1 + k % 2].node_id], 0x800 + 0x1000 * k), 0,
                                  axi_id=6, label=f"R6.{k}"))
     await wait_requests(env, obs, obs.pieces)
+    await wait_answers(env, peers)
     # Later reads of both holding peers get their responses before the cut
     late = {p.tag for p in obs.pieces if p.txn.label in ("R5.7", "R5.10", "R5.11") and p.tag is not None}
-    release(peers[1], lambda msg: msg.tag in late)
-    release(peers[2], lambda msg: msg.tag in late)
+    early = release(peers[1], lambda msg: msg.tag in late) + release(peers[2], lambda msg: msg.tag in late)
     await env.cycles(400)
     held = sum(len(p.held) for p in peers)
-    report(dut, f"{held} responses held at the cut, {len(obs.responses)} delivered")
+    report(dut, f"{early} responses released before the cut, {held} held, {len(obs.responses)} delivered "
+                f"(late tags {sorted(late)})")
 
     loss = await obs.cut_loss(retrain_tmo + abort_bound + 800, retrain_tmo)
-    await env.wait_done(txns, limit=abort_bound + 2000)
+    await settle(env, txns, abort_bound + 2000)
     await env.cycles(200)
 
     # The link returns after the deadline; the held responses are stale now
@@ -633,7 +657,7 @@ async def abort_random_reattach(dut):
     await env.cycles(loss.last + abort_bound + 400 - env.cycle)
     released = release(late)
     late.holding = False
-    await env.wait_done(batch, limit=20000)
+    await settle(env, batch, 20000)
     await env.cycles(600)
     stale_seen = await stale_count(env, "a") - base
     decided, stale = obs.check(abort_bound)
@@ -688,7 +712,7 @@ async def abort_two_losses(dut):
     first, second, third_loss = obs.losses
     if third_loss.last >= first.first + abort_bound - 200:
         env.errors.append("the third loss came too late to find both epochs running")
-    await env.wait_done([t for txns in phases for t in txns], limit=3 * abort_bound)
+    await settle(env, [t for txns in phases for t in txns], 3 * abort_bound)
     await env.cycles(100)
     decided, stale = obs.check(abort_bound)
 
@@ -880,8 +904,8 @@ async def reset_mid_abort(dut):
     side.monitor.reset()
     await env.wait_done([read, write], limit=2000)
     # rst_n is sampled high at the edge that starts release_cycle + 1, and the
-    # first cycle after reset begins two edges later
-    first_cycle = release_cycle + 3
+    # first cycle after reset begins at the next edge
+    first_cycle = release_cycle + 2
     report(dut, f"rst_n released in cycle {release_cycle}, AR accepted in {read.accepted}, "
                 f"AW in {write.accepted}, first cycle after reset {first_cycle}, "
                 f"BRESP {write.b_resp} RRESP {read.r_resp}")
