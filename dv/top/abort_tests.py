@@ -545,7 +545,7 @@ async def abort_same_id_peers(dut):
     await env.start()
     timing = {D.REG_TMO_TICK: TIMEOUT_NEVER, D.REG_ABORT_BOUND: abort_bound, D.REG_RETRAIN_TMO: retrain_tmo}
     await env.bring_up(names=("a",), timing=timing)
-    obs = Observer(env)
+    observer = Observer(env)
     base = await stale_count(env, "a")
     peers = [env.peers[PEER_NODES[0]], env.peers[PEER_NODES[1]], third]
     for peer in peers:
@@ -558,21 +558,21 @@ async def abort_same_id_peers(dut):
         peer = peers[k % 3]
         window = PEER_WINDOW[peer.node_id]
         length = (0, 1, 3)[k % 3 if k < 9 else 0]
-        txns.append(obs.read(remote_of(window, 0x1000 * k + 0x80 * (k % 2)), length, axi_id=5, label=f"R5.{k}"))
+        txns.append(observer.read(remote_of(window, 0x1000 * k + 0x80 * (k % 2)), length, axi_id=5, label=f"R5.{k}"))
         if k % 4 == 1:
-            txns.append(obs.read(remote_of(PEER_WINDOW[peers[1 + k % 2].node_id], 0x800 + 0x1000 * k), 0,
+            txns.append(observer.read(remote_of(PEER_WINDOW[peers[1 + k % 2].node_id], 0x800 + 0x1000 * k), 0,
                                  axi_id=6, label=f"R6.{k}"))
-    await wait_requests(env, obs, obs.pieces)
+    await wait_requests(env, observer, observer.pieces)
     await wait_answers(env, peers)
     # Later reads of both holding peers get their responses before the cut
-    late = {p.tag for p in obs.pieces if p.txn.label in ("R5.7", "R5.10", "R5.11") and p.tag is not None}
+    late = {p.tag for p in observer.pieces if p.txn.label in ("R5.7", "R5.10", "R5.11") and p.tag is not None}
     early = release(peers[1], lambda msg: msg.tag in late) + release(peers[2], lambda msg: msg.tag in late)
     await env.cycles(400)
     held = sum(len(p.held) for p in peers)
-    report(dut, f"{early} responses released before the cut, {held} held, {len(obs.responses)} delivered "
+    report(dut, f"{early} responses released before the cut, {held} held, {len(observer.responses)} delivered "
                 f"(late tags {sorted(late)})")
 
-    loss = await obs.cut_loss(retrain_tmo + abort_bound + 800, retrain_tmo)
+    loss = await observer.cut_loss(retrain_tmo + abort_bound + 800, retrain_tmo)
     await settle(env, txns, abort_bound + 2000)
     await env.cycles(200)
 
@@ -584,13 +584,13 @@ async def abort_same_id_peers(dut):
         peer.holding = False
     await env.cycles(600)
     stale_seen = await stale_count(env, "a") - base
-    decided, stale = obs.check(abort_bound)
+    decided, stale = observer.check(abort_bound)
     aborted = [p for p, d in decided.items() if d[0] == SLVERR]
     report(dut, f"loss in cycles {loss.first}..{loss.last}, {len(aborted)} pieces aborted, "
-                f"last SLVERR margin to the bound {obs.bound_margins}")
+                f"last SLVERR margin to the bound {observer.bound_margins}")
     if not aborted or all(d[0] == SLVERR for d in decided.values()):
         env.errors.append("the stimulus did not give both completed and aborted reads")
-    if stale_seen != released or stale_seen != obs.stale_expected(stale):
+    if stale_seen != released or stale_seen != observer.stale_expected(stale):
         env.errors.append(f"CNT_TRK_STALE rose by {stale_seen}, {released} responses came after the deadline")
     await env.wait_done([env.read("a", remote_of(1, 0x40000), 1, axi_id=5, label="after re-attach")])
     await env.quiesce()
@@ -612,7 +612,7 @@ async def abort_random_reattach(dut):
     await env.start()
     timing = {D.REG_TMO_TICK: TIMEOUT_NEVER, D.REG_ABORT_BOUND: abort_bound, D.REG_RETRAIN_TMO: retrain_tmo}
     await env.bring_up(timing=timing)
-    obs = Observer(env)
+    observer = Observer(env)
     base = await stale_count(env, "a")
     fast, slow, late = env.peers[PEER_NODES[0]], env.peers[PEER_NODES[1]], third
     for peer in (fast, slow, late):
@@ -630,10 +630,10 @@ async def abort_random_reattach(dut):
             axi_id = rng.randrange(6)
             if rng.random() < 0.5:
                 size = rng.choice((3, 5, 7))
-                out.append(obs.write(remote_of(window, offset), base + k, rng.randrange(4), size,
+                out.append(observer.write(remote_of(window, offset), base + k, rng.randrange(4), size,
                                      axi_id=axi_id, label=f"W{base >> 16}.{k}"))
             else:
-                out.append(obs.read(remote_of(window, offset), rng.randrange(4), axi_id=axi_id,
+                out.append(observer.read(remote_of(window, offset), rng.randrange(4), axi_id=axi_id,
                                     label=f"R{base >> 16}.{k}"))
         return out
 
@@ -644,8 +644,8 @@ async def abort_random_reattach(dut):
     await wait_accepted(env, batch)
     await env.cycles(20)
     cut = retrain_tmo + 200
-    loss = await obs.cut_loss(cut, retrain_tmo)
-    await obs.reattach()
+    loss = await observer.cut_loss(cut, retrain_tmo)
+    await observer.reattach()
     attach = env.cycle
     if attach > loss.first + abort_bound - 1000:
         env.errors.append(f"re-attach in cycle {attach} is too close to the deadline")
@@ -660,16 +660,17 @@ async def abort_random_reattach(dut):
     await settle(env, batch, 20000)
     await env.cycles(600)
     stale_seen = await stale_count(env, "a") - base
-    decided, stale = obs.check(abort_bound)
+    decided, stale = observer.check(abort_bound)
     counts = {}
     for status, end, _ in decided.values():
         counts[end] = counts.get(end, 0) + 1
     report(dut, f"loss {loss.first}..{loss.last}, re-attach {attach}, piece ends {counts}, "
-                f"{released} late responses, bound margin {obs.bound_margins}")
+                f"{released} late responses, bound margin {observer.bound_margins}")
     if not counts.get("aborted") or not counts.get("response"):
         env.errors.append(f"the stimulus did not give both committed and aborted pieces ({counts})")
-    if stale_seen != obs.stale_expected(stale):
-        env.errors.append(f"CNT_TRK_STALE rose by {stale_seen}, {obs.stale_expected(stale)} stale responses expected")
+    if stale_seen != observer.stale_expected(stale):
+        expected = observer.stale_expected(stale)
+        env.errors.append(f"CNT_TRK_STALE rose by {stale_seen}, {expected} stale responses expected")
     await env.quiesce()
     await env.finish()
 
@@ -687,7 +688,7 @@ async def abort_two_losses(dut):
     third = add_third_peer(env, 40)
     await env.start()
     await env.bring_up(names=("a",), timing={D.REG_TMO_TICK: TIMEOUT_NEVER, D.REG_ABORT_BOUND: abort_bound})
-    obs = Observer(env)
+    observer = Observer(env)
     base = await stale_count(env, "a")
     holders = (env.peers[PEER_NODES[1]], third)
     for peer in holders:
@@ -699,22 +700,23 @@ async def abort_two_losses(dut):
         txns = []
         for k in range(6):
             window = PEER_WINDOW[holders[k % 2].node_id]
-            txns.append(obs.read(remote_of(window, 0x10000 * phase + 0x1000 * k), k % 3, axi_id=1 + (k % 3 == 0) * phase,
-                                 label=f"P{phase}.{k}"))
-        await wait_requests(env, obs, [p for t in txns for p in t.pieces])
-        check = obs.read(remote_of(1, 0x80000 + 0x1000 * phase), 0, axi_id=9, label=f"fast {phase}")
+            axi_id = 1 + phase if k % 3 == 0 else 1
+            txns.append(observer.read(remote_of(window, 0x10000 * phase + 0x1000 * k), k % 3, axi_id=axi_id,
+                                      label=f"P{phase}.{k}"))
+        await wait_requests(env, observer, [p for t in txns for p in t.pieces])
+        check = observer.read(remote_of(1, 0x80000 + 0x1000 * phase), 0, axi_id=9, label=f"fast {phase}")
         await env.wait_done([check])
         phases.append(txns)
-        await obs.disable_loss()
+        await observer.disable_loss()
         await env.cycles(50)
-        await obs.reattach()
-    report(dut, "losses at " + ", ".join(f"{l.first}..{l.last}" for l in obs.losses))
-    first, second, third_loss = obs.losses
+        await observer.reattach()
+    report(dut, "losses at " + ", ".join(f"{l.first}..{l.last}" for l in observer.losses))
+    first, second, third_loss = observer.losses
     if third_loss.last >= first.first + abort_bound - 200:
         env.errors.append("the third loss came too late to find both epochs running")
     await settle(env, [t for txns in phases for t in txns], 3 * abort_bound)
     await env.cycles(100)
-    decided, stale = obs.check(abort_bound)
+    decided, stale = observer.check(abort_bound)
 
     # Deadlines per phase: the first keeps its own, the third joins the second
     expected = [(first, first), (second, second), (second, second)]
@@ -722,7 +724,7 @@ async def abort_two_losses(dut):
         lo, hi = early.first + abort_bound, late.last + abort_bound
         for txn in txns:
             cycles = txn.r_cycles
-            if not cycles or cycles[0] < lo or cycles[-1] > hi + 16 + obs.owed(late)[0]:
+            if not cycles or cycles[0] < lo or cycles[-1] > hi + 16 + observer.owed(late)[0]:
                 env.errors.append(f"{txn.label}: R in cycles {cycles[:1]}..{cycles[-1:]}, deadline {lo}..{hi}")
     released = sum(release(peer) for peer in holders)
     for peer in holders:
@@ -749,14 +751,14 @@ async def timeout_stale_quarantine(dut):
     await env.start()
     await env.bring_up(names=("a",), timing={D.REG_TMO_TICK: tick, D.REG_QUARANTINE: quarantine,
                                              D.REG_ABORT_BOUND: 50000})
-    obs = Observer(env)
+    observer = Observer(env)
     base = await stale_count(env, "a")
     holder, fast = env.peers[PEER_NODES[0]], env.peers[PEER_NODES[1]]
     make_holding(holder)
     holder.holding = True
     rules = QuarantineModel(quarantine)
 
-    stuck = [obs.read(remote_of(1, 0x100 * k), 0, 6, axi_id=k % 8, label=f"stuck {k}") for k in range(D.NUM_RTAGS)]
+    stuck = [observer.read(remote_of(1, 0x100 * k), 0, 6, axi_id=k % 8, label=f"stuck {k}") for k in range(D.NUM_RTAGS)]
     waiting_addr = 0x100
     waiting = env.read("a", remote_of(2, waiting_addr), 0, 6, axi_id=20, label="waits for a tag")
     await env.wait_done(stuck, limit=20000)
@@ -791,7 +793,7 @@ async def timeout_stale_quarantine(dut):
     earliest_completion = min(timeout_window(p.txn.accepted, tick)[0] for p in pieces)
     first_free, _ = quarantine_window(earliest_completion, quarantine)
     _, last_free = quarantine_window(first_slverr, quarantine)
-    sent = [c for c, msg in obs.requests if msg.dst == fast.node_id and msg.addr == LOCAL[2][2] + waiting_addr]
+    sent = [c for c, msg in observer.requests if msg.dst == fast.node_id and msg.addr == LOCAL[2][2] + waiting_addr]
     sent = sent[0] if sent else None
     report(dut, f"timeouts seen {first_slverr}..{last_slverr}, waiting read sent in {sent}, "
                 f"quarantine window {first_free}..{last_free}, stale {stale_seen} of {released}")
@@ -802,7 +804,7 @@ async def timeout_stale_quarantine(dut):
     more = [env.read("a", remote_of(2, 0x20000 + 0x100 * k), 0, 6, axi_id=k % 8, label=f"reuse {k}")
             for k in range(600)]
     await env.wait_done(more, limit=40000)
-    for cycle, msg in sorted(obs.requests, key=lambda item: item[0]):
+    for cycle, msg in sorted(observer.requests, key=lambda item: item[0]):
         if msg.read_tag and msg.dst == fast.node_id:
             env.errors.extend(rules.use("R", msg.tag, msg.gen, cycle))
     await env.quiesce()
@@ -875,14 +877,15 @@ async def reset_mid_abort(dut):
     await env.start()
     timing = {D.REG_TMO_TICK: TIMEOUT_NEVER, D.REG_ABORT_BOUND: abort_bound}
     await env.bring_up(names=("a",), timing=timing)
-    obs = Observer(env)
+    observer = Observer(env)
     holder = env.peers[PEER_NODES[1]]
     make_holding(holder)
     holder.holding = True
-    txns = [obs.read(remote_of(2, 0x1000 * k), k % 2, axi_id=3, label=f"held {k}") for k in range(8)]
-    txns += [obs.write(remote_of(2, 0x1000 * k + 0x800), k, 0, axi_id=4, label=f"held write {k}") for k in range(4)]
-    await wait_requests(env, obs, obs.pieces)
-    loss = await obs.disable_loss()
+    txns = [observer.read(remote_of(2, 0x1000 * k), k % 2, axi_id=3, label=f"held {k}") for k in range(8)]
+    txns += [observer.write(remote_of(2, 0x1000 * k + 0x800), k, 0, axi_id=4, label=f"held write {k}")
+             for k in range(4)]
+    await wait_requests(env, observer, observer.pieces)
+    loss = await observer.disable_loss()
     await env.cycles(abort_bound // 2)
 
     # Reset, released at a falling edge so that cycle numbers are exact
