@@ -44,9 +44,9 @@ The block is shown in the following diagram.
 The controller runs on one clock (clk, 480 MHz, period 2.083 ns) with one active-low asynchronous
 reset (rst_n). Every port, the PCS flit interface, both AXI5 ports and the APB4 port, is
 synchronous to clk. There is no clock-domain crossing inside the block. The release of rst_n is
-synchronized inside the block and takes effect on the second rising edge of clk after rst_n is
-sampled high. In this document "the first cycle after reset" is the cycle that begins at that
-edge.
+synchronized inside the block. Let E0 be the first rising edge of clk at which rst_n is sampled
+high. The release takes effect at E2, the second rising edge after E0, and in this document "the
+first cycle after reset" is the cycle that begins at E2.
 
 All numbers in this document are clock cycles of clk unless a unit is given. Register fields are
 named as in the register map (for example TMO_TICK and ABORT_BOUND).
@@ -1345,7 +1345,9 @@ An access in the first cycle after reset is handled as follows.
 * APB: PREADY is low in that cycle, so an access phase that falls in it gets one wait state. The
   access then completes normally and sees the reset values.
 * AXI5 subordinate: AWREADY, WREADY and ARREADY are low in that cycle. A request presented in it
-  is accepted one cycle later and answered with SLVERR, because the link is not UP.
+  is accepted one cycle later and answered with DECERR, because every outbound window is
+  disabled at reset (section 5.3). Once software has enabled a window, a request that hits it
+  before the link is UP gets SLVERR.
 * AXI5 manager: nothing is issued until the link has been UP and a peer has sent a request.
 * PCS: pcs_enable rises because LINK_CTRL.EN resets to 1, and no flit is sent before the end
   of the quiet period. A node therefore brings its link up without local software, and a
