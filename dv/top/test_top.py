@@ -34,6 +34,16 @@ TESTS = [
     "target_idle_latency",
 ]
 
+ABORT_TESTS = [
+    "abort_same_id_peers",
+    "abort_random_reattach",
+    "abort_two_losses",
+    "timeout_stale_quarantine",
+    "rready_stall_writes",
+    "bready_stall_reads",
+    "reset_mid_abort",
+]
+
 MGMT_TESTS = [
     "interrupts",
     "firewall_under_reads",
@@ -42,25 +52,18 @@ MGMT_TESTS = [
 ]
 
 
-def _params(names=TESTS):
-    for name in names:
-        marks = []
-        if name in EXPECTED_FAIL:
-            marks.append(pytest.mark.xfail(reason=EXPECTED_FAIL[name], strict=True))
-        yield pytest.param(name, marks=marks, id=name)
+def _params():
+    modules = (("top_tests", TESTS), ("abort_tests", ABORT_TESTS), ("mgmt_tests", MGMT_TESTS))
+    for module, names in modules:
+        for name in names:
+            marks = []
+            if name in EXPECTED_FAIL:
+                marks.append(pytest.mark.xfail(reason=EXPECTED_FAIL[name], strict=True))
+            yield pytest.param(module, name, marks=marks, id=name)
 
 
-@pytest.mark.parametrize("testcase", list(_params()))
-def test_top(testcase):
-    _run("top_tests", testcase)
-
-
-@pytest.mark.parametrize("testcase", list(_params(MGMT_TESTS)))
-def test_mgmt(testcase):
-    _run("mgmt_tests", testcase)
-
-
-def _run(module, testcase):
+@pytest.mark.parametrize("module,testcase", list(_params()))
+def test_top(module, testcase):
     try:
         sources, includes, defines = read_filelist(FILELIST)
         build_and_test(
