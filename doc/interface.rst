@@ -623,6 +623,8 @@ PARAM        WAIT_PCS     pcs_locked falls
 PARAM        UP           Handshake step 3 done (section 4.2), the firewall clear sweep and the
                           loss clean-up done. This is an attach event.
 UP           RETRAIN      The replay run limit is reached (section 4.8), or pcs_locked falls
+                          while the peer is known to be UP or a resume is in progress
+                          (section 4.9)
 RETRAIN      UP           Resume handshake done (section 4.9)
 UP, RETRAIN  WAIT_PCS     Loss (section 4.10). This is a detach event.
 any          DISABLED     LINK_CTRL.EN is cleared. From UP or RETRAIN this is a loss and a
@@ -797,27 +799,48 @@ pcs_retrain, or when pcs_locked falls in UP, because a retrain of the other end 
 local lock. Sequence numbers, replay contents and credit counters are kept. Flits in flight on
 the channel are lost.
 
-The round bit is 0 at every entry to PARAM, and every entry to RETRAIN toggles it, so the
-first retrain of a session is round 1. After pcs_locked rises again, each side
-sends a RESUME flit at once and then every PARAM_INTERVAL cycles. A RESUME flit carries the
-session's epochs and the sender's state in quantum 0, and its current ack, its round bit and an
-echo bit in quantum 1. The echo bit is set once the sender holds a RESUME of the same round from
-the peer. The resume handshake has three steps, built like the parameter handshake.
+The round bit is 0 at every entry to PARAM, and every entry to RETRAIN from UP toggles it, so
+the first retrain of a session is round 1. After pcs_locked rises again, each side sends a
+RESUME flit at once and then every PARAM_INTERVAL cycles. A RESUME flit carries the session's
+epochs and the sender's state in quantum 0, and its current ack, its round bit and an echo bit
+in quantum 1. The echo bit is set once the sender holds a RESUME of its round from the peer,
+and it is cleared when the sender goes UP. The resume handshake has three steps, built like the
+parameter handshake.
 
 1. Side A sends RESUME flits with state RETRAIN, its round and echo = 0.
 2. Side B, in RETRAIN of the same round, receives one with the session's epochs, applies its
-   ack and from then on sends RESUME flits with echo = 1.
+   ack and from then on sends RESUME flits with echo = 1. Its first one is sent at once.
 3. A side in RETRAIN that receives a RESUME of its own round with the session's epochs and
    either echo = 1 or state UP applies its ack, goes to UP and replays from its oldest
    unacknowledged flit in the same cycle.
 
-A side keeps sending RESUME flits in UP until it receives a RESUME of its round with state UP, or
-a CTRL flit with the session's epochs and state UP. A side in UP that receives a RESUME of the
-other round with state RETRAIN enters RETRAIN. Acks are applied from RESUME flits only when both
-epoch fields match the session. The receiver accepts DATA flits in RETRAIN as in UP.
+A side that went UP in step 3 has a resume in progress until it receives a RESUME of its round
+with state UP, or a CTRL flit with the session's epochs and state UP. During that time it keeps
+sending RESUME flits (state UP, echo = 0) at the interval, and answers a RESUME of its round
+with state RETRAIN at once. Acks are applied from RESUME flits only when both epoch fields
+match the session. The receiver accepts DATA flits in RETRAIN as in UP.
 
-If the link has not returned to UP RETRAIN_TMO cycles after entering RETRAIN, a loss is
-declared. pcs_locked falling again within RETRAIN restarts the wait for lock but not the timer.
+Two rules bring together sides that are in different rounds. The rounds of the two sides never
+differ by more than one retrain, so the single round bit tells them apart.
+
+* A side in UP that receives a RESUME of the other round with state RETRAIN and the session's
+  epochs enters RETRAIN with the sender's round and echo = 1, and answers at once.
+* A side in RETRAIN whose echo bit is set and that receives a RESUME of the other round with
+  state RETRAIN and the session's epochs takes the sender's round. Its peer went UP on the echo
+  and entered RETRAIN again before its UP-marked RESUME flits arrived, typically because
+  pcs_locked fell again. The side applies the ack, keeps echo = 1, answers with a RESUME flit at
+  once and restarts its RETRAIN_TMO timer. A side in RETRAIN whose echo bit is clear ignores a
+  RESUME of the other round.
+
+pcs_locked falling again in RETRAIN restarts the wait for lock. The round, the echo bit and the
+RETRAIN_TMO timer are kept. If the link has not returned to UP RETRAIN_TMO cycles after
+entering RETRAIN or taking a new round in it, a loss is declared.
+
+A side that went UP from PARAM and does not yet know that the peer is UP has sent and accepted
+no DATA flit in the session, so there is nothing to resume. pcs_locked falling then leaves it in
+UP. It sends nothing until the lock returns and then goes on with its PARAM flits at the
+interval. Entering RETRAIN here would strand a peer that is still in PARAM, because a side in
+PARAM ignores RESUME flits.
 
 Loss, attach and detach
 =======================
