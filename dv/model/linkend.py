@@ -310,9 +310,9 @@ class LinkEnd:
         self.param_due = True
         self._event(f"PARAM epoch {self.epoch}")
 
-    def _enter_retrain(self, why):
+    def _enter_retrain(self, why, round_bit=None):
         self.state = RETRAIN
-        self.round ^= 1
+        self.round = self.round ^ 1 if round_bit is None else round_bit
         self.resume_held = False
         self.resume_sending = False
         self.retrain_timer = 0
@@ -535,34 +535,48 @@ class LinkEnd:
 
         # Resume handshake
         self._apply_ack(ctrl.resume_ack, 0)
-        if self.state == UP and ctrl.round != self.round and ctrl.state == RETRAIN:
-            # The peer has started a retrain this end has not seen. Its RESUME
-            # is of the new round and is held, but it was received in UP, so it
-            # cannot also complete the handshake.
-            self._enter_retrain("peer RESUME")
-            self.resume_held = True
-            self.resume_sending = True
-            self.resume_due = True
-            self.resume_timer = 0
-            return
         if ctrl.round != self.round:
+            if ctrl.state != RETRAIN:
+                return
+            if self.state == UP:
+                # The peer has started a retrain this end has not seen. Its
+                # RESUME is held, but it was received in UP, so it cannot also
+                # complete the handshake.
+                self._enter_retrain("peer RESUME", ctrl.round)
+                self.resume_held = True
+                self._resume_answer()
+            elif self.resume_held:
+                # The peer went UP on this end's echo and entered RETRAIN
+                # again before its UP-marked RESUME flits arrived
+                self.round = ctrl.round
+                self.retrain_timer = 0
+                self._event("round taken from the peer")
+                self._resume_answer()
             return
         if self.state == RETRAIN and self.was_locked:
-            self.resume_held = True
+            if not self.resume_held:
+                self.resume_held = True
+                self._resume_answer()
             if ctrl.echo or ctrl.state == UP:
                 self._resume_up()
         elif self.state == UP and ctrl.state == UP:
             self.resume_sending = False
+        elif self.state == UP and self.resume_sending:
+            self._resume_answer()
+
+    def _resume_answer(self):
+        self.resume_sending = True
+        self.resume_due = True
+        self.resume_timer = 0
 
     def _resume_up(self):
         self.state = UP
         self.peer_known_up = True
+        self.resume_held = False
         self._event("resume")
         # One RESUME marked UP at once, then the usual repeats until the
         # peer shows that it is UP too
-        self.resume_sending = True
-        self.resume_due = True
-        self.resume_timer = 0
+        self._resume_answer()
         if self.outstanding():
             self.replay_ptr = self.oldest
             self.replay_resent = set()
@@ -679,7 +693,9 @@ class LinkEnd:
             self._enter_param()
         elif self.state == PARAM and not locked:
             self.state = WAIT_PCS
-        elif self.state == UP and not locked:
+        elif self.state == UP and not locked and self.peer_known_up:
+            # Before the peer is known UP no DATA flit has moved, so the side
+            # stays in UP and goes on with PARAM flits at the relock
             self._enter_retrain("lock lost")
         if self.state == RETRAIN:
             self.retrain_timer += 1

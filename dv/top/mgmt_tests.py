@@ -22,6 +22,7 @@ from top_env import (
 )
 from model import defs as D
 from model import flit as F
+from model.linkend import LinkConfig
 from model.refmodel import DECERR, OKAY, SLVERR
 from model.switch import Manager
 
@@ -695,5 +696,51 @@ async def notifications(dut):
             env.errors.append(f"{name} counted {value}, the managers saw {expected}")
     report(dut, f"notifications: {sent} sent, {resent} resent, {timed_out} timed out, "
                 f"{background.pairs} data write and read pairs alongside")
+    await env.quiesce()
+    await env.finish()
+
+
+@top_test()
+async def resume_missed_echo_switch(dut):
+    """a goes UP on the echo of its switch port, which loses every RESUME of a
+    that would complete its own handshake, and the lock drops again. The
+    switch port takes a's new round, and the link resumes without a loss."""
+    env = Env(dut, link_config=LinkConfig(param_interval=64, retrain_tmo=6000))
+    await env.start()
+    await env.bring_up(names=("a",), timing={**FAST_TIMING, D.REG_PARAM_INTERVAL: 64})
+    port = env.ends["a"]
+    _, from_a = env.channels("a")
+    txns = [env.write("a", local_of(1, 0x1000 * k), 500 + k, 1, 7, axi_id=1) for k in range(6)]
+    await env.cycles(30)
+
+    from_a.drop_filter = completes_resume
+    env.wires["a"].pcs.cut(env.cycle, 300)
+    await env.cycles(320)
+    for _ in range(400):
+        state = (await env.reg_read("a", D.REG_LINK_STATUS, check=False)) & 7
+        if state == D.LST_UP:
+            break
+        await env.cycles(8)
+    else:
+        raise BenchError("a did not resume on the echo of its switch port")
+    if port.state != D.LST_RETRAIN or not port.resume_held:
+        raise BenchError(f"switch port in {D.LST_NAMES[port.state]} although a's completing RESUME flits were lost")
+
+    env.wires["a"].pcs.cut(env.cycle, 300)
+    await env.cycles(2)
+    from_a.drop_filter = None
+    start = env.cycle
+    for _ in range(600):
+        state = (await env.reg_read("a", D.REG_LINK_STATUS, check=False)) & 7
+        if state == D.LST_UP and port.data_allowed():
+            break
+        await env.cycles(8)
+    report(dut, f"a and its switch port UP {env.cycle - start} cycles after the second lock drop")
+    if not any(text == "round taken from the peer" for _, text in port.events):
+        env.errors.append("the switch port never took a's new round")
+    await env.wait_done(txns, limit=20000)
+    if not all_okay(txns) or port.detach_count:
+        env.errors.append(f"the resume ended in a loss ({port.detach_count} detach events at the switch port)")
+    await env.wait_done([env.read("a", local_of(1, 0x1000 * k), 1, 7, axi_id=3) for k in range(6)])
     await env.quiesce()
     await env.finish()

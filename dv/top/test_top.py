@@ -48,6 +48,7 @@ MGMT_TESTS = [
     "interrupts",
     "firewall_under_reads",
     "resume_missed_echo",
+    "resume_missed_echo_switch",
     "notifications",
 ]
 

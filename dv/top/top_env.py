@@ -120,8 +120,8 @@ class TxMonitor:
             self.error(cycle, "first RESUME of a session with round 0")
         if ctrl.round != self.resume_round and ctrl.state != D.LST_RETRAIN:
             self.error(cycle, f"round {ctrl.round} begins with a RESUME marked UP")
-        if ctrl.state == D.LST_UP and not ctrl.echo:
-            self.error(cycle, "RESUME marked UP with echo 0")
+        if ctrl.state == D.LST_UP and ctrl.echo:
+            self.error(cycle, "RESUME marked UP with echo 1, the echo bit clears when the sender goes UP")
         self.resume_round = ctrl.round
 
     def on_flit(self, cycle, flit):

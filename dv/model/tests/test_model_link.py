@@ -226,12 +226,12 @@ def test_retrain_with_lost_resume():
     record_resumes(pair.wire.to_far, from_a)
     record_resumes(pair.wire.from_far, from_b)
 
-    # First retrain: a's first RESUME and b's first echo are lost
+    # First retrain: a's first RESUME and its first echo are lost
     sent = stream(pair, 150)
     pair.run(200)
     pair.wire.pcs.cut(pair.cycle, 400)
     pair.wire.to_far.drop_when.append(lambda f: resume_in(f) is not None)
-    pair.wire.from_far.drop_when.append(lambda f: bool(resume_in(f) and resume_in(f).echo))
+    pair.wire.to_far.drop_when.append(lambda f: bool(resume_in(f) and resume_in(f).echo))
     pair.run(100)
     assert pair.a.state == D.LST_RETRAIN and pair.b.state == D.LST_RETRAIN
     assert pair.a.round == 1 and pair.b.round == 1
@@ -257,7 +257,7 @@ def test_retrain_with_lost_resume():
         sent[name] += more[name]
     check_delivery(pair, sent)
     for log in (from_a, from_b):
-        assert all(c.echo for _, c in log if c.state == D.LST_UP)
+        assert not any(c.echo for _, c in log if c.state == D.LST_UP)
         assert all(c.epoch == 1 for _, c in log)
     assert pair.a.detach_count == 0 and pair.b.detach_count == 0
     assert pair.a.epoch == 1 and pair.b.epoch == 1
@@ -301,10 +301,83 @@ def test_resume_round_rules():
     feed(D.LST_RETRAIN, 1, 1)
     assert a.state == D.LST_UP
     resumes = [resume_in(f) for f in sent if f is not None and resume_in(f)]
-    assert resumes[-1].state == D.LST_UP and resumes[-1].echo == 1 and resumes[-1].round == 1
+    assert resumes[-1].state == D.LST_UP and resumes[-1].echo == 0 and resumes[-1].round == 1
     assert a.resume_sending
     feed(D.LST_UP, 1, 1)
     assert a.state == D.LST_UP and not a.resume_sending
+
+
+def completes_resume(flit):
+    ctrl = resume_in(flit)
+    return ctrl is not None and bool(ctrl.echo or ctrl.state == D.LST_UP)
+
+
+def test_resume_after_missed_echo_and_second_lock_drop():
+    """b goes UP on a's echo while a loses every RESUME that would complete
+    its own handshake, and the lock drops again. a takes b's new round, and
+    both resume without a loss."""
+    pair = Pair(latency=10)
+    pair.run(2000, until=pair.up)
+    sent = stream(pair, 150)
+    pair.run(200)
+    pair.wire.from_far.drop_filter = completes_resume
+    pair.wire.pcs.cut(pair.cycle, 400)
+    assert pair.run(3000, until=lambda: pair.b.state == D.LST_UP)
+    pair.run(50)
+    assert pair.a.state == D.LST_RETRAIN and pair.a.resume_held and pair.a.round == 1
+    pair.wire.pcs.cut(pair.cycle, 400)
+    pair.run(2)
+    pair.wire.from_far.drop_filter = None
+    assert pair.b.state == D.LST_RETRAIN and pair.b.round == 0
+    assert pair.run(3000, until=pair.up)
+    assert pair.a.round == 0 and any(text == "round taken from the peer" for _, text in pair.a.events)
+    assert drain(pair)
+    check_delivery(pair, sent)
+    assert pair.a.detach_count == 0 and pair.b.detach_count == 0
+    assert pair.a.epoch == 1 and pair.b.epoch == 1
+
+
+def test_other_round_ignored_without_echo():
+    """A side in RETRAIN whose echo bit is clear ignores a RESUME of the other
+    round, and one with echo set takes it and restarts its timer."""
+    pair = Pair()
+    pair.run(2000, until=pair.up)
+    a, b = pair.a, pair.b
+    pair.wire.pcs.cut(pair.cycle, 100)
+    pair.run(2)
+    assert a.state == D.LST_RETRAIN and a.round == 1 and not a.resume_held
+
+    def feed(round_bit):
+        ctrl = F.Ctrl(type=D.CTRL_RESUME, state=D.LST_RETRAIN, epoch=b.epoch, peer_epoch=a.epoch,
+                      resume_ack=b.ack, round=round_bit, echo=0)
+        flit = F.build_flit(F.Header(kind=D.KIND_CTRL, ack=b.ack), ctrl.quanta())
+        pair.cycle += 1
+        return a.tick(pair.cycle, True, (flit, False))
+
+    a.was_locked = True
+    feed(0)
+    assert a.round == 1 and a.state == D.LST_RETRAIN
+    a.resume_held = True
+    a.retrain_timer = 500
+    answer = resume_in(feed(0))
+    assert a.round == 0 and a.resume_held and a.retrain_timer <= 1
+    assert answer is not None and answer.round == 0 and answer.echo == 1 and answer.state == D.LST_RETRAIN
+
+
+def test_lock_drop_before_peer_up_stays_up():
+    """A side UP from PARAM that has not seen the peer UP stays in UP when the
+    lock drops, and goes on with PARAM flits after the relock."""
+    pair = Pair()
+    pair.wire.from_far.drop_filter = lambda f: F.split_flit(f)[0].kind == D.KIND_CTRL and bool(
+        F.Ctrl.decode(F.split_flit(f)[1]) and F.Ctrl.decode(F.split_flit(f)[1]).state == D.LST_UP)
+    assert pair.run(3000, until=lambda: pair.a.state == D.LST_UP)
+    assert not pair.a.peer_known_up
+    pair.wire.pcs.cut(pair.cycle, 100)
+    pair.run(20)
+    assert pair.a.state == D.LST_UP
+    pair.wire.from_far.drop_filter = None
+    assert pair.run(3000, until=pair.up)
+    assert pair.a.detach_count == 0 and pair.a.epoch == 1
 
 
 def test_replay_run_requests_retrain():
