@@ -29,18 +29,24 @@ Reference model           Predicts every AXI response and every memory effect fr
                           register contents, the link state and the AXI requests
 PCS-and-switch model      Terminates the link layer of each switch port, routes messages,
                           hosts Python peer nodes, injects faults, models PCS lock
-AXI5 driver               Drives s_axi of each instance, checks each response against the
+AXI5 driver               Drives s_axi of each instance, or watches it while cocotbext-axi's
+                          AxiMaster drives it, and checks each response against the
                           prediction in per-ID order
 Network-on-chip memory    Answers m_axi of each instance, performs atomics, returns
-                          programmed SLVERR, checks the manager-port rules
+                          programmed SLVERR, checks the manager-port rules, or watches m_axi
+                          while cocotbext-axi's AxiRam answers it
 APB master                cocotbext-apb ApbMaster on each APB port
 Transmit monitor          Checks every flit an instance presents, before any fault
 ========================  ===================================================================
 
 The installed cocotbext-axi release (0.1.28) has no AWATOP signal and derives write strobes
-from the address, so the bench drives all subordinate-port traffic, atomics included, with its
+from the address, so the bench drives atomics, WRAP and FIXED bursts and sparse strobes with its
 own AXI5 driver, and models the network-on-chip with its own memory agent, which also executes
-atomics. cocotbext-apb drives the registers. zlib.crc32 checks every flit.
+atomics and returns programmed errors. rw_directed, target_write_stream and target_read_stream
+hand s_axi to cocotbext-axi's AxiMaster and m_axi to its AxiRam. The bench's agents then only
+watch the two ports, keep every check of the table above and mirror the writes they see, and the
+end-of-test comparison reads the AxiRam contents as well as the mirror. cocotbext-apb drives the
+registers. zlib.crc32 checks every flit.
 
 ===========================
 Reference model
@@ -223,7 +229,9 @@ test_model_link.py         Two link ends through faults: bring-up, clean streams
                            RESUME received in UP and in RETRAIN, replay run limit, long cut as
                            a loss, one-sided restart, one-way corruption past the loss limit,
                            lost PARAM and UP flits, credits advertised after a loss while
-                           writes drain
+                           writes drain, resume after a missed echo and a second lock drop
+                           (the peer's round is taken), a RESUME of the other round ignored
+                           without echo, a lock drop in UP before the peer is known UP
 test_model_ref.py          Piece split, read and write prediction, window miss, FIXED burst,
                            firewall denials and the row-less source, local errors, atomics,
                            management claims, peers and path routing, uncertain bytes after
@@ -239,8 +247,8 @@ test_model_abort.py        Deadlines of one, two and three losses (no extension,
 Top-level tests
 ===========================
 
-The top-level tests are in dv/top/top_tests.py and dv/top/abort_tests.py, with one pytest entry
-each in dv/top/test_top.py. They are listed in the following table.
+The top-level tests are in dv/top/top_tests.py, dv/top/abort_tests.py and dv/top/mgmt_tests.py,
+with one pytest entry each in dv/top/test_top.py. They are listed in the following table.
 
 ========================  =====================================================================
 Test                      What it checks
@@ -252,9 +260,11 @@ bringup_peers             One instance on a switch with two Python peers, writes
                           both, the other instance stays DISABLED
 bringup_direct            Flit-for-flit mode, traffic both ways, then with corruption, drops
                           and uncorrectable flits on both directions
-rw_directed               Every AxSIZE, alignment, INCR, WRAP and one-beat FIXED burst,
-                          narrow transfers and partial strobes, to the other instance and to a
-                          peer, each written and read back
+rw_directed               INCR bursts of every AxSIZE and alignment, narrow transfers
+                          included, through cocotbext-axi's AxiMaster into its AxiRam at the
+                          other instance and to a peer, each written and read back
+rw_directed_bursts        WRAP and one-beat FIXED bursts of every AxSIZE and partial strobes
+                          through the bench's own driver, to the other instance and to a peer
 atomics_all               AtomicStore and AtomicLoad with all eight operations, big-endian
                           SMIN, AtomicSwap, AtomicCompare on both halves with matching and
                           failing compare values, every operand size, to the other instance
@@ -322,6 +332,25 @@ reset_mid_abort           Reset of a while its tags wait for an abort deadline, 
                           write presented in the first cycle after the reset and accepted one
                           cycle later, no response of the old abort, and the old responses
                           counted as stale after the re-attach
+interrupts                Every interrupt class of the register map: irq stays low while the
+                          class is disabled and its status bit sets, rises within two cycles
+                          when it is enabled, rises for an enabled event and falls within two
+                          cycles of the write-one-to-clear
+firewall_under_reads      Indirect firewall reads and writes while peers stream 256-byte and
+                          8-byte reads into one node, each access no slower than an idle
+                          access plus one lookup, one peer's row toggled and every response
+                          checked against the rows in force at its lookup
+resume_missed_echo        Direct mode. One side goes UP from RETRAIN while the other loses
+                          every RESUME that would complete its handshake, then the lock drops
+                          again. Both must resume with no detach and the writes in flight OKAY
+resume_missed_echo_port   The same case with the switch port as the side that misses the echo
+notifications             Four managers on their own switch ports register by CWRITE of
+                          NTF_REG (one by node ID, three by path). A link flap sends a detach
+                          and an attach notification to each, acknowledged at once, after the
+                          third resend, never (the entry timeout is checked to the cycle
+                          through irq) and never with a release after the first resend. Values,
+                          tids, copies, intervals and the three notification counters are
+                          checked, with data traffic running alongside
 ========================  =====================================================================
 
 The abort tests decide the outcome of every piece after the run. The abort model is given each
@@ -349,6 +378,25 @@ Two same-ID reads of one address while a local write changes it,    same_id_read
 the second must not return older data than the first
 A tag must not time out while its request is still queued behind a  tag_behind_responses
 saturating response stream
+==================================================================  =========================
+
+The requirements of the management plane are covered by the tests in the following table.
+
+==================================================================  =========================
+Requirement                                                         Test
+==================================================================  =========================
+Discovery by path of an element with no identity                    management
+Read-only device descriptor (class, vendor, version, port count)    management
+Writable device identifier, assigned by CWRITE against its reset    management
+value
+Claim of the port by a conditional write against the reset value    management
+A second manager's claim reads back the first owner's ID            management
+Release only by the owner                                           management
+Notification table of four entries, registration by CWRITE          notifications, management
+Attach and detach notifications to each registered manager,         notifications
+resent until acknowledged or until the acknowledgement timeout
+Every management operation completes or aborts                      management, notifications
+Management traffic beside data traffic on its own virtual channel   notifications
 ==================================================================  =========================
 
 ===========================
@@ -442,9 +490,9 @@ Target                                             Measured    Limit     Result
 =================================================  ==========  ========  =====================
 Idle latency, AR to the first flit on pcs_tx       12 cycles   14        Met
 Idle latency, last inbound flit to local AR        13 cycles   14        Met
-256-byte reads at a 1.2 us peer round trip, share  85.8%       80%       Met
+256-byte reads at a 1.2 us peer round trip, share  85.9%       80%       Met
 of the 120-byte body bandwidth
-256-byte write stream, payload share               88.0%       85%       Met
+256-byte write stream, payload share               85.7%       85%       Met
 =================================================  ==========  ========  =====================
 
 Coverage (make coverage), formal proofs (make formal) and place and route (make pnr) were not
@@ -452,14 +500,15 @@ run.
 
 The following are not yet tested at the top level:
 
-* notifications (the notification sender is not part of this release),
+* notifications against the RTL, because the notification sender is not on main yet (the test
+  is an expected failure),
 * the growth term of the abort completion bound for pieces waiting for tags,
-* window, firewall and identifier reprogramming under traffic at the stated cycle distances,
+* window and identifier reprogramming under traffic at the stated cycle distances (the
+  firewall case is covered by firewall_under_reads),
 * the replay run limit at the RTL (it is covered in the model tests),
 * a RESUME of the other round received in UP at the RTL, because the PCS model drops the lock
   of both ends together (the switch-port rule is covered in the model tests),
-* APB and management access ordering in one cycle, and the firewall software access racing a
-  lookup,
+* APB and management access ordering in one cycle,
 * the R gap and RREADY-low cases of the manager port (the memory agent never interleaves and
   returns bursts whole),
 * the cover-point counts, because coverage was not run.
@@ -519,4 +568,7 @@ Timeout at the port                             The SLVERR of a timed-out tag ap
 First cycle after reset                         The edge that samples rst_n high counts as the
                                                 first, so the first cycle after reset begins
                                                 at the next edge
+Duration of a firewall software access under    At most one cycle more than the same access on
+a read stream                                   an idle node, because the access goes ahead of
+                                                the next lookup, which can hold it one cycle
 ==============================================  ===============================================

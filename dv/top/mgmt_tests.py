@@ -517,12 +517,14 @@ async def resume_missed_echo(dut):
 # ----------------------------------------------------------------------------
 MANAGER_PORTS = (8, 9, 10, 11)
 MANAGER_IDS = (0x101, 0x102, 0x103, 0x104)
-# At once, after the third resend, never, never but released after two copies
+# At once, after the third resend, never, never but released after one resend
 ACK_POLICY = (0, 3, None, None)
-NTF_INTERVAL = 1  # units of 1024 cycles
+RELEASER = 3
+NTF_UNIT = 1024
+NTF_INTERVAL = 1
 NTF_TIMEOUT = 6
-NTF_JITTER = 96
-NTF_COUNTERS = ("CNT_NTF_SENT", "CNT_NTF_RESENT", "CNT_NTF_TMO")
+NTF_JITTER = 64
+NTF_PADDR = 0x0010
 
 
 async def manager_op(env, manager, name, op, paddr, value=0, limit=20000):
@@ -569,20 +571,26 @@ class Background:
             await self.env.cycles(1)
 
 
-def counter_index(env, name):
-    if name not in D.PARAMS:
-        env.errors.append(f"the register map has no counter {name}")
-        return None
-    return D.PARAMS[name]
+def check_copies(env, who, copies, expected, period):
+    """copies: arrival cycles of one notification. expected: the number of
+    copies, or None when only the spacing is checked."""
+    gaps = [later - earlier for earlier, later in zip(copies, copies[1:])]
+    if any(abs(gap - period) > NTF_JITTER for gap in gaps):
+        env.errors.append(f"{who}: copies {gaps} cycles apart, the interval is {period}")
+    if expected is not None and len(copies) != expected:
+        env.errors.append(f"{who}: {len(copies)} copies, expected {expected}")
 
 
 @top_test()
 async def notifications(dut):
-    """Four managers register for a's link events through the switch. A link
-    flap sends detach and attach notifications, which one manager acknowledges
-    at once, one after the third resend, one never and one releases its entry
-    during the resends. Data traffic runs throughout."""
+    """Four managers register for a's link events through the switch, three by
+    path and one by node ID. A link flap ends the round, and the next attach
+    sends a detach and an attach notification to each, which one manager
+    acknowledges at once, one after the third resend, one never (its entry
+    times out at the stated cycle) and one releases its entry after the first
+    resend. Data traffic runs throughout."""
     env = Env(dut)
+    probe = IrqProbe(env)
     managers = []
     for port, manager_id, policy in zip(MANAGER_PORTS, MANAGER_IDS, ACK_POLICY):
         managers.append(env.switch.add_peer(port, Manager(0x3E0 + port, manager_id, ack_after=policy)))
@@ -591,117 +599,125 @@ async def notifications(dut):
     background = Background(env)
     traffic = cocotb.start_soon(background.run())
 
-    # Registration, route back to the manager's port, timing
+    # Registration: entry 0 by node ID, the others by the path to the manager
     for n, manager in enumerate(managers):
         rsp = await manager_op(env, manager, "a", D.MGT_OP_CWRITE, D.ntf_reg(D.REG_NTF_REG, n), manager.manager_id)
         if rsp.status != D.MGT_ST_OK:
             raise BenchError(f"manager {manager.manager_id:#x} could not register in entry {n}")
-        await manager_op(env, manager, "a", D.MGT_OP_WRITE, D.ntf_reg(D.REG_NTF_ROUTE0, n), 1 | manager.port << 8)
+        route = manager.node_id << 8 if n == 0 else 1 | manager.port << 8
+        await manager_op(env, manager, "a", D.MGT_OP_WRITE, D.ntf_reg(D.REG_NTF_ROUTE0, n), route)
         await manager_op(env, manager, "a", D.MGT_OP_WRITE, D.ntf_reg(D.REG_NTF_TIMING, n),
                          NTF_INTERVAL | NTF_TIMEOUT << 16)
-    counters = {name: counter_index(env, name) for name in NTF_COUNTERS}
-    baseline = {}
-    for name, index in counters.items():
-        if index is not None:
-            baseline[name] = await env.reg_read("a", D.counter_reg(index), check=False)
+    counters = ("CNT_NTF_SENT", "CNT_NTF_RESENT", "CNT_NTF_TMO")
+    missing = [name for name in counters + ("IRQ_NTF_TMO",) if name not in D.PARAMS]
+    if missing:
+        raise BenchError(f"the register map lacks {', '.join(missing)}")
+    baseline = {name: await env.reg_read("a", D.counter_reg(D.PARAMS[name]), check=False) for name in counters}
     status = await env.reg_read("a", D.REG_EVT_STATUS, check=False)
     attach0, detach0 = status & 0xFF, (status >> 8) & 0xFF
+    await env.cycles(2 * NTF_UNIT)
     early = [(m.manager_id, len(m.notifications)) for m in managers if m.notifications]
     if early:
-        env.errors.append(f"notifications before any event after registration: {early}")
+        env.errors.append(f"notifications to managers registered after the attach of their round: {early}")
 
-    # Link flap of a
+    # Link flap of a. irq marks the attach, then the entry timeout.
     await background.pause()
+    await env.reg_write("a", D.REG_IRQ_STATUS, IRQ_ALL)
+    await env.reg_write("a", D.REG_IRQ_ENABLE, 1 << D.IRQ_ATTACH)
     flap_start = env.cycle
     await env.link_enable("a", False)
     env.system.nodes["a"].link_up = False
     await env.wait_link_state("a", D.LST_DISABLED)
     await env.link_enable("a", True)
     await env.wait_link_state("a", D.LST_UP)
+    attach_rise = probe.first_high("a", flap_start)
+    await env.reg_write("a", D.REG_IRQ_ENABLE, 1 << D.IRQ_NTF_TMO)
+    await env.reg_write("a", D.REG_IRQ_STATUS, 1 << D.IRQ_ATTACH)
+    tmo_since = env.cycle + 2
     await env.wait_data_allowed()
     background.paused = False
 
-    # The fourth manager releases its entry after its second copy
-    releaser = managers[3]
+    # The releasing manager drops its entry once both notifications were resent
+    releaser = managers[RELEASER]
     released = None
-    for _ in range(4 * NTF_INTERVAL * 1024 + 4000):
-        if len(releaser.notifications) >= 2:
+    for _ in range(3 * NTF_UNIT * NTF_INTERVAL):
+        if len(releaser.notifications) >= 4:
             break
         await env.cycles(1)
-    else:
-        env.errors.append(f"manager {releaser.manager_id:#x} received {len(releaser.notifications)} copies, "
-                          "the test needs two before its release")
-    if len(releaser.notifications) >= 2:
-        rsp = await manager_op(env, releaser, "a", D.MGT_OP_RESET, D.ntf_reg(D.REG_NTF_REG, 3))
+    if len(releaser.notifications) >= 4:
+        rsp = await manager_op(env, releaser, "a", D.MGT_OP_RESET, D.ntf_reg(D.REG_NTF_REG, RELEASER))
         released = env.cycle
         if rsp.status != D.MGT_ST_OK:
-            env.errors.append(f"release of entry 3 by its registrant: status {rsp.status}")
+            env.errors.append(f"release of entry {RELEASER} by its registrant: status {rsp.status}")
+    else:
+        env.errors.append(f"manager {releaser.manager_id:#x} received {len(releaser.notifications)} copies, "
+                          "the test releases after four")
 
-    await env.cycles(2 * NTF_TIMEOUT * 1024 + 3 * NTF_INTERVAL * 1024)
+    await env.cycles((NTF_TIMEOUT + 3) * NTF_UNIT)
     background.running = False
     await traffic
 
-    # Each manager's view: the detach notification, then the attach
-    period = NTF_INTERVAL * 1024
-    expected_copies = {0: 1, 1: 4, 2: -(-NTF_TIMEOUT // NTF_INTERVAL)}
-    sent = resent = timed_out = 0
+    # The entry of the manager that never acknowledges times out at
+    # t_a + 2 + 1024 x TIMEOUT + n, and irq follows two cycles later
+    tmo_rise = probe.first_high("a", tmo_since)
+    expected_gap = 2 + NTF_UNIT * NTF_TIMEOUT + 2
+    if attach_rise is None or tmo_rise is None:
+        env.errors.append(f"irq did not mark the attach ({attach_rise}) or the entry timeout ({tmo_rise})")
+    elif tmo_rise - attach_rise != expected_gap:
+        env.errors.append(f"entry 2 timed out {tmo_rise - attach_rise} cycles after the attach, "
+                          f"expected {expected_gap}")
+
+    # Each manager's view of the round
+    period = NTF_INTERVAL * NTF_UNIT
+    attach, detach = (attach0 + 1) & 0xFF, (detach0 + 1) & 0xFF
+    want = [(detach << 8 | attach0, "detach"), (1 << D.NTF_VALUE_EVENT | detach << 8 | attach, "attach")]
+    full_copies = {0: 1, 1: 4, 2: 1 + (NTF_TIMEOUT - 1) // NTF_INTERVAL, 3: 2}
+    sent = resent = 0
     for n, manager in enumerate(managers):
-        notes = manager.notices(flap_start)
-        tids = list(dict.fromkeys(tid for _, tid, _ in notes))
         who = f"manager {manager.manager_id:#x}"
-        if n != 3 and len(tids) != 2:
-            env.errors.append(f"{who}: {len(tids)} notifications after the flap, expected detach and attach")
+        notes = [(cycle, msg) for cycle, msg in manager.notifications if cycle >= flap_start]
+        values = list(dict.fromkeys(msg.value for _, msg in notes))
+        if values != [value for value, _ in want]:
+            env.errors.append(f"{who}: notification values {[hex(v) for v in values]}, expected "
+                              f"{[hex(v) for v, _ in want]} (detach then attach)")
             continue
-        if n == 3 and len(tids) != 1:
-            env.errors.append(f"{who}: {len(tids)} notifications, expected only the detach before its release")
-            continue
-        sent += len(tids)
-        for k, tid in enumerate(tids):
-            copies = [(cycle, value) for cycle, t, value in notes if t == tid]
+        for cycle, msg in notes:
+            problems = []
+            if msg.manager != manager.manager_id or msg.paddr != NTF_PADDR or msg.src != NODE["a"]:
+                problems.append(f"manager {msg.manager:#x}, paddr {msg.paddr:#x}, src {msg.src:#x}")
+            if msg.tid != msg.value & 0xFFFF:
+                problems.append(f"tid {msg.tid:#x}")
+            if msg.path != int(n != 0) or (n == 0 and msg.dst != manager.node_id):
+                problems.append(f"path {msg.path}, dst {msg.dst:#x}")
+            if problems:
+                env.errors.append(f"{who}: notification in cycle {cycle}: {', '.join(problems)}")
+                break
+        for value, kind in want:
+            copies = [cycle for cycle, msg in notes if msg.value == value]
+            sent += 1
             resent += len(copies) - 1
-            value = copies[0][1]
-            if any(v != value for _, v in copies):
-                env.errors.append(f"{who}: resends of tid {tid} carry different values")
-            if k == 0 and (value >> 8) & 0xFF != (detach0 + 1) & 0xFF:
-                env.errors.append(f"{who}: detach notification value {value:#x}, detach count before {detach0}")
-            if k == 1 and (value & 0xFF != (attach0 + 1) & 0xFF or (value >> 8) & 0xFF != (detach0 + 1) & 0xFF
-                           or (value >> 16) & 7 != D.LST_UP):
-                env.errors.append(f"{who}: attach notification value {value:#x}, counts before "
-                                  f"{attach0} and {detach0}")
-            gaps = [b[0] - a[0] for a, b in zip(copies, copies[1:])]
-            if any(abs(gap - period) > NTF_JITTER for gap in gaps):
-                env.errors.append(f"{who}: tid {tid} resent after {gaps} cycles, interval {period}")
-            if n in expected_copies and len(copies) != expected_copies[n]:
-                env.errors.append(f"{who}: tid {tid} arrived {len(copies)} times, expected {expected_copies[n]}")
-            if n == 2:
-                timed_out += 1
-                if copies[-1][0] - copies[0][0] >= NTF_TIMEOUT * 1024 + NTF_JITTER:
-                    env.errors.append(f"{who}: tid {tid} resent after its acknowledgement timeout")
-            if n == 3 and released is not None:
-                late = [cycle for cycle, _ in copies if cycle > released + NTF_JITTER]
-                if late:
-                    env.errors.append(f"{who}: tid {tid} arrived in cycle {late[0]} after the release in {released}")
-        if n == 1:
-            acked = [tid for _, tid in manager.acks]
-            if sorted(set(acked)) != sorted(tids):
-                env.errors.append(f"{who}: acknowledged {acked}, notified {tids}")
+            check_copies(env, f"{who} {kind}", copies, full_copies[n], period)
+            if n == 2 and copies and copies[-1] - copies[0] >= NTF_TIMEOUT * NTF_UNIT:
+                env.errors.append(f"{who} {kind}: resent after the entry timed out")
+            if n == RELEASER and released is not None and copies and copies[-1] > released + NTF_JITTER:
+                env.errors.append(f"{who} {kind}: a copy in cycle {copies[-1]}, released in {released}")
+        if n == 1 and sorted(set(tid for _, tid in manager.acks)) != sorted(v & 0xFFFF for v, _ in want):
+            env.errors.append(f"{who}: acknowledged {manager.acks}")
 
     # Counters against the managers' view
-    for name, expected in zip(NTF_COUNTERS, (sent, resent, timed_out)):
-        index = counters[name]
-        if index is None:
-            continue
-        value = await env.reg_read("a", D.counter_reg(index), check=False) - baseline[name]
+    for name, expected in zip(counters, (sent, resent, 1)):
+        value = await env.reg_read("a", D.counter_reg(D.PARAMS[name]), check=False) - baseline[name]
         if value != expected:
-            env.errors.append(f"{name} counted {value}, the managers saw {expected}")
-    report(dut, f"notifications: {sent} sent, {resent} resent, {timed_out} timed out, "
-                f"{background.pairs} data write and read pairs alongside")
+            env.errors.append(f"{name} counted {value}, expected {expected} from the managers' view")
+    report(dut, f"notifications: {sent} sent, {resent} resent, entry timeout {tmo_rise and tmo_rise - attach_rise} "
+                f"cycles after the attach, {background.pairs} data write and read pairs alongside")
+    await env.reg_write("a", D.REG_IRQ_ENABLE, 0)
     await env.quiesce()
     await env.finish()
 
 
 @top_test()
-async def resume_missed_echo_switch(dut):
+async def resume_missed_echo_port(dut):
     """a goes UP on the echo of its switch port, which loses every RESUME of a
     that would complete its own handshake, and the lock drops again. The
     switch port takes a's new round, and the link resumes without a loss."""

@@ -48,7 +48,7 @@ MGMT_TESTS = [
     "interrupts",
     "firewall_under_reads",
     "resume_missed_echo",
-    "resume_missed_echo_switch",
+    "resume_missed_echo_port",
     "notifications",
 ]
 

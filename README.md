@@ -94,8 +94,8 @@ The figures below were measured in simulation by the targets named. Cycle counts
 |---|---|---|---|
 | Idle latency, AXI AR to first flit at the PCS | at most 14 cycles | 12 cycles | `make test` (`target_idle_latency`) |
 | Idle latency, inbound flit to local AR | at most 14 cycles | 13 cycles | `make test` (`target_idle_latency`) |
-| Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make test` (`target_write_stream`) |
-| 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 85.8% | `make test` (`target_read_stream`) |
+| Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 85.7% | `make test` (`target_write_stream`) |
+| 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 85.9% | `make test` (`target_read_stream`) |
 | Protocol models (replay, handshake, tx_rply pipeline, ownership) | no error, no deadlock | pass, 3 min 47 s | `make model` |
 | Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 2 waived | `make mutants` |
 
@@ -104,8 +104,11 @@ run under `make test`. A top-level test that fails is listed in `dv/top/status.p
 runs as a strict expected failure; the list is empty in this release.
 
 The bench drives the AXI5 subordinate ports with an AXI5 driver and network-on-chip memory of
-its own, because the cocotbext-axi release served (0.1.28) has no AWATOP signal. cocotbext-apb
-drives the registers.
+its own wherever a test carries atomics, WRAP or FIXED bursts, sparse write strobes or programmed
+memory errors, because the cocotbext-axi release served (0.1.28) has no AWATOP signal and derives
+write strobes from the address. `rw_directed`, `target_write_stream` and `target_read_stream` use
+cocotbext-axi's AxiMaster on `s_axi` and its AxiRam on `m_axi`, while the bench's agents watch
+both ports and keep every check. cocotbext-apb drives the registers.
 
 ## Known issues
 
