@@ -47,6 +47,7 @@ IRQ_NAMES = {
     D.IRQ_MGT_BAD: "MGT_BAD",
     D.IRQ_AXI_ERR: "AXI_ERR",
     D.IRQ_CRC: "CRC",
+    D.PARAMS.get("IRQ_STALE"): "STALE",
 }
 
 # An event in cycle t sets its status bit at the end of t + 1 and irq follows
@@ -217,6 +218,19 @@ async def interrupts(dut):
     async def unmapped():
         await env.wait_done([env.read("a", UNMAPPED, 0, axi_id=8, label="read of no window")])
 
+    async def late_response():
+        # The peer answers long after the tag has timed out
+        before = await env.reg_read("a", D.counter_reg(D.CNT_TRK_STALE), check=False)
+        latency, seen = peer.latency, len(peer.requests_seen)
+        peer.latency = 8000
+        txn = env.read("a", local_of(1, 0x7000), 0, axi_id=10, label="read answered after its timeout")
+        txn.outcome.rresp = [SLVERR]
+        while len(peer.requests_seen) == seen:
+            await env.cycles(1)
+        peer.latency = latency
+        await env.wait_done([txn], limit=20000)
+        await counter_step(env, "a", D.CNT_TRK_STALE, before, limit=12000)
+
     async def crc_error():
         before = await env.reg_read("a", D.counter_reg(D.CNT_CRC), check=False)
         to_a.corrupt_when.append(lambda flit: True)
@@ -259,6 +273,7 @@ async def interrupts(dut):
         ("a", D.IRQ_FW_DONE, firewall_access, ()),
         ("a", D.IRQ_TIMEOUT, missing_node, (D.IRQ_AXI_ERR,)),
         ("a", D.IRQ_AXI_ERR, unmapped, ()),
+        ("a", D.PARAMS.get("IRQ_STALE"), late_response, (D.IRQ_TIMEOUT, D.IRQ_AXI_ERR)),
         ("a", D.IRQ_CRC, crc_error, ()),
         ("b", D.IRQ_DENIED, denied, ()),
         ("b", D.IRQ_NOWIN, no_window, ()),
@@ -268,6 +283,8 @@ async def interrupts(dut):
     ]
     covered = set()
     for name, bit, trigger, also in cases:
+        if bit is None:
+            continue
         rise = await irq_case(env, probe, name, bit, trigger, also)
         covered.add(bit)
         report(dut, f"{name} irq {IRQ_NAMES[bit]} rose in cycle {rise}")
