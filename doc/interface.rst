@@ -1144,9 +1144,11 @@ Window reprogramming under traffic             A burst keeps the hit decided at 
                                                a window only while no burst that hits it is
                                                being split, and a window with several changed
                                                registers is changed by disabling it first.
-Reads and writes waiting together at the        Accepted in alternation. Order holds within
-subordinate port                               each direction, and between a read and a write
-                                               it is free.
+Reads and writes waiting together at the        Independent. A read waiting for a read tag
+subordinate port                               or RREADY never holds a write, and a write
+                                               waiting for W data or a write tag never holds
+                                               a read. Order holds within each direction, and
+                                               between a read and a write it is free.
 Firewall or inbound window reprogramming       A request uses the state at its inbound lookup.
 under traffic                                  A change applies to every request whose last
                                                flit arrives 16 or more cycles after the change

@@ -61,27 +61,43 @@ module dsl_ob_axi (
     input wire [ 319:0] cfg_obw_dst,
     input wire [1151:0] cfg_obw_rbase,
 
-    // Pieces to the outbound tracker
-    output wire        axi_trk_pc_valid,
-    input  wire        axi_trk_pc_ready,
-    output wire        axi_trk_pc_write,
-    output wire        axi_trk_pc_atomic,
-    output wire [ 7:0] axi_trk_pc_id,
-    output wire [ 9:0] axi_trk_pc_dst,
-    output wire [47:0] axi_trk_pc_addr,
-    output wire [ 7:0] axi_trk_pc_nbm1,
-    output wire        axi_trk_pc_full,
-    output wire [ 5:0] axi_trk_pc_line,
-    output wire [ 1:0] axi_trk_pc_err,
-    output wire        axi_trk_pc_last,
-    output wire [ 7:0] axi_trk_pc_beat_addr,
-    output wire [ 2:0] axi_trk_pc_size,
-    output wire [ 7:0] axi_trk_pc_beats_m1,
-    output wire [ 7:0] axi_trk_pc_wrap_mask,
-    output wire [ 5:0] axi_trk_pc_atop,
-    output wire [ 2:0] axi_trk_pc_prot,
-    output wire [ 3:0] axi_trk_pc_cache,
-    output wire [ 3:0] axi_trk_pc_qos,
+    // Read pieces to the outbound tracker
+    output wire        axi_trk_rd_valid,
+    input  wire        axi_trk_rd_ready,
+    output wire [ 7:0] axi_trk_rd_id,
+    output wire [ 9:0] axi_trk_rd_dst,
+    output wire [47:0] axi_trk_rd_addr,
+    output wire [ 7:0] axi_trk_rd_nbm1,
+    output wire [ 1:0] axi_trk_rd_err,
+    output wire        axi_trk_rd_last,
+    output wire [ 7:0] axi_trk_rd_beat_addr,
+    output wire [ 2:0] axi_trk_rd_size,
+    output wire [ 7:0] axi_trk_rd_beats_m1,
+    output wire [ 7:0] axi_trk_rd_wrap_mask,
+    output wire [ 2:0] axi_trk_rd_prot,
+    output wire [ 3:0] axi_trk_rd_cache,
+    output wire [ 3:0] axi_trk_rd_qos,
+
+    // Write and atomic pieces to the outbound tracker
+    output wire        axi_trk_wr_valid,
+    input  wire        axi_trk_wr_ready,
+    output wire        axi_trk_wr_atomic,
+    output wire [ 7:0] axi_trk_wr_id,
+    output wire [ 9:0] axi_trk_wr_dst,
+    output wire [47:0] axi_trk_wr_addr,
+    output wire [ 7:0] axi_trk_wr_nbm1,
+    output wire        axi_trk_wr_full,
+    output wire [ 5:0] axi_trk_wr_line,
+    output wire [ 1:0] axi_trk_wr_err,
+    output wire        axi_trk_wr_last,
+    output wire [ 7:0] axi_trk_wr_beat_addr,
+    output wire [ 2:0] axi_trk_wr_size,
+    output wire [ 7:0] axi_trk_wr_beats_m1,
+    output wire [ 7:0] axi_trk_wr_wrap_mask,
+    output wire [ 5:0] axi_trk_wr_atop,
+    output wire [ 2:0] axi_trk_wr_prot,
+    output wire [ 3:0] axi_trk_wr_cache,
+    output wire [ 3:0] axi_trk_wr_qos,
 
     // Line frees
     input wire       trk_axi_line_free,
@@ -286,10 +302,10 @@ module dsl_ob_axi (
   wire [PC_W-1:0] desc_piece;
   wire            wr_piece_valid;
   wire            wr_piece_ready;
-  wire [PC_W-1:0] wr_piece;
 
-  // The checker watches the count
+  // The channel implies the write flag, and the checker watches the count
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [PC_W-1:0] wr_piece;
   wire [     2:0] desc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -335,28 +351,65 @@ module dsl_ob_axi (
   );
 
   // ==========================================================================
-  // Piece arbiter and output slice
+  // Piece output slices
   // ==========================================================================
-  // Reads and writes alternate when both wait. Reads come straight from the
-  // split stage, so an idle read reaches the output in three stages.
-  reg             prefer_write_q;
-  reg             evt_decerr_q;
-  reg             evt_slverr_q;
-  wire            pc_in_valid;
-  wire            pc_in_ready;
-  wire [PC_W-1:0] pc_in_piece;
-  wire [PC_W-1:0] pc_out_piece;
-  wire            grant_write;
-  wire            pc_fire;
-  wire [     1:0] pc_fire_err;
+  // Read and write pieces leave on separate channels, so a read piece that
+  // waits for a read tag never holds a write back.
+  localparam integer RP_W = AXI_SID_W + NODE_W + ADDR_W + 8 + 2 + 1 + 8 + 3 + 8 + 8 + 3 + 4 + 4;
+  localparam integer WP_W = PC_W - 1;
 
-  assign grant_write    = wr_piece_valid & (~rd_piece_valid | prefer_write_q);
-  assign pc_in_valid    = rd_piece_valid | wr_piece_valid;
-  assign pc_in_piece    = grant_write ? wr_piece : rd_piece;
-  assign pc_fire        = pc_in_valid & pc_in_ready;
-  assign pc_fire_err    = pc_in_piece[PC_ERR_LSB+:2];
-  assign rd_piece_ready = pc_in_ready & ~grant_write;
-  assign wr_piece_ready = pc_in_ready & grant_write;
+  wire            rd_in_valid;
+  wire            rd_in_ready;
+  wire [RP_W-1:0] rd_in_piece;
+  wire [RP_W-1:0] rd_out_piece;
+  wire            wr_in_valid;
+  wire            wr_in_ready;
+  wire [WP_W-1:0] wr_out_piece;
+
+  assign rd_in_piece = {
+    rd_piece[PC_ID_LSB+:AXI_SID_W],
+    rd_piece[PC_DST_LSB+:NODE_W],
+    rd_piece[PC_ADDR_LSB+:ADDR_W],
+    rd_piece[PC_NBM1_LSB+:8],
+    rd_piece[PC_ERR_LSB+:2],
+    rd_piece[PC_LAST],
+    rd_piece[PC_BADDR_LSB+:8],
+    rd_piece[PC_SIZE_LSB+:3],
+    rd_piece[PC_BEATS_LSB+:8],
+    rd_piece[PC_WMASK_LSB+:8],
+    rd_piece[PC_PROT_LSB+:3],
+    rd_piece[PC_CACHE_LSB+:4],
+    rd_piece[PC_QOS_LSB+:4]
+  };
+
+  // Error events
+  // The status counters take one event per cycle. When both channels take an
+  // error piece in the same cycle, the one that did not go last waits a cycle.
+  reg        prefer_write_q;
+  reg        evt_decerr_q;
+  reg        evt_slverr_q;
+  wire [1:0] rd_err;
+  wire [1:0] wr_err;
+  wire       rd_err_ok;
+  wire       wr_err_ok;
+  wire       err_clash;
+  wire       rd_fire;
+  wire       wr_fire;
+  wire [1:0] fire_err;
+
+  assign rd_err = rd_piece[PC_ERR_LSB+:2];
+  assign wr_err = wr_piece[PC_ERR_LSB+:2];
+  assign err_clash      = rd_piece_valid & (rd_err != AXI_RESP_OKAY) & rd_in_ready &
+                          wr_piece_valid & (wr_err != AXI_RESP_OKAY) & wr_in_ready;
+  assign rd_err_ok = ~err_clash | ~prefer_write_q;
+  assign wr_err_ok = ~err_clash | prefer_write_q;
+  assign rd_in_valid = rd_piece_valid & rd_err_ok;
+  assign wr_in_valid = wr_piece_valid & wr_err_ok;
+  assign rd_piece_ready = rd_in_ready & rd_err_ok;
+  assign wr_piece_ready = wr_in_ready & wr_err_ok;
+  assign rd_fire = rd_in_valid & rd_in_ready;
+  assign wr_fire = wr_in_valid & wr_in_ready;
+  assign fire_err = (rd_fire ? rd_err : AXI_RESP_OKAY) | (wr_fire ? wr_err : AXI_RESP_OKAY);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,48 +417,76 @@ module dsl_ob_axi (
       evt_decerr_q   <= 1'b0;
       evt_slverr_q   <= 1'b0;
     end else begin
-      if (pc_fire & rd_piece_valid & wr_piece_valid) begin
-        prefer_write_q <= ~grant_write;
+      if (err_clash) begin
+        prefer_write_q <= ~prefer_write_q;
       end
-      evt_decerr_q <= pc_fire & (pc_fire_err == AXI_RESP_DECERR);
-      evt_slverr_q <= pc_fire & (pc_fire_err == AXI_RESP_SLVERR);
+      evt_decerr_q <= fire_err == AXI_RESP_DECERR;
+      evt_slverr_q <= fire_err == AXI_RESP_SLVERR;
     end
   end
 
   dsl_reg_slice #(
-      .WIDTH(PC_W)
-  ) u_pc_slice (
+      .WIDTH(RP_W)
+  ) u_rd_slice (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (pc_in_valid),
-      .in_ready (pc_in_ready),
-      .in_data  (pc_in_piece),
-      .out_valid(axi_trk_pc_valid),
-      .out_ready(axi_trk_pc_ready),
-      .out_data (pc_out_piece)
+      .in_valid (rd_in_valid),
+      .in_ready (rd_in_ready),
+      .in_data  (rd_in_piece),
+      .out_valid(axi_trk_rd_valid),
+      .out_ready(axi_trk_rd_ready),
+      .out_data (rd_out_piece)
   );
 
-  assign axi_trk_pc_write     = pc_out_piece[PC_WRITE];
-  assign axi_trk_pc_atomic    = pc_out_piece[PC_ATOMIC];
-  assign axi_trk_pc_id        = pc_out_piece[PC_ID_LSB+:AXI_SID_W];
-  assign axi_trk_pc_dst       = pc_out_piece[PC_DST_LSB+:NODE_W];
-  assign axi_trk_pc_addr      = pc_out_piece[PC_ADDR_LSB+:ADDR_W];
-  assign axi_trk_pc_nbm1      = pc_out_piece[PC_NBM1_LSB+:8];
-  assign axi_trk_pc_full      = pc_out_piece[PC_FULL];
-  assign axi_trk_pc_line      = pc_out_piece[PC_LINE_LSB+:OWL_IDX_W];
-  assign axi_trk_pc_err       = pc_out_piece[PC_ERR_LSB+:2];
-  assign axi_trk_pc_last      = pc_out_piece[PC_LAST];
-  assign axi_trk_pc_beat_addr = pc_out_piece[PC_BADDR_LSB+:8];
-  assign axi_trk_pc_size      = pc_out_piece[PC_SIZE_LSB+:3];
-  assign axi_trk_pc_beats_m1  = pc_out_piece[PC_BEATS_LSB+:8];
-  assign axi_trk_pc_wrap_mask = pc_out_piece[PC_WMASK_LSB+:8];
-  assign axi_trk_pc_atop      = pc_out_piece[PC_ATOP_LSB+:AXI_ATOP_W];
-  assign axi_trk_pc_prot      = pc_out_piece[PC_PROT_LSB+:3];
-  assign axi_trk_pc_cache     = pc_out_piece[PC_CACHE_LSB+:4];
-  assign axi_trk_pc_qos       = pc_out_piece[PC_QOS_LSB+:4];
+  dsl_reg_slice #(
+      .WIDTH(WP_W)
+  ) u_wr_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wr_in_valid),
+      .in_ready (wr_in_ready),
+      .in_data  (wr_piece[PC_W-1:PC_ATOMIC]),
+      .out_valid(axi_trk_wr_valid),
+      .out_ready(axi_trk_wr_ready),
+      .out_data (wr_out_piece)
+  );
 
-  assign axi_evt_decerr       = evt_decerr_q;
-  assign axi_evt_slverr       = evt_slverr_q;
+  assign {
+    axi_trk_rd_id,
+    axi_trk_rd_dst,
+    axi_trk_rd_addr,
+    axi_trk_rd_nbm1,
+    axi_trk_rd_err,
+    axi_trk_rd_last,
+    axi_trk_rd_beat_addr,
+    axi_trk_rd_size,
+    axi_trk_rd_beats_m1,
+    axi_trk_rd_wrap_mask,
+    axi_trk_rd_prot,
+    axi_trk_rd_cache,
+    axi_trk_rd_qos
+  } = rd_out_piece;
+
+  assign axi_trk_wr_atomic = wr_out_piece[PC_ATOMIC-1];
+  assign axi_trk_wr_id = wr_out_piece[PC_ID_LSB-1+:AXI_SID_W];
+  assign axi_trk_wr_dst = wr_out_piece[PC_DST_LSB-1+:NODE_W];
+  assign axi_trk_wr_addr = wr_out_piece[PC_ADDR_LSB-1+:ADDR_W];
+  assign axi_trk_wr_nbm1 = wr_out_piece[PC_NBM1_LSB-1+:8];
+  assign axi_trk_wr_full = wr_out_piece[PC_FULL-1];
+  assign axi_trk_wr_line = wr_out_piece[PC_LINE_LSB-1+:OWL_IDX_W];
+  assign axi_trk_wr_err = wr_out_piece[PC_ERR_LSB-1+:2];
+  assign axi_trk_wr_last = wr_out_piece[PC_LAST-1];
+  assign axi_trk_wr_beat_addr = wr_out_piece[PC_BADDR_LSB-1+:8];
+  assign axi_trk_wr_size = wr_out_piece[PC_SIZE_LSB-1+:3];
+  assign axi_trk_wr_beats_m1 = wr_out_piece[PC_BEATS_LSB-1+:8];
+  assign axi_trk_wr_wrap_mask = wr_out_piece[PC_WMASK_LSB-1+:8];
+  assign axi_trk_wr_atop = wr_out_piece[PC_ATOP_LSB-1+:AXI_ATOP_W];
+  assign axi_trk_wr_prot = wr_out_piece[PC_PROT_LSB-1+:3];
+  assign axi_trk_wr_cache = wr_out_piece[PC_CACHE_LSB-1+:4];
+  assign axi_trk_wr_qos = wr_out_piece[PC_QOS_LSB-1+:4];
+
+  assign axi_evt_decerr = evt_decerr_q;
+  assign axi_evt_slverr = evt_slverr_q;
 
   // ==========================================================================
   // R and B output slices

@@ -20,18 +20,26 @@ module dsl_ob_axi_chk (
     input logic          bvalid,
     input logic          bready,
     input logic [   9:0] b_payload,
-    // Pieces
-    input logic          pc_valid,
-    input logic          pc_ready,
-    input logic [ 129:0] pc_payload,
-    input logic          pc_write,
-    input logic          pc_atomic,
-    input logic [  47:0] pc_addr,
-    input logic [   7:0] pc_nbm1,
-    input logic [   5:0] pc_line,
-    input logic [   1:0] pc_err,
-    input logic          pc_last,
-    input logic [   7:0] pc_wrap_mask,
+    // Read pieces
+    input logic          rd_pc_valid,
+    input logic          rd_pc_ready,
+    input logic [ 114:0] rd_pc_payload,
+    input logic [  47:0] rd_pc_addr,
+    input logic [   7:0] rd_pc_nbm1,
+    input logic [   1:0] rd_pc_err,
+    input logic          rd_pc_last,
+    input logic [   7:0] rd_pc_wrap_mask,
+    // Write pieces
+    input logic          wr_pc_valid,
+    input logic          wr_pc_ready,
+    input logic [ 128:0] wr_pc_payload,
+    input logic          wr_pc_atomic,
+    input logic [  47:0] wr_pc_addr,
+    input logic [   7:0] wr_pc_nbm1,
+    input logic [   5:0] wr_pc_line,
+    input logic [   1:0] wr_pc_err,
+    input logic          wr_pc_last,
+    input logic [   7:0] wr_pc_wrap_mask,
     // Lines and SRAM port
     input logic          trk_free,
     input logic [   5:0] trk_idx,
@@ -70,8 +78,13 @@ module dsl_ob_axi_chk (
   // --------------------------------------------------------------------------
   // Output handshakes
   // --------------------------------------------------------------------------
-  assert property (@(posedge clk) pc_valid && !pc_ready |=> pc_valid && $stable(pc_payload))
-  else $error("dsl_ob_axi: piece dropped or changed while stalled");
+  assert property (@(posedge clk)
+                   rd_pc_valid && !rd_pc_ready |=> rd_pc_valid && $stable(rd_pc_payload))
+  else $error("dsl_ob_axi: read piece dropped or changed while stalled");
+
+  assert property (@(posedge clk)
+                   wr_pc_valid && !wr_pc_ready |=> wr_pc_valid && $stable(wr_pc_payload))
+  else $error("dsl_ob_axi: write piece dropped or changed while stalled");
 
   assert property (@(posedge clk) rvalid && !rready |=> rvalid && $stable(r_payload))
   else $error("dsl_ob_axi: R dropped or changed while stalled");
@@ -148,8 +161,8 @@ module dsl_ob_axi_chk (
   assert property (@(posedge clk) trk_free && pack_free |-> trk_idx != pack_idx)
   else $error("dsl_ob_axi: line %0d freed twice in one cycle", trk_idx);
 
-  assert property (@(posedge clk) pc_valid && pc_write && pc_err == 2'd0 |-> !free_map[pc_line])
-  else $error("dsl_ob_axi: write piece carries free line %0d", pc_line);
+  assert property (@(posedge clk) wr_pc_valid && wr_pc_err == 2'd0 |-> !free_map[wr_pc_line])
+  else $error("dsl_ob_axi: write piece carries free line %0d", wr_pc_line);
 
   // --------------------------------------------------------------------------
   // Write assembly and queues
@@ -170,18 +183,34 @@ module dsl_ob_axi_chk (
   // Piece fields
   // --------------------------------------------------------------------------
   assert property (@(posedge clk)
-                   pc_valid && pc_err == 2'd0 && !pc_atomic |->
-                   {1'b0, pc_addr[7:0]} + {1'b0, pc_nbm1} <= 9'd255)
-  else $error("dsl_ob_axi: piece %0h + %0d crosses a 256-byte block", pc_addr, pc_nbm1);
+                   rd_pc_valid && rd_pc_err == 2'd0 |->
+                   {1'b0, rd_pc_addr[7:0]} + {1'b0, rd_pc_nbm1} <= 9'd255)
+  else $error("dsl_ob_axi: read piece %0h + %0d crosses a 256-byte block", rd_pc_addr, rd_pc_nbm1);
 
-  assert property (@(posedge clk) pc_valid |-> ((pc_wrap_mask + 8'd1) & pc_wrap_mask) == 8'd0)
-  else $error("dsl_ob_axi: wrap mask %0h is not a container mask", pc_wrap_mask);
+  assert property (@(posedge clk)
+                   wr_pc_valid && wr_pc_err == 2'd0 && !wr_pc_atomic |->
+                   {1'b0, wr_pc_addr[7:0]} + {1'b0, wr_pc_nbm1} <= 9'd255)
+  else $error("dsl_ob_axi: write piece %0h + %0d crosses a 256-byte block", wr_pc_addr, wr_pc_nbm1);
 
-  assert property (@(posedge clk) pc_valid && pc_err != 2'd0 |-> pc_last)
-  else $error("dsl_ob_axi: error piece is not the last of its burst");
+  assert property (@(posedge clk)
+                   rd_pc_valid |-> ((rd_pc_wrap_mask + 8'd1) & rd_pc_wrap_mask) == 8'd0)
+  else $error("dsl_ob_axi: read wrap mask %0h is not a container mask", rd_pc_wrap_mask);
 
-  assert property (@(posedge clk) pc_valid |-> pc_err != 2'd1)
-  else $error("dsl_ob_axi: piece with EXOKAY status");
+  assert property (@(posedge clk)
+                   wr_pc_valid |-> ((wr_pc_wrap_mask + 8'd1) & wr_pc_wrap_mask) == 8'd0)
+  else $error("dsl_ob_axi: write wrap mask %0h is not a container mask", wr_pc_wrap_mask);
+
+  assert property (@(posedge clk) rd_pc_valid && rd_pc_err != 2'd0 |-> rd_pc_last)
+  else $error("dsl_ob_axi: read error piece is not the last of its burst");
+
+  assert property (@(posedge clk) wr_pc_valid && wr_pc_err != 2'd0 |-> wr_pc_last)
+  else $error("dsl_ob_axi: write error piece is not the last of its burst");
+
+  assert property (@(posedge clk) rd_pc_valid |-> rd_pc_err != 2'd1)
+  else $error("dsl_ob_axi: read piece with EXOKAY status");
+
+  assert property (@(posedge clk) wr_pc_valid |-> wr_pc_err != 2'd1)
+  else $error("dsl_ob_axi: write piece with EXOKAY status");
 
   assert property (@(posedge clk) !(evt_decerr && evt_slverr))
   else $error("dsl_ob_axi: two error events in one cycle");
@@ -209,17 +238,24 @@ bind dsl_ob_axi dsl_ob_axi_chk u_dsl_ob_axi_chk (
     .bvalid         (s_axi_bvalid),
     .bready         (s_axi_bready),
     .b_payload      ({s_axi_bid, s_axi_bresp}),
-    .pc_valid       (axi_trk_pc_valid),
-    .pc_ready       (axi_trk_pc_ready),
-    .pc_payload     (pc_out_piece),
-    .pc_write       (axi_trk_pc_write),
-    .pc_atomic      (axi_trk_pc_atomic),
-    .pc_addr        (axi_trk_pc_addr),
-    .pc_nbm1        (axi_trk_pc_nbm1),
-    .pc_line        (axi_trk_pc_line),
-    .pc_err         (axi_trk_pc_err),
-    .pc_last        (axi_trk_pc_last),
-    .pc_wrap_mask   (axi_trk_pc_wrap_mask),
+    .rd_pc_valid    (axi_trk_rd_valid),
+    .rd_pc_ready    (axi_trk_rd_ready),
+    .rd_pc_payload  (rd_out_piece),
+    .rd_pc_addr     (axi_trk_rd_addr),
+    .rd_pc_nbm1     (axi_trk_rd_nbm1),
+    .rd_pc_err      (axi_trk_rd_err),
+    .rd_pc_last     (axi_trk_rd_last),
+    .rd_pc_wrap_mask(axi_trk_rd_wrap_mask),
+    .wr_pc_valid    (axi_trk_wr_valid),
+    .wr_pc_ready    (axi_trk_wr_ready),
+    .wr_pc_payload  (wr_out_piece),
+    .wr_pc_atomic   (axi_trk_wr_atomic),
+    .wr_pc_addr     (axi_trk_wr_addr),
+    .wr_pc_nbm1     (axi_trk_wr_nbm1),
+    .wr_pc_line     (axi_trk_wr_line),
+    .wr_pc_err      (axi_trk_wr_err),
+    .wr_pc_last     (axi_trk_wr_last),
+    .wr_pc_wrap_mask(axi_trk_wr_wrap_mask),
     .trk_free       (trk_axi_line_free),
     .trk_idx        (trk_axi_line_idx),
     .pack_free      (pack_axi_line_free),

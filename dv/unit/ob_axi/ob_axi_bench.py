@@ -22,8 +22,9 @@ from ob_axi_model import (
 
 CLOCK_NS = 2
 LINES = 64
-PIECE_FIELDS = ("write", "atomic", "id", "dst", "addr", "nbm1", "full", "line", "err", "last",
-                "beat_addr", "size", "beats_m1", "wrap_mask", "atop", "prot", "cache", "qos")
+READ_FIELDS = ("id", "dst", "addr", "nbm1", "err", "last", "beat_addr", "size", "beats_m1",
+               "wrap_mask", "prot", "cache", "qos")
+WRITE_FIELDS = READ_FIELDS + ("atomic", "full", "line", "atop")
 
 
 def watchdog(cycles):
@@ -59,7 +60,7 @@ class Bench:
         # Handshake probabilities
         self.p_aw = self.p_w = self.p_ar = 0.8
         self.p_b = self.p_r = 0.8
-        self.p_pc = 0.8
+        self.p_pc_rd = self.p_pc_wr = 0.8
         self.p_trk_r = self.p_trk_b = 0.8
         self.p_rd = 0.8
         self.trk_free_share = 0.2
@@ -68,6 +69,14 @@ class Bench:
         self.w_gate = None
         self.windows = [Window() for _ in range(NUM_WINDOWS)]
         self.reset_state()
+
+    @property
+    def p_pc(self):
+        return min(self.p_pc_rd, self.p_pc_wr)
+
+    @p_pc.setter
+    def p_pc(self, value):
+        self.p_pc_rd = self.p_pc_wr = value
 
     # ------------------------------------------------------------------------
     # State
@@ -115,7 +124,7 @@ class Bench:
     def drive_idle(self):
         dut = self.dut
         for name in ("s_axi_awvalid", "s_axi_wvalid", "s_axi_arvalid", "s_axi_bready",
-                     "s_axi_rready", "axi_trk_pc_ready", "trk_axi_line_free",
+                     "s_axi_rready", "axi_trk_rd_ready", "axi_trk_wr_ready", "trk_axi_line_free",
                      "pack_axi_line_free", "pack_axi_rd_valid", "trk_axi_r_valid",
                      "trk_axi_b_valid"):
             getattr(dut, name).value = 0
@@ -169,7 +178,7 @@ class Bench:
     def check_refused(self, when):
         for name in ("s_axi_awready", "s_axi_wready", "s_axi_arready"):
             assert int(getattr(self.dut, name).value) == 0, f"{name} high {when}"
-        for name in ("s_axi_bvalid", "s_axi_rvalid", "axi_trk_pc_valid",
+        for name in ("s_axi_bvalid", "s_axi_rvalid", "axi_trk_rd_valid", "axi_trk_wr_valid",
                      "axi_pack_rd_data_valid", "axi_evt_decerr", "axi_evt_slverr"):
             assert int(getattr(self.dut, name).value) == 0, f"{name} high {when}"
 
@@ -369,17 +378,31 @@ class Bench:
         if int(dut.axi_evt_slverr.value):
             self.events[SLVERR] += 1
 
-    def read_piece(self):
+    def read_piece(self, channel):
+        """Fields of the piece on a channel. The read channel carries no write,
+        atomic or ATOP fields, so they are filled with the values every read
+        piece must have."""
         dut = self.dut
-        return {name: int(getattr(dut, f"axi_trk_pc_{name}").value) for name in PIECE_FIELDS}
+        if channel == "rd":
+            got = {name: int(getattr(dut, f"axi_trk_rd_{name}").value) for name in READ_FIELDS}
+            got.update(write=0, atomic=0, atop=0, full=0, line=0)
+        else:
+            got = {name: int(getattr(dut, f"axi_trk_wr_{name}").value) for name in WRITE_FIELDS}
+            got.update(write=1)
+        return got
 
     def step_pieces(self):
         dut = self.dut
-        ready = self.rng.random() < self.p_pc
-        dut.axi_trk_pc_ready.value = int(ready)
-        if not (ready and int(dut.axi_trk_pc_valid.value)):
-            return
-        got = self.read_piece()
+        fired = []
+        for channel, prob in (("rd", self.p_pc_rd), ("wr", self.p_pc_wr)):
+            ready = self.rng.random() < prob
+            getattr(dut, f"axi_trk_{channel}_ready").value = int(ready)
+            if ready and int(getattr(dut, f"axi_trk_{channel}_valid").value):
+                fired.append(self.read_piece(channel))
+        for got in fired:
+            self.take_piece(got)
+
+    def take_piece(self, got):
         self.pieces_seen += 1
         queue = self.expect_wr if got["write"] else self.expect_rd
         assert queue, f"cycle {self.cycle}: unexpected piece {got}"

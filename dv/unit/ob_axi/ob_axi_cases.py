@@ -294,6 +294,49 @@ async def reads_pass_waiting_write(dut):
 
 
 @watchdog(100000)
+async def writes_pass_held_reads(dut):
+    """Read pieces held by the tracker do not hold write pieces, and the
+    other way round."""
+    bench = Bench(dut, "held_reads")
+    await bench.start()
+    one_window(bench)
+    for name in ("p_aw", "p_w", "p_ar", "p_b", "p_r", "p_trk_r", "p_trk_b", "p_rd"):
+        setattr(bench, name, 1.0)
+    bench.p_pc_rd, bench.p_pc_wr = 0.0, 1.0
+    await mixed_traffic(bench, 80, kinds=("incr", "wrap"))
+    reads = len(bench.expect_rd)
+    await bench.run(8000, until=lambda: not bench.expect_wr and not bench.axi_b_bursts)
+    assert len(bench.expect_rd) == reads and reads > 0, "read pieces moved while held"
+    bench.p_pc_rd = 1.0
+    await bench.drain()
+    bench.p_pc_rd, bench.p_pc_wr = 1.0, 0.0
+    await mixed_traffic(bench, 80, kinds=("incr", "wrap", "atomic"))
+    writes = len(bench.expect_wr)
+    await bench.run(8000, until=lambda: not bench.expect_rd)
+    assert len(bench.expect_wr) == writes and writes > 0, "write pieces moved while held"
+    bench.p_pc_wr = 1.0
+    await bench.drain()
+
+
+@watchdog(100000)
+async def error_events_both_channels(dut):
+    """Read and write error pieces in the same cycles, each counted once."""
+    bench = Bench(dut, "error_events")
+    await bench.start()
+    one_window(bench)
+    for name in ("p_aw", "p_w", "p_ar", "p_b", "p_r", "p_pc", "p_trk_r", "p_trk_b", "p_rd"):
+        setattr(bench, name, 1.0)
+    for index in range(120):
+        write = index % 2 == 1
+        burst = bench.random_incr(write, REGION, PAGES, max_len=0)
+        if index % 6 < 4:
+            burst.burst = 3
+        bench.queue_burst(burst)
+    await bench.drain()
+    assert bench.errors_expected[DECERR] > 0 and bench.errors_expected[SLVERR] > 30
+
+
+@watchdog(100000)
 async def idle_latency(dut):
     """AR handshake to piece valid with everything idle."""
     bench = Bench(dut, "latency")

@@ -27,6 +27,8 @@ CASES = [
     "line_exhaustion",
     "backpressure",
     "reads_pass_waiting_write",
+    "writes_pass_held_reads",
+    "error_events_both_channels",
     "idle_latency",
     "full_rate_writes",
     "reset_mid_traffic",
