@@ -78,12 +78,14 @@ module dsl_ob_axi_chk (
   // --------------------------------------------------------------------------
   // Output handshakes
   // --------------------------------------------------------------------------
-  assert property (@(posedge clk)
-                   rd_pc_valid && !rd_pc_ready |=> rd_pc_valid && $stable(rd_pc_payload))
+  assert property (@(posedge clk) rd_pc_valid && !rd_pc_ready |=> rd_pc_valid && $stable(
+      rd_pc_payload
+  ))
   else $error("dsl_ob_axi: read piece dropped or changed while stalled");
 
-  assert property (@(posedge clk)
-                   wr_pc_valid && !wr_pc_ready |=> wr_pc_valid && $stable(wr_pc_payload))
+  assert property (@(posedge clk) wr_pc_valid && !wr_pc_ready |=> wr_pc_valid && $stable(
+      wr_pc_payload
+  ))
   else $error("dsl_ob_axi: write piece dropped or changed while stalled");
 
   assert property (@(posedge clk) rvalid && !rready |=> rvalid && $stable(r_payload))
