@@ -137,7 +137,6 @@ module dsl_ob_axi (
 
   localparam integer AW_W = AXI_SID_W + ADDR_W + AXI_LEN_W + 3 + 2 + 4 + 3 + 4 + AXI_ATOP_W;
   localparam integer AR_W = AXI_SID_W + ADDR_W + AXI_LEN_W + 3 + 2 + 4 + 3 + 4;
-  localparam integer W_W = AXI_DATA_W + AXI_STRB_W;
   localparam integer R_W = AXI_SID_W + AXI_DATA_W + 2 + 1;
   localparam integer B_W = AXI_SID_W + 2;
 
@@ -148,7 +147,6 @@ module dsl_ob_axi (
   // manager outside this reset never sees a transfer that was not taken.
   reg             live_q;
   wire            aw_in_ready;
-  wire            w_in_ready;
   wire            ar_in_ready;
   wire            aw_valid;
   wire            aw_ready;
@@ -156,9 +154,7 @@ module dsl_ob_axi (
   wire            ar_valid;
   wire            ar_ready;
   wire [AR_W-1:0] ar_data;
-  wire            w_valid;
   wire            w_ready;
-  wire [ W_W-1:0] w_data;
 
   dsl_reg_slice #(
       .WIDTH(AW_W)
@@ -205,19 +201,6 @@ module dsl_ob_axi (
       .out_data(ar_data)
   );
 
-  dsl_reg_slice #(
-      .WIDTH(W_W)
-  ) u_w_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s_axi_wvalid & live_q),
-      .in_ready (w_in_ready),
-      .in_data  ({s_axi_wdata, s_axi_wstrb}),
-      .out_valid(w_valid),
-      .out_ready(w_ready),
-      .out_data (w_data)
-  );
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= 1'b0;
@@ -226,8 +209,10 @@ module dsl_ob_axi (
     end
   end
 
+  // W has no input slice. Its ready is the registered go flag of the
+  // assembly stage, and beats are written straight into the assembly register.
   assign s_axi_awready = aw_in_ready & live_q;
-  assign s_axi_wready  = w_in_ready & live_q;
+  assign s_axi_wready  = w_ready & live_q;
   assign s_axi_arready = ar_in_ready & live_q;
 
   // ==========================================================================
@@ -235,7 +220,11 @@ module dsl_ob_axi (
   // ==========================================================================
   wire            aw_piece_valid;
   wire            aw_piece_ready;
+
+  // The write flag, line and full bits are filled in after the queue
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PC_W-1:0] aw_piece;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire            rd_piece_valid;
   wire            rd_piece_ready;
   wire [PC_W-1:0] rd_piece;
@@ -297,32 +286,40 @@ module dsl_ob_axi (
   // ==========================================================================
   // Write path
   // ==========================================================================
-  wire            desc_valid;
-  wire            desc_ready;
-  wire [PC_W-1:0] desc_piece;
-  wire            wr_piece_valid;
-  wire            wr_piece_ready;
+  localparam integer DESC_LO_W = PC_FULL - PC_ATOMIC;
+  localparam integer DESC_W = PC_W - PC_ERR_LSB + DESC_LO_W;
+
+  wire              desc_valid;
+  wire              desc_ready;
+  wire [DESC_W-1:0] desc_word;
+  wire [  PC_W-1:0] desc_piece;
+  wire              wr_piece_valid;
+  wire              wr_piece_ready;
 
   // The channel implies the write flag, and the checker watches the count
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PC_W-1:0] wr_piece;
-  wire [     2:0] desc_count;
+  wire [  PC_W-1:0] wr_piece;
+  wire [       2:0] desc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   dsl_fifo #(
-      .WIDTH(PC_W),
+      .WIDTH(DESC_W),
       .DEPTH(OBA_DESC_DEPTH)
   ) u_desc_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(aw_piece_valid),
       .push_ready(aw_piece_ready),
-      .push_data (aw_piece),
+      .push_data ({aw_piece[PC_W-1:PC_ERR_LSB], aw_piece[PC_FULL-1:PC_ATOMIC]}),
       .pop_valid (desc_valid),
       .pop_ready (desc_ready),
-      .pop_data  (desc_piece),
+      .pop_data  (desc_word),
       .count     (desc_count)
   );
+
+  assign desc_piece = {
+    desc_word[DESC_W-1:DESC_LO_W], {OWL_IDX_W{1'b0}}, 1'b0, desc_word[DESC_LO_W-1:0], 1'b1
+  };
 
   dsl_ob_axi_wbuf #(
       .PIECE_W(PC_W)
@@ -332,10 +329,10 @@ module dsl_ob_axi (
       .desc_valid    (desc_valid),
       .desc_ready    (desc_ready),
       .desc_piece    (desc_piece),
-      .w_valid       (w_valid),
+      .w_valid       (s_axi_wvalid & live_q),
       .w_ready       (w_ready),
-      .w_data        (w_data[AXI_STRB_W+:AXI_DATA_W]),
-      .w_strb        (w_data[0+:AXI_STRB_W]),
+      .w_data        (s_axi_wdata),
+      .w_strb        (s_axi_wstrb),
       .wq_valid      (wr_piece_valid),
       .wq_ready      (wr_piece_ready),
       .wq_piece      (wr_piece),
@@ -425,31 +422,43 @@ module dsl_ob_axi (
     end
   end
 
-  dsl_reg_slice #(
-      .WIDTH(RP_W)
-  ) u_rd_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rd_in_valid),
-      .in_ready (rd_in_ready),
-      .in_data  (rd_in_piece),
-      .out_valid(axi_trk_rd_valid),
-      .out_ready(axi_trk_rd_ready),
-      .out_data (rd_out_piece)
-  );
+  // Output registers. The tracker's ready comes from a register of its own,
+  // so it is passed on to the decoder and the write queue without a skid entry.
+  reg            rd_out_valid_q;
+  reg [RP_W-1:0] rd_out_piece_q;
+  reg            wr_out_valid_q;
+  reg [WP_W-1:0] wr_out_piece_q;
 
-  dsl_reg_slice #(
-      .WIDTH(WP_W)
-  ) u_wr_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wr_in_valid),
-      .in_ready (wr_in_ready),
-      .in_data  (wr_piece[PC_W-1:PC_ATOMIC]),
-      .out_valid(axi_trk_wr_valid),
-      .out_ready(axi_trk_wr_ready),
-      .out_data (wr_out_piece)
-  );
+  assign rd_in_ready = ~rd_out_valid_q | axi_trk_rd_ready;
+  assign wr_in_ready = ~wr_out_valid_q | axi_trk_wr_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_out_valid_q <= 1'b0;
+      wr_out_valid_q <= 1'b0;
+    end else begin
+      if (rd_in_ready) begin
+        rd_out_valid_q <= rd_in_valid;
+      end
+      if (wr_in_ready) begin
+        wr_out_valid_q <= wr_in_valid;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_fire) begin
+      rd_out_piece_q <= rd_in_piece;
+    end
+    if (wr_fire) begin
+      wr_out_piece_q <= wr_piece[PC_W-1:PC_ATOMIC];
+    end
+  end
+
+  assign axi_trk_rd_valid = rd_out_valid_q;
+  assign axi_trk_wr_valid = wr_out_valid_q;
+  assign rd_out_piece = rd_out_piece_q;
+  assign wr_out_piece = wr_out_piece_q;
 
   assign {
     axi_trk_rd_id,

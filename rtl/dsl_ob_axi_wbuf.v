@@ -249,14 +249,13 @@ module dsl_ob_axi_wbuf #(
   end
 
   // ==========================================================================
-  // Completion stage
+  // Completion
   // ==========================================================================
-  reg                     done_valid_q;
   reg                     done_write_q;
-  reg  [     PIECE_W-1:0] done_piece_q;
+  reg  [   OWL_IDX_W-1:0] done_line_q;
   reg  [OBA_WQ_CNT_W-1:0] wq_space_q;
   reg  [     PIECE_W-1:0] ctx_record;
-  reg  [     PIECE_W-1:0] done_record;
+  wire                    piece_full;
 
   // The checker watches these, space is tracked by wq_space_q
   /* verilator lint_off UNUSEDSIGNAL */
@@ -266,20 +265,19 @@ module dsl_ob_axi_wbuf #(
   wire [OBA_WQ_CNT_W-1:0] wq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Queue space is claimed at the last beat, a cycle before the push, so the
-  // push never meets a full queue.
+  // The piece is queued at its last beat, a cycle before its line is written.
+  // The packer cannot read the line before the tracker has taken the piece.
   assign wq_pop = wq_valid & wq_ready;
+  assign piece_full = (ctx_first_q | asm_full_q) & beat_full;
   assign wq_space_d = wq_space_q - {{(OBA_WQ_CNT_W - 1) {1'b0}}, piece_done} +
                       {{(OBA_WQ_CNT_W - 1) {1'b0}}, wq_pop};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_valid_q <= 1'b0;
       done_write_q <= 1'b0;
       wq_space_q   <= WQ_SLOTS;
       go_q         <= 1'b0;
     end else begin
-      done_valid_q <= piece_done;
       done_write_q <= res_take;
       wq_space_q   <= wq_space_d;
       go_q         <= ctx_valid_d & res_valid_d & (wq_space_d != {OBA_WQ_CNT_W{1'b0}});
@@ -290,20 +288,16 @@ module dsl_ob_axi_wbuf #(
   always @(*) begin
     ctx_record                         = ctx_piece_q;
     ctx_record[PC_LINE_LSB+:OWL_IDX_W] = ctx_err ? {OWL_IDX_W{1'b0}} : res_line_q;
+    ctx_record[PC_FULL]                = ~ctx_err & piece_full;
     if (ctx_atomic) begin
       ctx_record[PC_BEATS_LSB+:8] = 8'd0;
     end
   end
 
   always @(posedge clk) begin
-    if (piece_done) begin
-      done_piece_q <= ctx_record;
+    if (res_take) begin
+      done_line_q <= res_line_q;
     end
-  end
-
-  always @(*) begin
-    done_record          = done_piece_q;
-    done_record[PC_FULL] = done_write_q & asm_full_q;
   end
 
   dsl_fifo #(
@@ -312,9 +306,9 @@ module dsl_ob_axi_wbuf #(
   ) u_wq (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(done_valid_q),
+      .push_valid(piece_done),
       .push_ready(wq_push_ready),
-      .push_data (done_record),
+      .push_data (ctx_record),
       .pop_valid (wq_valid),
       .pop_ready (wq_ready),
       .pop_data  (wq_piece),
@@ -330,7 +324,7 @@ module dsl_ob_axi_wbuf #(
   reg  [LINE_MASK_W-1:0] rd_out_data_q;
   wire                   rd_fire = rd_valid & rd_ready;
   wire                   ram_en = done_write_q | rd_fire;
-  wire [  OWL_IDX_W-1:0] ram_addr = done_write_q ? done_piece_q[PC_LINE_LSB+:OWL_IDX_W] : rd_line;
+  wire [  OWL_IDX_W-1:0] ram_addr = done_write_q ? done_line_q : rd_line;
   wire [LINE_MASK_W-1:0] ram_rdata;
 
   assign rd_ready = ~done_write_q;

@@ -172,11 +172,8 @@ module dsl_ob_axi_chk (
   assert property (@(posedge clk) go == (ctx_valid && res_valid && wq_space != 3'd0))
   else $error("dsl_ob_axi: W enable out of step with its conditions");
 
-  assert property (@(posedge clk) int'(wq_space) + int'(wq_count) + int'(wq_push_valid) == WQ_DEPTH)
-  else
-    $error(
-        "dsl_ob_axi: write queue space %0d, count %0d, push %0b", wq_space, wq_count, wq_push_valid
-    );
+  assert property (@(posedge clk) int'(wq_space) + int'(wq_count) == WQ_DEPTH)
+  else $error("dsl_ob_axi: write queue space %0d with count %0d", wq_space, wq_count);
 
   assert property (@(posedge clk) wq_push_valid |-> wq_push_ready)
   else $error("dsl_ob_axi: write piece pushed into a full queue");
@@ -273,7 +270,7 @@ bind dsl_ob_axi dsl_ob_axi_chk u_dsl_ob_axi_chk (
     .ctx_valid      (u_wbuf.ctx_valid_q),
     .wq_space       (u_wbuf.wq_space_q),
     .wq_count       (u_wbuf.wq_count),
-    .wq_push_valid  (u_wbuf.done_valid_q),
+    .wq_push_valid  (u_wbuf.piece_done),
     .wq_push_ready  (u_wbuf.wq_push_ready),
     .desc_push_valid(aw_piece_valid),
     .desc_push_ready(aw_piece_ready),
