@@ -45,8 +45,7 @@ module dsl_rx_unpk (
   // Start record fields
   localparam integer RF_ERR = 0;
   localparam integer RF_SHIFT = RF_ERR + 1;
-  localparam integer RF_BMASK = RF_SHIFT + 5;
-  localparam integer RF_LO = RF_BMASK + 15;
+  localparam integer RF_LO = RF_SHIFT + 5;
   localparam integer RF_HI = RF_LO + 8;
   localparam integer RF_RD = RF_HI + 8;
   localparam integer RF_WRP = RF_RD + 1;
@@ -184,8 +183,8 @@ module dsl_rx_unpk (
     end
   endgenerate
 
-  // Records packed per position: lpos, dend, midx, wrp, rd, hi, lo, bmask,
-  // shift, err
+  // Records packed per position: lpos, dend, midx, wrp, rd, hi, lo, shift,
+  // err
   wire [(BODY_QUANTA+1)*REC_W-1:0] rec_all;
 
   generate
@@ -198,7 +197,6 @@ module dsl_rx_unpk (
         rec_rd[p],
         rec_hi[p*8+:8],
         rec_lo[p*8+:8],
-        rec_bmask[p*BODY_QUANTA+:BODY_QUANTA],
         rec_shift[p*5+:5],
         rec_err[p]
       };
@@ -418,48 +416,44 @@ module dsl_rx_unpk (
   end
 
   // ==========================================================================
-  // Stage B: segments per VC
+  // Stage B: continuation segment and start records
   // ==========================================================================
-  reg [              BODY_W-1:0] body_b_q;
-  reg                            cseg_b_q;
-  reg [                VC_W-1:0] cvc_b_q;
-  reg                            cdone_b_q;
-  reg                            cerr_b_q;
-  reg [                     4:0] cshift_b_q;
-  reg [         BODY_QUANTA-1:0] cbmask_b_q;
-  reg [                    15:0] cmidx_b_q;
-  reg [                     3:0] cmval_b_q;
-  reg [                    19:0] ckidx_b_q;
-  reg [                     4:0] ckval_b_q;
-  reg [                     7:0] clo_b_q;
-  reg [                     7:0] chi_b_q;
-  reg                            crd_b_q;
-  reg                            cwrp_b_q;
-  reg [             MSG_VCS-1:0] st_b_q;
-  reg [             MSG_VCS-1:0] sdone_b_q;
-  reg [             MSG_VCS-1:0] serr_b_q;
-  reg [       MSG_VCS*POS_W-1:0] spos_b_q;
-  reg [          LINE_VCS*5-1:0] sshift_b_q;
-  reg [LINE_VCS*BODY_QUANTA-1:0] sbmask_b_q;
-  reg [                    15:0] smidx_b_q;
-  reg [                     7:0] slo_b_q;
-  reg [                     7:0] shi_b_q;
-  reg                            srd_b_q;
-  reg                            swrp_b_q;
-  reg [               MAL_W-1:0] mal_b_q;
+  // The continuation is placed by the parse state alone, so it is rotated
+  // from the stage A body in the parse cycle. New messages go one stage on.
+  wire [LINE_W-1:0] cont_line;
+  wire [      31:0] cont_enable;
+
+  wire              cont_req = parse && cont_live && (cs_vc_q == VC_REQ);
+  wire              cont_rsp = parse && cont_live && (cs_vc_q == VC_RSP);
+  wire              cont_mgt = parse && cont_live && (cs_vc_q == VC_MGT);
+
+  dsl_rx_unpk_rot u_rot_cont (
+      .rot_body  (body_a_q),
+      .rot_bmask (cont_bmask),
+      .rot_shift (cont_shift),
+      .rot_line  (cont_line),
+      .rot_enable(cont_enable)
+  );
+
+  reg [       BODY_W-1:0] body_b_q;
+  reg [      MSG_VCS-1:0] st_b_q;
+  reg [      MSG_VCS-1:0] sdone_b_q;
+  reg [      MSG_VCS-1:0] serr_b_q;
+  reg [MSG_VCS*POS_W-1:0] spos_b_q;
+  reg [   LINE_VCS*5-1:0] sshift_b_q;
+  reg [             15:0] smidx_b_q;
+  reg [              7:0] slo_b_q;
+  reg [              7:0] shi_b_q;
+  reg                     srd_b_q;
+  reg                     swrp_b_q;
+  reg [        MAL_W-1:0] mal_b_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cseg_b_q  <= 1'b0;
-      cdone_b_q <= 1'b0;
-      cvc_b_q   <= VC_NONE;
       st_b_q    <= {MSG_VCS{1'b0}};
       sdone_b_q <= {MSG_VCS{1'b0}};
       mal_b_q   <= {MAL_W{1'b0}};
     end else begin
-      cseg_b_q  <= parse && cont_live;
-      cdone_b_q <= cont_done;
-      cvc_b_q   <= cs_vc_q;
       st_b_q    <= parse ? st_here : {MSG_VCS{1'b0}};
       sdone_b_q <= st_done;
       mal_b_q   <= parse ? mal_count : {MAL_W{1'b0}};
@@ -468,54 +462,33 @@ module dsl_rx_unpk (
 
   always @(posedge clk) begin
     if (valid_a_q) begin
-      body_b_q <= body_a_q;
-      cerr_b_q <= cs_err_q;
-      cshift_b_q <= cont_shift;
-      cbmask_b_q <= cont_bmask;
-      cmidx_b_q <= cont_midx;
-      cmval_b_q <= cont_mval;
-      ckidx_b_q <= cont_kidx;
-      ckval_b_q <= cont_kval;
-      clo_b_q <= cs_lo_q;
-      chi_b_q <= cs_hi_q;
-      crd_b_q <= cs_rd_q;
-      cwrp_b_q <= cs_wrp_q;
-      serr_b_q <= st_err;
-      spos_b_q <= {st_pos[MGT_I], st_pos[RSP_I], st_pos[REQ_I]};
+      body_b_q   <= body_a_q;
+      serr_b_q   <= st_err;
+      spos_b_q   <= {st_pos[MGT_I], st_pos[RSP_I], st_pos[REQ_I]};
       sshift_b_q <= {st_rec[RSP_I][RF_SHIFT+:5], st_rec[REQ_I][RF_SHIFT+:5]};
-      sbmask_b_q <= {st_rec[RSP_I][RF_BMASK+:BODY_QUANTA], st_rec[REQ_I][RF_BMASK+:BODY_QUANTA]};
-      smidx_b_q <= st_rec[REQ_I][RF_MIDX+:16];
-      slo_b_q <= st_rec[REQ_I][RF_LO+:8];
-      shi_b_q <= st_rec[REQ_I][RF_HI+:8];
-      srd_b_q <= st_rec[REQ_I][RF_RD];
-      swrp_b_q <= st_rec[REQ_I][RF_WRP];
+      smidx_b_q  <= st_rec[REQ_I][RF_MIDX+:16];
+      slo_b_q    <= st_rec[REQ_I][RF_LO+:8];
+      shi_b_q    <= st_rec[REQ_I][RF_HI+:8];
+      srd_b_q    <= st_rec[REQ_I][RF_RD];
+      swrp_b_q   <= st_rec[REQ_I][RF_WRP];
     end
   end
 
-  // Mask validity of a new request is implied by its segment, see the mask unit
-  wire              unused_rec = &{1'b0, rec_mval};
+  // Mask validity of a new request is implied by its segment, see the mask
+  // unit. The start rotators write whole lines, so no enables are needed.
+  wire              unused_rec = &{1'b0, rec_mval, rec_bmask};
 
   // ==========================================================================
-  // Stage C: rotate, assemble, deliver
+  // Stage C: new messages, assembly and delivery
   // ==========================================================================
-  wire [LINE_W-1:0] cont_line;
-  wire [      31:0] cont_enable;
   wire [LINE_W-1:0] req_line;
   wire [      31:0] req_enable;
   wire [LINE_W-1:0] rsp_line;
   wire [      31:0] rsp_enable;
 
-  dsl_rx_unpk_rot u_rot_cont (
-      .rot_body  (body_b_q),
-      .rot_bmask (cbmask_b_q),
-      .rot_shift (cshift_b_q),
-      .rot_line  (cont_line),
-      .rot_enable(cont_enable)
-  );
-
   dsl_rx_unpk_rot u_rot_req (
       .rot_body  (body_b_q),
-      .rot_bmask (sbmask_b_q[0+:BODY_QUANTA]),
+      .rot_bmask ({BODY_QUANTA{1'b0}}),
       .rot_shift (sshift_b_q[0+:5]),
       .rot_line  (req_line),
       .rot_enable(req_enable)
@@ -523,19 +496,13 @@ module dsl_rx_unpk (
 
   dsl_rx_unpk_rot u_rot_rsp (
       .rot_body  (body_b_q),
-      .rot_bmask (sbmask_b_q[BODY_QUANTA+:BODY_QUANTA]),
+      .rot_bmask ({BODY_QUANTA{1'b0}}),
       .rot_shift (sshift_b_q[5+:5]),
       .rot_line  (rsp_line),
       .rot_enable(rsp_enable)
   );
 
-  // A new message carries its whole data in this flit or is completed later
-  // by continuations, so its enables are not needed
   wire unused_enable = &{1'b0, req_enable, rsp_enable};
-
-  wire cont_req = cseg_b_q && (cvc_b_q == VC_REQ);
-  wire cont_rsp = cseg_b_q && (cvc_b_q == VC_RSP);
-  wire cont_mgt = cseg_b_q && (cvc_b_q == VC_MGT);
 
   dsl_rx_unpk_line #(
       .HDR_QUANTA  (REQ_HDR_QUANTA),
@@ -544,10 +511,10 @@ module dsl_rx_unpk (
       .clk        (clk),
       .rst_n      (rst_n),
       .lnk_loss   (lnk_loss),
-      .line_body  (body_b_q),
+      .start_body (body_b_q),
       .cont_here  (cont_req),
-      .cont_done  (cdone_b_q),
-      .cont_err   (cerr_b_q),
+      .cont_done  (cont_done),
+      .cont_err   (cs_err_q),
       .cont_line  (cont_line),
       .cont_enable(cont_enable),
       .start_here (st_b_q[REQ_I]),
@@ -563,15 +530,16 @@ module dsl_rx_unpk (
 
   dsl_rx_unpk_mask u_mask (
       .clk       (clk),
-      .mask_body (body_b_q),
+      .cont_body (body_a_q),
+      .start_body(body_b_q),
       .cont_here (cont_req),
-      .cont_done (cdone_b_q),
-      .cont_midx (cmidx_b_q),
-      .cont_mval (cmval_b_q),
-      .cont_lo   (clo_b_q),
-      .cont_hi   (chi_b_q),
-      .cont_rd   (crd_b_q),
-      .cont_wrp  (cwrp_b_q),
+      .cont_done (cont_done),
+      .cont_midx (cont_midx),
+      .cont_mval (cont_mval),
+      .cont_lo   (cs_lo_q),
+      .cont_hi   (cs_hi_q),
+      .cont_rd   (cs_rd_q),
+      .cont_wrp  (cs_wrp_q),
       .start_here(st_b_q[REQ_I]),
       .start_done(sdone_b_q[REQ_I]),
       .start_midx(smidx_b_q),
@@ -591,10 +559,10 @@ module dsl_rx_unpk (
       .clk        (clk),
       .rst_n      (rst_n),
       .lnk_loss   (lnk_loss),
-      .line_body  (body_b_q),
+      .start_body (body_b_q),
       .cont_here  (cont_rsp),
-      .cont_done  (cdone_b_q),
-      .cont_err   (cerr_b_q),
+      .cont_done  (cont_done),
+      .cont_err   (cs_err_q),
       .cont_line  (cont_line),
       .cont_enable(cont_enable),
       .start_here (st_b_q[RSP_I]),
@@ -612,12 +580,13 @@ module dsl_rx_unpk (
       .clk       (clk),
       .rst_n     (rst_n),
       .lnk_loss  (lnk_loss),
-      .mgt_body  (body_b_q),
+      .cont_body (body_a_q),
+      .start_body(body_b_q),
       .cont_here (cont_mgt),
-      .cont_done (cdone_b_q),
-      .cont_err  (cerr_b_q),
-      .cont_kidx (ckidx_b_q),
-      .cont_kval (ckval_b_q),
+      .cont_done (cont_done),
+      .cont_err  (cs_err_q),
+      .cont_kidx (cont_kidx),
+      .cont_kval (cont_kval),
       .start_here(st_b_q[MGT_I]),
       .start_done(sdone_b_q[MGT_I]),
       .start_err (serr_b_q[MGT_I]),

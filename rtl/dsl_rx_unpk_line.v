@@ -9,7 +9,7 @@ module dsl_rx_unpk_line #(
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     lnk_loss,
-    input  wire [            959:0] line_body,
+    input  wire [            959:0] start_body,
     input  wire                     cont_here,
     input  wire                     cont_done,
     input  wire                     cont_err,
@@ -35,7 +35,7 @@ module dsl_rx_unpk_line #(
   // --------------------------------------------------------------------------
   // Header select
   // --------------------------------------------------------------------------
-  wire [(BODY_QUANTA+1)*QUANT_W-1:0] body_ext = {{QUANT_W{1'b0}}, line_body};
+  wire [(BODY_QUANTA+1)*QUANT_W-1:0] body_ext = {{QUANT_W{1'b0}}, start_body};
   wire [              ASM_HDR_W-1:0] start_hdr;
 
   genvar h;
@@ -59,20 +59,21 @@ module dsl_rx_unpk_line #(
   endfunction
 
   // --------------------------------------------------------------------------
-  // Assembly and output registers
+  // Line register
   // --------------------------------------------------------------------------
+  // One register assembles the line and is the output. A continuation is
+  // merged one stage ahead of a start, so the start of the next message
+  // lands in the cycle after the previous one was delivered. A start and the
+  // continuation of the same message can meet at one edge, and their quanta
+  // never overlap.
   wire                 deliver_cont = cont_here && cont_done;
   wire                 deliver_start = start_here && start_done;
   wire                 deliver = deliver_cont || deliver_start;
-  wire                 hold_start = start_here && !start_done;
-  wire                 hold_cont = cont_here && !cont_done;
 
   reg                  valid_q;
   reg                  err_q;
   reg  [ASM_HDR_W-1:0] hdr_q;
-  reg  [   LINE_W-1:0] data_q;
-  reg  [ASM_HDR_W-1:0] asm_hdr_q;
-  reg  [   LINE_W-1:0] asm_line_q;
+  reg  [   LINE_W-1:0] line_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,31 +86,19 @@ module dsl_rx_unpk_line #(
   end
 
   always @(posedge clk) begin
-    if (deliver_cont) begin
-      hdr_q <= mark_error(asm_hdr_q, cont_err);
-    end else if (deliver_start) begin
+    if (start_here) begin
       hdr_q <= mark_error(start_hdr, start_err);
-    end
-    if (hold_start) begin
-      asm_hdr_q <= start_hdr;
     end
   end
 
   genvar q;
   generate
     for (q = 0; q < LINE_QUANTA; q = q + 1) begin : g_quantum
-      wire [QUANT_W-1:0] merged = cont_enable[q] ? cont_line[q*QUANT_W+:QUANT_W] :
-          asm_line_q[q*QUANT_W+:QUANT_W];
       always @(posedge clk) begin
-        if (deliver_cont) begin
-          data_q[q*QUANT_W+:QUANT_W] <= merged;
-        end else if (deliver_start) begin
-          data_q[q*QUANT_W+:QUANT_W] <= start_line[q*QUANT_W+:QUANT_W];
-        end
-        if (hold_start) begin
-          asm_line_q[q*QUANT_W+:QUANT_W] <= start_line[q*QUANT_W+:QUANT_W];
-        end else if (hold_cont) begin
-          asm_line_q[q*QUANT_W+:QUANT_W] <= merged;
+        if (cont_here && cont_enable[q]) begin
+          line_q[q*QUANT_W+:QUANT_W] <= cont_line[q*QUANT_W+:QUANT_W];
+        end else if (start_here) begin
+          line_q[q*QUANT_W+:QUANT_W] <= start_line[q*QUANT_W+:QUANT_W];
         end
       end
     end
@@ -118,6 +107,6 @@ module dsl_rx_unpk_line #(
   assign out_valid = valid_q;
   assign out_err   = err_q;
   assign out_hdr   = hdr_q;
-  assign out_data  = data_q;
+  assign out_data  = line_q;
 
 endmodule

@@ -4,7 +4,8 @@
 
 module dsl_rx_unpk_mask (
     input  wire         clk,
-    input  wire [959:0] mask_body,
+    input  wire [959:0] cont_body,
+    input  wire [959:0] start_body,
     input  wire         cont_here,
     input  wire         cont_done,
     input  wire [ 15:0] cont_midx,
@@ -29,19 +30,18 @@ module dsl_rx_unpk_mask (
 
   wire              deliver_cont = cont_here && cont_done;
   wire              deliver_start = start_here && start_done;
-  wire              hold_start = start_here && !start_done;
-  wire              hold_cont = cont_here && !cont_done;
+  wire              deliver = deliver_cont || deliver_start;
 
-  wire [MASK_W-1:0] cont_quanta;
-  wire [MASK_W-1:0] start_quanta;
   wire [MASK_W-1:0] message_mask;
   wire [MASK_W-1:0] range_mask;
-  reg  [MASK_W-1:0] asm_mask_q;
   reg  [MASK_W-1:0] mask_q;
 
   // --------------------------------------------------------------------------
-  // Mask quanta from the body
+  // Mask quanta from the bodies
   // --------------------------------------------------------------------------
+  // The register holds the mask quanta while the message is assembled and the
+  // final byte mask once it is delivered. A continuation wins in its own
+  // quanta over a start of the same message at the same edge.
   genvar j;
   generate
     for (j = 0; j < REQ_MASK_QUANTA; j = j + 1) begin : g_quantum
@@ -49,18 +49,10 @@ module dsl_rx_unpk_mask (
       wire [3:0] start_index = start_midx[j*4+:4];
       wire [QUANT_W-1:0] cont_word;
       wire [QUANT_W-1:0] start_word;
-      assign cont_word  = (cont_index != 4'd15) ? mask_body[cont_index*QUANT_W+:QUANT_W] : {QUANT_W{1'b0}};
-      assign start_word = (start_index != 4'd15) ? mask_body[start_index*QUANT_W+:QUANT_W] : {QUANT_W{1'b0}};
-      assign cont_quanta[j*QUANT_W+:QUANT_W] = cont_mval[j] ? cont_word : asm_mask_q[j*QUANT_W+:QUANT_W];
-      assign start_quanta[j*QUANT_W+:QUANT_W] = start_word;
-
-      always @(posedge clk) begin
-        if (hold_start) begin
-          asm_mask_q[j*QUANT_W+:QUANT_W] <= start_word;
-        end else if (hold_cont) begin
-          asm_mask_q[j*QUANT_W+:QUANT_W] <= cont_quanta[j*QUANT_W+:QUANT_W];
-        end
-      end
+      assign cont_word  = (cont_index != 4'd15) ? cont_body[cont_index*QUANT_W+:QUANT_W] : {QUANT_W{1'b0}};
+      assign start_word = (start_index != 4'd15) ? start_body[start_index*QUANT_W+:QUANT_W] : {QUANT_W{1'b0}};
+      assign message_mask[j*QUANT_W+:QUANT_W] = (cont_here && cont_mval[j]) ? cont_word :
+          start_here ? start_word : mask_q[j*QUANT_W+:QUANT_W];
     end
   endgenerate
 
@@ -85,11 +77,11 @@ module dsl_rx_unpk_mask (
   /* verilator lint_on UNSIGNED */
   /* verilator lint_on CMPCONST */
 
-  assign message_mask = deliver_cont ? cont_quanta : start_quanta;
-
   always @(posedge clk) begin
-    if (deliver_cont || deliver_start) begin
+    if (deliver) begin
       mask_q <= rd ? {MASK_W{1'b0}} : (wrp ? (message_mask & range_mask) : range_mask);
+    end else if (cont_here || start_here) begin
+      mask_q <= message_mask;
     end
   end
 

@@ -6,7 +6,8 @@ module dsl_rx_unpk_mgt (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         lnk_loss,
-    input  wire [959:0] mgt_body,
+    input  wire [959:0] cont_body,
+    input  wire [959:0] start_body,
     input  wire         cont_here,
     input  wire         cont_done,
     input  wire         cont_err,
@@ -27,20 +28,16 @@ module dsl_rx_unpk_mgt (
   wire                 deliver_cont = cont_here && cont_done;
   wire                 deliver_start = start_here && start_done;
   wire                 deliver = deliver_cont || deliver_start;
-  wire                 hold_start = start_here && !start_done;
-  wire                 hold_cont = cont_here && !cont_done;
   wire                 err = deliver_cont ? cont_err : start_err;
 
-  wire [MGT_MSG_W-1:0] cont_msg;
-  wire [MGT_MSG_W-1:0] start_msg;
   wire [MGT_MSG_W-1:0] message;
-  reg  [MGT_MSG_W-1:0] asm_q;
   reg  [MGT_MSG_W-1:0] msg_q;
   reg                  valid_q;
 
   // --------------------------------------------------------------------------
-  // Message quanta from the body
+  // Message quanta from the bodies
   // --------------------------------------------------------------------------
+  // One register assembles the message and is the output, as for the lines
   genvar k;
   generate
     for (k = 0; k < MGT_MSG_QUANTA; k = k + 1) begin : g_quantum
@@ -49,29 +46,17 @@ module dsl_rx_unpk_mgt (
       wire [QUANT_W-1:0] start_word;
       wire [QUANT_W-1:0] cont_word;
       assign start_word = (start_index < 5'd15) ?
-          mgt_body[start_index[3:0]*QUANT_W+:QUANT_W] : {QUANT_W{1'b0}};
+          start_body[start_index[3:0]*QUANT_W+:QUANT_W] : {QUANT_W{1'b0}};
       assign cont_word = (cont_index != 4'd15) ?
-          mgt_body[cont_index*QUANT_W+:QUANT_W] : {QUANT_W{1'b0}};
-      assign start_msg[k*QUANT_W+:QUANT_W] = start_word;
-      assign cont_msg[k*QUANT_W+:QUANT_W] = cont_kval[k] ? cont_word : asm_q[k*QUANT_W+:QUANT_W];
+          cont_body[cont_index*QUANT_W+:QUANT_W] : {QUANT_W{1'b0}};
+      assign message[k*QUANT_W+:QUANT_W] = (cont_here && cont_kval[k]) ? cont_word :
+          start_here ? start_word : msg_q[k*QUANT_W+:QUANT_W];
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (hold_start) begin
-      asm_q <= start_msg;
-    end else if (hold_cont) begin
-      asm_q <= cont_msg;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Output
   // --------------------------------------------------------------------------
-  // A malformed message reaches the agent with a zero opcode, so its slot is
-  // freed there without a response
-  assign message = deliver_cont ? cont_msg : start_msg;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= 1'b0;
@@ -80,9 +65,13 @@ module dsl_rx_unpk_mgt (
     end
   end
 
+  // A malformed message reaches the agent with a zero opcode, so its slot is
+  // freed there without a response
   always @(posedge clk) begin
     if (deliver) begin
       msg_q <= {message[MGT_MSG_W-1:MQ_OPC_W], err ? OPC_PAD : message[MQ_OPC_W-1:0]};
+    end else if (cont_here || start_here) begin
+      msg_q <= message;
     end
   end
 

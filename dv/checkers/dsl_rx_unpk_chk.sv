@@ -16,7 +16,10 @@ module dsl_rx_unpk_chk (
     input logic         unpk_exe_err,
     input logic [127:0] unpk_exe_hdr,
     input logic [255:0] unpk_exe_mask,
-    input logic         unpk_mgt_valid
+    input logic         unpk_mgt_valid,
+    // Deliveries from a continuation and from a new message, per VC
+    input logic [  2:0] deliver_cont,
+    input logic [  2:0] deliver_start
 );
 
   localparam int BODY_QUANTA = 15;
@@ -205,6 +208,12 @@ module dsl_rx_unpk_chk (
                    |-> (unpk_exe_mask & ~exe_range) == '0)
   else $error("dsl_rx_unpk_chk: partial write mask outside its byte range");
 
+  // One register per VC holds the delivered message, so a continuation and a
+  // new message of one VC never complete at the same edge
+  a_one_delivery_per_vc :
+  assert property (@(posedge clk) disable iff (!armed) (deliver_cont & deliver_start) == 3'b000)
+  else $error("dsl_rx_unpk_chk: two deliveries of one VC at one edge");
+
   a_request_opcode :
   assert property (@(posedge clk) disable iff (!armed) unpk_exe_valid |-> exe_opcode[5:4] == 2'd1)
   else $error("dsl_rx_unpk_chk: a message of another VC reached ib_exe");
@@ -239,5 +248,7 @@ bind dsl_rx_unpk dsl_rx_unpk_chk u_dsl_rx_unpk_chk (
     .unpk_exe_err      (unpk_exe_err),
     .unpk_exe_hdr      (unpk_exe_hdr),
     .unpk_exe_mask     (unpk_exe_mask),
-    .unpk_mgt_valid    (unpk_mgt_valid)
+    .unpk_mgt_valid    (unpk_mgt_valid),
+    .deliver_cont      ({u_mgt.deliver_cont, u_line_rsp.deliver_cont, u_line_req.deliver_cont}),
+    .deliver_start     ({u_mgt.deliver_start, u_line_rsp.deliver_start, u_line_req.deliver_start})
 );

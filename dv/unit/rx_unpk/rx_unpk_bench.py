@@ -14,8 +14,22 @@ from rx_unpk_model import QMASK, VC_MGT, VC_REQ, VC_RSP, VCS
 
 CLOCK_NS = 2
 # Register stages from the flit to a delivery: stage A samples the flit at
-# its arrival edge, the delivery register is loaded two edges later
-DELIVERY_EDGES = 2
+# its arrival edge. A message that starts in its last flit is delivered two
+# edges later, and one completed by a continuation one edge later.
+START_EDGES = 2
+CONT_EDGES = 1
+
+
+def starts_in(flit, message):
+    """True when the whole message lies in this flit's body."""
+    quanta = message.quanta
+    body = flit.body
+    return any(body[index:index + len(quanta)] == quanta
+               for index in range(len(body) - len(quanta) + 1))
+
+
+def delivery_edges(flit, message):
+    return START_EDGES if starts_in(flit, message) else CONT_EDGES
 
 
 def watchdog(cycles):

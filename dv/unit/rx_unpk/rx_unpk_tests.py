@@ -6,7 +6,7 @@ from collections import Counter
 
 import cocotb
 
-from rx_unpk_bench import DELIVERY_EDGES, BenchError, UnpkBench, watchdog
+from rx_unpk_bench import BenchError, UnpkBench, delivery_edges, watchdog
 from rx_unpk_model import (
     BAD_REQ_KINDS,
     BAD_RSP_KINDS,
@@ -76,13 +76,14 @@ def pack_sequence(messages, rng, credit=True):
 def mark_done(arrival, flit):
     for message in flit.completes:
         message.done_edge = arrival
+        message.edges = delivery_edges(flit, message)
 
 
 def check_latency(bench, expected):
     for vc in VCS:
         for message, delivery in zip(expected[vc], bench.got[vc]):
             want = getattr(message, "done_edge", None)
-            if want is not None and delivery.edge - want != DELIVERY_EDGES:
+            if want is not None and delivery.edge - want != message.edges:
                 raise BenchError(
                     f"{message.note}: delivered {delivery.edge - want} edges after its last flit"
                 )
@@ -352,9 +353,9 @@ async def link_loss(dut):
     for arrival, flit in sent_all:
         if flit.cvc and arrival not in losses:
             credits.append((flit.cvc, flit.ccnt))
-        if not any(edge in losses for edge in range(arrival, arrival + DELIVERY_EDGES + 1)):
-            for message in flit.completes:
-                message.done_edge = arrival
+        mark_done(arrival, flit)
+        for message in flit.completes:
+            if not any(edge in losses for edge in range(arrival, arrival + message.edges + 1)):
                 expected[message.vc].append(message)
     bench.check(expected, malformed=0, credits=credits)
     check_latency(bench, expected)
@@ -390,9 +391,9 @@ async def reset_mid_traffic(dut):
         for arrival, flit in sent:
             if flit.cvc and arrival <= last:
                 credits.append((flit.cvc, flit.ccnt))
-            if arrival <= last - DELIVERY_EDGES:
-                for message in flit.completes:
-                    message.done_edge = arrival
+            mark_done(arrival, flit)
+            for message in flit.completes:
+                if arrival + message.edges <= last:
                     expected[message.vc].append(message)
     # The last stream runs to its end
     packer = Packer(rng, stop_chance=0.1)
