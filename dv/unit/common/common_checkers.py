@@ -99,6 +99,43 @@ async def ram_empty_write(dut):
     await settle(dut)
 
 
+RF_IDLE = dict(we=0, waddr=0, wmask=0, wdata=0, re=0, raddr=0, rdata=0)
+
+
+async def rf_start(dut):
+    for name, value in RF_IDLE.items():
+        getattr(dut, name).value = value
+    start_clock(dut)
+    await settle(dut, 3)
+
+
+@watchdog(100)
+async def rf_shadow(dut):
+    """Read data differs in a written bit, and only there."""
+    await rf_start(dut)
+    dut.we.value = 1
+    dut.waddr.value = 9
+    dut.wmask.value = 0xFF00
+    dut.wdata.value = 0x3C00
+    await FallingEdge(dut.clk)
+    dut.we.value = 0
+    dut.re.value = 1
+    dut.raddr.value = 9
+    await FallingEdge(dut.clk)
+    dut.re.value = 0
+    dut.rdata.value = 0x3D55
+    await settle(dut)
+
+
+@watchdog(100)
+async def rf_address(dut):
+    """A read beyond the depth."""
+    await rf_start(dut)
+    dut.re.value = 1
+    dut.raddr.value = 25
+    await settle(dut)
+
+
 @watchdog(100)
 async def free_list_double_free(dut):
     """An index is freed that was never handed out."""

@@ -23,6 +23,11 @@ MACRO_MODELS = [
     "syn/models/fakeram7_256x32.v",
     "syn/models/fakeram_256x64.v",
 ]
+REGFILE_MODELS = [
+    "syn/models/fakeregfile_128x64.v",
+    "syn/models/fakeregfile_64x64.v",
+    "syn/models/fakeregfile_32x46.v",
+]
 
 
 def run(toplevel, test_module, sources, parameters=None, plusargs=None, defines=None):
@@ -98,6 +103,50 @@ def test_ram_1p(shape, build):
 
 
 # ----------------------------------------------------------------------------
+# Register-file wrapper, behavioral model and macro build with the macro models
+# ----------------------------------------------------------------------------
+# Width, depth, macro
+RF_SHAPES = {
+    "single": (64, 128, "fakeregfile_128x64"),
+    "padded": (32, 256, "fakeregfile_32x46"),
+    "square": (64, 64, "fakeregfile_64x64"),
+    "wide": (150, 128, "fakeregfile_64x64"),
+}
+RF_CASES = ["random_access", "back_to_back_reads", "masked_bits"]
+
+
+@pytest.mark.parametrize("case", RF_CASES)
+@pytest.mark.parametrize(
+    "shape,build",
+    [
+        ("single", "model"),
+        ("wide", "model"),
+        ("single", "macros"),
+        ("padded", "macros"),
+        ("square", "macros"),
+        ("wide", "macros"),
+    ],
+)
+def test_rf_1r1w(shape, build, case):
+    width, depth, macro = RF_SHAPES[shape]
+    sources = [f"{RTL}/dsl_rf_1r1w.v"]
+    defines = {}
+    if build == "macros":
+        sources += REGFILE_MODELS
+        defines["SYNTHESIS"] = 1
+    build_and_test(
+        toplevel="dsl_rf_1r1w",
+        sources=sources,
+        test_module="common_rf",
+        test_dir=HERE,
+        parameters={"WIDTH": width, "DEPTH": depth, "MACRO": f'"{macro}"'},
+        plusargs=[f"+DEPTH={depth}"],
+        defines=defines,
+        testcase=case,
+    )
+
+
+# ----------------------------------------------------------------------------
 # Flit CRC
 # ----------------------------------------------------------------------------
 @pytest.mark.parametrize("side_width", [1, 1024])
@@ -149,6 +198,16 @@ CHECKER_CASES = {
         "dsl_ram_1p",
         {"WIDTH": 64, "DEPTH": 16, "COL_WIDTH": 32, "ADDR_WIDTH": 4, "MACRO": RAM_CHK_MACRO},
         "write with no column enabled",
+    ),
+    "rf_shadow": (
+        "dsl_rf_1r1w",
+        {"WIDTH": 46, "DEPTH": 32, "ADDR_WIDTH": 5, "MACRO": '"fakeregfile_32x46"'},
+        "differs from the last write",
+    ),
+    "rf_address": (
+        "dsl_rf_1r1w",
+        {"WIDTH": 46, "DEPTH": 20, "ADDR_WIDTH": 5, "MACRO": '"fakeregfile_32x46"'},
+        "read address 25 beyond DEPTH 20",
     ),
     "free_list_double_free": ("dsl_free_list", {"COUNT": 8, "INDEX_WIDTH": 3}, "freed but not allocated"),
     "rr_arb_two_grants": ("dsl_rr_arb", {"REQUESTERS": 4}, "is not one-hot"),
@@ -230,6 +289,52 @@ def test_ram_1p_macro_elab(shape):
     cells = module["num_cells_by_type"]
     assert cells.get(macro, 0) == macros, f"{cells.get(macro, 0)} {macro}, expected {macros}"
     others = [name for name in cells if "fakeram" in name and name != macro]
+    assert not others, f"unexpected macros {others}"
+    assert module["num_memories"] == 0, "an array was left as a memory"
+
+
+# Macros expected for each register-file shape
+RF_SYNTH_MACROS = {"single": 1, "padded": 8, "square": 1, "wide": 6}
+
+
+@pytest.mark.parametrize("shape", sorted(RF_SYNTH_MACROS))
+def test_rf_1r1w_macro_elab(shape):
+    width, depth, macro = RF_SHAPES[shape]
+    macros = RF_SYNTH_MACROS[shape]
+    yosys = shutil.which("yosys")
+    assert yosys, "yosys is not on PATH"
+    work = build_root() / "yosys" / f"dsl_rf_1r1w-{shape}"
+    work.mkdir(parents=True, exist_ok=True)
+
+    (work / "params.f").write_text(
+        f"-G WIDTH={width}\n-G DEPTH={depth}\n-G MACRO='\"{macro}\"'\n"
+    )
+    stat_file = work / "stat.json"
+    stat_file.unlink(missing_ok=True)
+    script = "\n".join(
+        [
+            f"read_slang -DSYNTHESIS --top dsl_rf_1r1w -f {work / 'params.f'} "
+            f"{REPO_ROOT / RTL / 'dsl_rf_1r1w.v'} {REPO_ROOT / 'syn' / 'macros_bb.v'}",
+            "hierarchy -check -top dsl_rf_1r1w",
+            "proc",
+            "opt_clean",
+            "check -assert",
+            f"tee -q -o {stat_file} stat -json",
+        ]
+    )
+    (work / "elab.ys").write_text(script + "\n")
+    result = subprocess.run(
+        [yosys, "-q", "-l", str(work / "yosys.log"), "-s", str(work / "elab.ys")],
+        capture_output=True,
+        text=True,
+        timeout=300,
+    )
+    assert result.returncode == 0, f"yosys failed:\n{result.stdout}\n{result.stderr}"
+
+    module = json.loads(stat_file.read_text())["modules"]["\\dsl_rf_1r1w"]
+    cells = module["num_cells_by_type"]
+    assert cells.get(macro, 0) == macros, f"{cells.get(macro, 0)} {macro}, expected {macros}"
+    others = [name for name in cells if "fakeregfile" in name and name != macro]
     assert not others, f"unexpected macros {others}"
     assert module["num_memories"] == 0, "an array was left as a memory"
 
