@@ -382,8 +382,8 @@ each run by pytest through make test.
 =====================  ========================================================================
 Folder                 Units
 =====================  ========================================================================
-dv/unit/common         FIFO, register slice, single-port RAM, CRC-32, arbiter, free list, reset
-                       synchronizer, checker self-test
+dv/unit/common         FIFO, register slice, single-port RAM, register file, CRC-32, arbiter,
+                       free list, reset synchronizer, checker self-test
 dv/unit/ob_axi         dsl_ob_axi
 dv/unit/ob_trk         dsl_ob_trk
 dv/unit/tx_pack        dsl_tx_pack
