@@ -26,6 +26,7 @@ rtl/dsl_ob_trk_rgen.v
 rtl/dsl_ob_trk_bgen.v
 rtl/dsl_tx_pack.v
 rtl/dsl_tx_pack_req.v
+rtl/dsl_tx_pack_queue.v
 rtl/dsl_tx_pack_rsp.v
 rtl/dsl_tx_pack_mgt.v
 rtl/dsl_tx_pack_fill.v

@@ -101,6 +101,7 @@ module dsl_tx_pack_req (
   wire                    fifo_pop_valid;
   wire                    fifo_pop_ready;
   wire [     ENTRY_W-1:0] fifo_pop_data;
+  wire                    fifo_empty;
   /* verilator lint_off UNUSEDSIGNAL */
   // Occupancy is not needed, the queue flags suffice
   wire [FIFO_COUNT_W-1:0] fifo_count;
@@ -155,7 +156,7 @@ module dsl_tx_pack_req (
   assign target = load_ptr_q;
 
   // Reads bypass the empty queue
-  assign bypass = in_valid && in_ready && !fifo_pop_valid && !needs_line(
+  assign bypass = in_valid && in_ready && fifo_empty && !needs_line(
       in_hdr[MQ_OPC_LSB+:MQ_OPC_W]
   ) && loadable[target];
 
@@ -179,9 +180,10 @@ module dsl_tx_pack_req (
   assign drop_valid = drain && (state_q[head_ptr_q] == SLOT_READY);
   assign drop_fire = drop_valid && drop_grant;
 
-  dsl_fifo #(
+  dsl_tx_pack_queue #(
       .WIDTH(ENTRY_W),
-      .DEPTH(PK_REQ_FIFO)
+      .DEPTH(PK_REQ_FIFO),
+      .MACRO("fakeregfile_32x46")
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -191,7 +193,8 @@ module dsl_tx_pack_req (
       .pop_valid (fifo_pop_valid),
       .pop_ready (fifo_pop_ready),
       .pop_data  (fifo_pop_data),
-      .count     (fifo_count)
+      .count     (fifo_count),
+      .empty     (fifo_empty)
   );
 
   // --------------------------------------------------------------------------
@@ -315,7 +318,7 @@ module dsl_tx_pack_req (
   assign line_free = line_free_q;
   assign line_idx = line_idx_q;
 
-  assign empty = !fifo_pop_valid && (state_q[0] == SLOT_FREE) && (state_q[1] == SLOT_FREE) &&
+  assign empty = fifo_empty && (state_q[0] == SLOT_FREE) && (state_q[1] == SLOT_FREE) &&
       !read_pipe0_q && !read_pipe1_q;
 
 endmodule

@@ -11,6 +11,8 @@ from sim import build_and_test
 HERE = Path(__file__).resolve().parent
 SOURCES = [
     "rtl/common/dsl_fifo.v",
+    "rtl/common/dsl_rf_1r1w.v",
+    "rtl/dsl_tx_pack_queue.v",
     "rtl/dsl_tx_pack_req.v",
     "rtl/dsl_tx_pack_rsp.v",
     "rtl/dsl_tx_pack_mgt.v",
@@ -44,5 +46,31 @@ def test_tx_pack(testcase):
         test_module="tx_pack_tests",
         test_dir=HERE,
         checkers=["dsl_fifo", "dsl_tx_pack"],
+        testcase=testcase,
+    )
+
+
+QUEUE_TESTS = [
+    "queue_random",
+    "queue_push_pop_same_cycle",
+    "queue_full_and_empty",
+    "queue_reset_mid_traffic",
+]
+MACRO_MODELS = ["syn/models/fakeregfile_32x46.v"]
+
+
+@pytest.mark.parametrize("build", ["model", "macros"])
+@pytest.mark.parametrize("testcase", QUEUE_TESTS)
+def test_tx_pack_queue(testcase, build):
+    macros = build == "macros"
+    build_and_test(
+        toplevel="dsl_tx_pack_queue",
+        sources=(MACRO_MODELS if macros else [])
+        + ["rtl/common/dsl_rf_1r1w.v", "rtl/dsl_tx_pack_queue.v"],
+        test_module="tx_pack_queue_tests",
+        test_dir=HERE,
+        defines={"SYNTHESIS": 1} if macros else None,
+        checkers=["dsl_tx_pack_queue"],
+        plusargs=["+DEPTH=6"],
         testcase=testcase,
     )
