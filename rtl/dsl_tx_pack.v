@@ -58,6 +58,8 @@ module dsl_tx_pack (
   // Link control
   // --------------------------------------------------------------------------
   reg                     accept_en_q;
+  reg                     run_q;
+  wire                    rsp_accept_en;
   reg                     drain_q;
   reg                     drop_q;
   reg                     drop_write_q;
@@ -106,8 +108,10 @@ module dsl_tx_pack (
   // Streams
   wire [REQ_STREAM_W-1:0] req_slot0;
   wire [REQ_STREAM_W-1:0] req_slot1;
-  wire [RSP_STREAM_W-1:0] rsp_slot0;
-  wire [RSP_STREAM_W-1:0] rsp_slot1;
+  wire [RSP_STREAM_W-1:0] rsp_slot;
+  wire                    rsp_staged;
+  wire                    plan_rsp_done;
+  wire                    plan_rsp_cont;
   wire [MGT_STREAM_W-1:0] mgt_slot0;
   wire [MGT_STREAM_W-1:0] mgt_slot1;
 
@@ -122,12 +126,14 @@ module dsl_tx_pack (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accept_en_q  <= 1'b0;
+      run_q        <= 1'b0;
       drain_q      <= 1'b0;
       drop_q       <= 1'b0;
       drop_write_q <= 1'b0;
       drop_tag_q   <= {TAG_W{1'b0}};
     end else begin
       accept_en_q <= lnk_up && !lnk_loss && !drain_q;
+      run_q       <= 1'b1;
 
       if (lnk_loss) begin
         drain_q <= 1'b1;
@@ -201,10 +207,14 @@ module dsl_tx_pack (
       .empty        (req_empty)
   );
 
+  // The fill stage sees a presented response in the first cycle of UP, so
+  // the response path takes the link state unregistered
+  assign rsp_accept_en = lnk_up && !drain_q && run_q;
+
   dsl_tx_pack_rsp u_rsp (
       .clk          (clk),
       .rst_n        (rst_n),
-      .accept_en    (accept_en_q),
+      .accept_en    (rsp_accept_en),
       .flush        (lnk_loss),
       .in_valid     (exe_pack_rsp_valid),
       .in_ready     (exe_pack_rsp_ready),
@@ -212,14 +222,14 @@ module dsl_tx_pack (
       .in_data      (exe_pack_rsp_data),
       .head_ready   (head_ready[PK_RSP]),
       .head_len     (rsp_len),
-      .head_slot    (head_slot[PK_RSP]),
       .claim        (claim[PK_RSP]),
       .release_valid(release_valid[PK_RSP]),
-      .release_slot (plan_slot[PK_RSP]),
-      .slot0_stream (rsp_slot0),
-      .slot1_stream (rsp_slot1),
+      .slot_stream  (rsp_slot),
+      .staged       (rsp_staged),
       .empty        (rsp_empty)
   );
+
+  assign head_slot[PK_RSP] = 1'b0;
 
   dsl_tx_pack_mgt u_mgt (
       .clk          (clk),
@@ -272,6 +282,8 @@ module dsl_tx_pack (
       .plan_cvc     (plan_cvc),
       .plan_ccnt    (plan_ccnt),
       .plan_req_done(plan_req_done),
+      .plan_rsp_done(plan_rsp_done),
+      .plan_rsp_cont(plan_rsp_cont),
       .cont_active  (cont_active)
   );
 
@@ -292,10 +304,12 @@ module dsl_tx_pack (
       .plan_cvc     (plan_cvc),
       .plan_ccnt    (plan_ccnt),
       .plan_req_done(plan_req_done),
+      .plan_rsp_done(plan_rsp_done),
+      .plan_rsp_cont(plan_rsp_cont),
       .req_slot0    (req_slot0),
       .req_slot1    (req_slot1),
-      .rsp_slot0    (rsp_slot0),
-      .rsp_slot1    (rsp_slot1),
+      .rsp_slot     (rsp_slot),
+      .rsp_staged   (rsp_staged),
       .mgt_slot0    (mgt_slot0),
       .mgt_slot1    (mgt_slot1),
       .advance      (advance),
@@ -304,7 +318,8 @@ module dsl_tx_pack (
       .out_body     (pack_rply_body),
       .out_cvc      (pack_rply_cvc),
       .out_ccnt     (pack_rply_ccnt),
-      .out_req_done (out_req_done)
+      .out_req_done (out_req_done),
+      .rsp_flush    (pack_evt_rsp_flush)
   );
 
   assign pack_crd_consume = claim;
@@ -313,8 +328,5 @@ module dsl_tx_pack (
   assign pack_trk_drop_tag = drop_tag_q;
   assign pack_lnk_ready      = !drain_q && req_empty && rsp_empty && mgt_empty && !cont_active &&
       !sent_valid;
-
-  // Flushed responses are not counted yet
-  assign pack_evt_rsp_flush = 2'd0;
 
 endmodule

@@ -32,6 +32,8 @@ module dsl_tx_pack_fill (
     output wire [ 1:0] plan_cvc,
     output wire [ 7:0] plan_ccnt,
     output wire        plan_req_done,
+    output wire        plan_rsp_done,
+    output wire        plan_rsp_cont,
     output wire        cont_active
 );
 
@@ -61,6 +63,8 @@ module dsl_tx_pack_fill (
   reg  [        VC_W-1:0] plan_cvc_q;
   reg  [      CCNT_W-1:0] plan_ccnt_q;
   reg                     plan_req_done_q;
+  reg                     plan_rsp_done_q;
+  reg                     plan_rsp_cont_q;
   reg                     start_q;
   reg                     start_write_q;
   reg  [       TAG_W-1:0] start_tag_q;
@@ -244,6 +248,8 @@ module dsl_tx_pack_fill (
   wire has_content;
   wire flit;
   wire req_done;
+  wire rsp_done;
+  wire rsp_cont;
 
   assign has_content = (cont_rem_q != {REM_W{1'b0}}) || (fill_start != {PK_VCS{1'b0}});
   assign flit = enable && (has_content || ret_valid);
@@ -253,6 +259,12 @@ module dsl_tx_pack_fill (
   // At most one request completes in a body
   assign req_done = cont_done[PK_REQ] ||
       (fill_start[PK_REQ] && !(fill_spill && (fill_spill_idx == PK_REQ[1:0])));
+
+  // Response completing in the body, and one still in progress after it
+  assign rsp_done = cont_done[PK_RSP] ||
+      (fill_start[PK_RSP] && !(fill_spill && (fill_spill_idx == PK_RSP[1:0])));
+  assign rsp_cont = (fill_spill && (fill_spill_idx == PK_RSP[1:0])) ||
+      ((cont_rem_q > BODY_LEN) && (cont_vc_q == VC_RSP));
 
   // --------------------------------------------------------------------------
   // Registers
@@ -270,6 +282,8 @@ module dsl_tx_pack_fill (
       plan_cvc_q      <= VC_NONE;
       plan_ccnt_q     <= {CCNT_W{1'b0}};
       plan_req_done_q <= 1'b0;
+      plan_rsp_done_q <= 1'b0;
+      plan_rsp_cont_q <= 1'b0;
       start_q         <= 1'b0;
       start_write_q   <= 1'b0;
       start_tag_q     <= {TAG_W{1'b0}};
@@ -298,6 +312,8 @@ module dsl_tx_pack_fill (
         plan_cvc_q      <= ret_valid ? ret_vc : VC_NONE;
         plan_ccnt_q     <= ret_valid ? ret_cnt : {CCNT_W{1'b0}};
         plan_req_done_q <= req_done;
+        plan_rsp_done_q <= rsp_done;
+        plan_rsp_cont_q <= rsp_cont;
       end else if (advance) begin
         plan_valid_q <= 1'b0;
       end
@@ -316,6 +332,8 @@ module dsl_tx_pack_fill (
   assign plan_cvc      = plan_cvc_q;
   assign plan_ccnt     = plan_ccnt_q;
   assign plan_req_done = plan_req_done_q;
+  assign plan_rsp_done = plan_rsp_done_q;
+  assign plan_rsp_cont = plan_rsp_cont_q;
   assign cont_active   = (cont_rem_q != {REM_W{1'b0}});
 
 endmodule

@@ -16,10 +16,12 @@ module dsl_tx_pack_place (
     input  wire [   1:0] plan_cvc,
     input  wire [   7:0] plan_ccnt,
     input  wire          plan_req_done,
+    input  wire          plan_rsp_done,
+    input  wire          plan_rsp_cont,
     input  wire [2431:0] req_slot0,
     input  wire [2431:0] req_slot1,
-    input  wire [2111:0] rsp_slot0,
-    input  wire [2111:0] rsp_slot1,
+    input  wire [2111:0] rsp_slot,
+    input  wire          rsp_staged,
     input  wire [ 319:0] mgt_slot0,
     input  wire [ 319:0] mgt_slot1,
     output wire          advance,
@@ -28,7 +30,8 @@ module dsl_tx_pack_place (
     output wire [ 959:0] out_body,
     output wire [   1:0] out_cvc,
     output wire [   7:0] out_ccnt,
-    output wire          out_req_done
+    output wire          out_req_done,
+    output wire [   1:0] rsp_flush
 );
 
   // Shared tables, most entries unused here
@@ -42,7 +45,7 @@ module dsl_tx_pack_place (
   localparam integer REQ_X_W = REQ_STREAM_W + (SHIFT_Q - 1) * QUANT_W;
   localparam integer RSP_X_W = RSP_STREAM_W + SHIFT_Q * QUANT_W;
   localparam integer MGT_X_W = MGT_STREAM_W + SHIFT_Q * QUANT_W;
-  localparam integer OUT_W = BODY_W + VC_W + CCNT_W + 1;
+  localparam integer OUT_W = BODY_W + VC_W + CCNT_W + 2;
 
   // --------------------------------------------------------------------------
   // Rotators, one per VC
@@ -61,8 +64,7 @@ module dsl_tx_pack_place (
 
   assign req_stream = plan_start[PK_REQ] ? (plan_slot[PK_REQ] ? req_slot1 : req_slot0) :
       {REQ_STREAM_W{1'b0}};
-  assign rsp_stream = plan_start[PK_RSP] ? (plan_slot[PK_RSP] ? rsp_slot1 : rsp_slot0) :
-      {RSP_STREAM_W{1'b0}};
+  assign rsp_stream = plan_start[PK_RSP] ? rsp_slot : {RSP_STREAM_W{1'b0}};
   assign mgt_stream = plan_start[PK_MGT] ? (plan_slot[PK_MGT] ? mgt_slot1 : mgt_slot0) :
       {MGT_STREAM_W{1'b0}};
 
@@ -115,7 +117,7 @@ module dsl_tx_pack_place (
   wire             out_load;
 
   assign advance  = plan_valid && !skid_valid_q;
-  assign in_data  = {plan_req_done, plan_ccnt, plan_cvc, body};
+  assign in_data  = {plan_rsp_done, plan_req_done, plan_ccnt, plan_cvc, body};
   assign out_load = !out_valid_q || (out_ready && lnk_up);
 
   always @(posedge clk or negedge rst_n) begin
@@ -149,6 +151,45 @@ module dsl_tx_pack_place (
   assign out_ccnt = out_q[BODY_W+VC_W+:CCNT_W];
 
   // The request completing in this body, for the sent-request queue
-  assign out_req_done = out_q[OUT_W-1];
+  assign out_req_done = out_q[OUT_W-2];
+
+  // --------------------------------------------------------------------------
+  // Responses lost at a loss
+  // --------------------------------------------------------------------------
+  // A response taken from dsl_ib_exe is lost until its last quantum has been
+  // handed on: in the slot, the continuation, the skid or the output body.
+  // Each response is counted at one place, the slot until its first segment
+  // is placed and then where its last quantum is. A body handed on in the
+  // loss cycle has left.
+  // Up to four can be lost at once, and the event port takes three per cycle,
+  // so the count is handed on over two cycles when needed.
+  reg        cont_rsp_q;
+  reg  [2:0] flush_left_q;
+  wire       out_rsp_lost;
+  wire       skid_rsp_lost;
+  wire [2:0] flush_found;
+  wire [1:0] flush_emit;
+
+  assign out_rsp_lost = out_valid_q && out_q[OUT_W-1] && !(out_valid && out_ready);
+  assign skid_rsp_lost = skid_valid_q && skid_q[OUT_W-1];
+  assign flush_found = {2'd0, rsp_staged} + {2'd0, cont_rsp_q} + {2'd0, out_rsp_lost} +
+      {2'd0, skid_rsp_lost};
+  assign flush_emit = (flush_left_q > 3'd3) ? 2'd3 : flush_left_q[1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cont_rsp_q   <= 1'b0;
+      flush_left_q <= 3'd0;
+    end else begin
+      if (flush) begin
+        cont_rsp_q <= 1'b0;
+      end else if (advance) begin
+        cont_rsp_q <= plan_rsp_cont;
+      end
+      flush_left_q <= flush_left_q - {1'b0, flush_emit} + (flush ? flush_found : 3'd0);
+    end
+  end
+
+  assign rsp_flush = flush_emit;
 
 endmodule

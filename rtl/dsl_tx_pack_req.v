@@ -126,6 +126,11 @@ module dsl_tx_pack_req (
   reg                     line_free_q;
   reg  [   OWL_IDX_W-1:0] line_idx_q;
 
+  // Line waiting in the SRAM output register of dsl_ob_axi
+  reg                     held_q;
+  reg                     held_slot_q;
+  reg  [    PK_SLOTS-1:0] has_line_q;
+
   wire [    PK_SLOTS-1:0] loadable;
   wire                    target;
   wire                    bypass;
@@ -138,6 +143,13 @@ module dsl_tx_pack_req (
   wire                    arrive;
   wire                    drop_fire;
   wire                    claim_fire;
+  wire [    PK_SLOTS-1:0] holds_data;
+  wire [    PK_SLOTS-1:0] leaving;
+  wire                    data_free;
+  wire                    copy_valid;
+  wire                    copy_slot;
+  wire                    copy_fire;
+  wire                    read_room;
 
   assign fifo_hdr        = fifo_pop_data[REQ_HDR_W-1:0];
   assign fifo_line       = fifo_pop_data[REQ_HDR_W+:OWL_IDX_W];
@@ -155,6 +167,26 @@ module dsl_tx_pack_req (
 
   assign target = load_ptr_q;
 
+  // One line register in flops, with the SRAM output register of dsl_ob_axi
+  // as the stage before it. A line is copied when the slot that holds the
+  // register leaves, and the next read is issued once the output register
+  // is copied or empty. The copy can wait, because the output register only
+  // loads on a read issued here.
+  generate
+    for (s = 0; s < PK_SLOTS; s = s + 1) begin : g_data_owner
+      assign holds_data[s] = has_line_q[s] &&
+          ((state_q[s] == SLOT_READY) || (state_q[s] == SLOT_CLAIMED));
+      assign leaving[s] = ((state_q[s] == SLOT_CLAIMED) &&
+          (flush || (release_valid && (release_slot == s)))) || (drop_fire && (head_ptr_q == s));
+    end
+  endgenerate
+
+  assign data_free = ((~holds_data | leaving) == {PK_SLOTS{1'b1}});
+  assign copy_valid = read_pipe1_q || held_q;
+  assign copy_slot = read_pipe1_q ? read_pipe1_slot_q : held_slot_q;
+  assign copy_fire = copy_valid && data_free;
+  assign read_room = !read_pipe0_q && (!copy_valid || copy_fire);
+
   // Reads bypass the empty queue
   assign bypass = in_valid && in_ready && fifo_empty && !needs_line(
       in_hdr[MQ_OPC_LSB+:MQ_OPC_W]
@@ -164,7 +196,7 @@ module dsl_tx_pack_req (
   assign in_ready = accept_en && fifo_push_ready;
 
   // Queue head to a slot
-  assign rd_valid = fifo_pop_valid && fifo_needs_line && loadable[target];
+  assign rd_valid = fifo_pop_valid && fifo_needs_line && loadable[target] && read_room;
   assign rd_line = fifo_line;
   assign read_fire = rd_valid && rd_ready;
   assign pop_direct = fifo_pop_valid && !fifo_needs_line && loadable[target];
@@ -208,6 +240,9 @@ module dsl_tx_pack_req (
       end
       load_ptr_q        <= 1'b0;
       head_ptr_q        <= 1'b0;
+      held_q            <= 1'b0;
+      held_slot_q       <= 1'b0;
+      has_line_q        <= {PK_SLOTS{1'b0}};
       read_pipe0_q      <= 1'b0;
       read_pipe0_slot_q <= 1'b0;
       read_pipe1_q      <= 1'b0;
@@ -222,9 +257,9 @@ module dsl_tx_pack_req (
         end
       end
 
-      // Line arrival
-      if (arrive) begin
-        state_q[read_pipe1_slot_q] <= SLOT_READY;
+      // Line copied into the line register
+      if (copy_fire) begin
+        state_q[copy_slot] <= SLOT_READY;
       end
 
       // Claim by the fill stage, or drop during clean-up
@@ -235,8 +270,14 @@ module dsl_tx_pack_req (
 
       // Load
       if (load_fire) begin
-        state_q[target] <= load_needs_line ? SLOT_WAIT : SLOT_READY;
-        load_ptr_q      <= ~load_ptr_q;
+        state_q[target]    <= load_needs_line ? SLOT_WAIT : SLOT_READY;
+        has_line_q[target] <= load_needs_line;
+        load_ptr_q         <= ~load_ptr_q;
+      end
+
+      held_q <= copy_valid && !copy_fire;
+      if (copy_valid) begin
+        held_slot_q <= copy_slot;
       end
 
       read_pipe0_q      <= read_fire;
@@ -266,43 +307,39 @@ module dsl_tx_pack_req (
   wire [  QLEN_W-1:0] arrive_len;
   wire [         4:0] arrive_offset;
 
-  assign arrive_opcode = hdr_q[read_pipe1_slot_q][MQ_OPC_LSB+:MQ_OPC_W];
-  assign arrive_len    = len_q[read_pipe1_slot_q];
+  assign arrive_opcode = hdr_q[copy_slot][MQ_OPC_LSB+:MQ_OPC_W];
+  assign arrive_len    = len_q[copy_slot];
   // Atomic data starts at the container base, not at the address
-  wire [4:0] arrive_addr = hdr_q[read_pipe1_slot_q][RQ_ADDR_LSB+3+:5];
-  wire [2:0] arrive_size = hdr_q[read_pipe1_slot_q][RQ_SIZE_LSB+:3];
+  wire [4:0] arrive_addr = hdr_q[copy_slot][RQ_ADDR_LSB+3+:5];
+  wire [2:0] arrive_size = hdr_q[copy_slot][RQ_SIZE_LSB+:3];
   wire [2:0] arrive_shift = (arrive_size > 3'd3) ? (arrive_size - 3'd3) : 3'd0;
   wire [4:0] arrive_keep = (arrive_opcode == OPC_ATM) ? (5'h1f << arrive_shift) : 5'h1f;
 
   assign arrive_offset = arrive_addr & arrive_keep;
 
-  // Two staging lines in flops, one per slot, both read by the assembly
-  // stage in every cycle. Data quanta are zero for reads, so the placed
+  // The line register belongs to the one slot whose line has been copied.
+  // A slot without a line places zeros after its header, so the placed
   // stream ends with its message.
-  reg  [DATA_W-1:0] data0_q;
-  reg  [DATA_W-1:0] data1_q;
+  reg  [DATA_W-1:0] data_q;
   wire [DATA_W-1:0] arrive_data;
 
   assign arrive_data = linearize(arrive_opcode, arrive_len, arrive_offset, rd_data);
 
   always @(posedge clk) begin
-    if ((load_fire && !load_needs_line && !target) || (arrive && !read_pipe1_slot_q)) begin
-      data0_q <= (arrive && !read_pipe1_slot_q) ? arrive_data : {DATA_W{1'b0}};
-    end
-    if ((load_fire && !load_needs_line && target) || (arrive && read_pipe1_slot_q)) begin
-      data1_q <= (arrive && read_pipe1_slot_q) ? arrive_data : {DATA_W{1'b0}};
+    if (copy_fire) begin
+      data_q <= arrive_data;
     end
   end
 
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  // A line arriving in this cycle counts as staged, because the assembly
-  // stage reads the slot one cycle after the claim. The read pipeline flag
-  // stands in for the data valid input, which arrives exactly two cycles
-  // after the read, so the port stays out of the fill decision.
+  // A line copied in this cycle counts as staged, because the assembly stage
+  // reads the slot one cycle after the claim. The read pipeline flag stands
+  // in for the data valid input, which arrives exactly two cycles after the
+  // read, so the port stays out of the fill decision.
   assign head_ready = (state_q[head_ptr_q] == SLOT_READY) ||
-      ((state_q[head_ptr_q] == SLOT_WAIT) && read_pipe1_q && (read_pipe1_slot_q == head_ptr_q));
+      ((state_q[head_ptr_q] == SLOT_WAIT) && copy_fire && (copy_slot == head_ptr_q));
   assign head_len = len_q[head_ptr_q];
   assign head_slot = head_ptr_q;
   assign head_tag = hdr_q[head_ptr_q][RQ_TAG_LSB+:TAG_W];
@@ -312,13 +349,13 @@ module dsl_tx_pack_req (
   assign drop_tag = head_tag;
   assign drop_write = head_write;
 
-  assign slot0_stream = {data0_q, hdr_q[0]};
-  assign slot1_stream = {data1_q, hdr_q[1]};
+  assign slot0_stream = {data_q & {DATA_W{has_line_q[0]}}, hdr_q[0]};
+  assign slot1_stream = {data_q & {DATA_W{has_line_q[1]}}, hdr_q[1]};
 
   assign line_free = line_free_q;
   assign line_idx = line_idx_q;
 
   assign empty = fifo_empty && (state_q[0] == SLOT_FREE) && (state_q[1] == SLOT_FREE) &&
-      !read_pipe0_q && !read_pipe1_q;
+      !read_pipe0_q && !read_pipe1_q && !held_q;
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// dsl_tx_pack_rsp.v : response staging slots
+// dsl_tx_pack_rsp.v : response staging slot
 // ============================================================================
 
 module dsl_tx_pack_rsp (
@@ -13,12 +13,10 @@ module dsl_tx_pack_rsp (
     input  wire [2047:0] in_data,
     output wire          head_ready,
     output wire [   5:0] head_len,
-    output wire          head_slot,
     input  wire          claim,
     input  wire          release_valid,
-    input  wire          release_slot,
-    output wire [2111:0] slot0_stream,
-    output wire [2111:0] slot1_stream,
+    output wire [2111:0] slot_stream,
+    output wire          staged,
     output wire          empty
 );
 
@@ -48,82 +46,61 @@ module dsl_tx_pack_rsp (
     end
   endfunction
 
-  reg  [PK_SLOT_ST_W-1:0] state_q    [0:PK_SLOTS-1];
-  reg  [   RSP_HDR_W-1:0] hdr_q      [0:PK_SLOTS-1];
-  reg  [      LINE_W-1:0] data_q     [0:PK_SLOTS-1];
-  reg  [      QLEN_W-1:0] len_q      [0:PK_SLOTS-1];
-  reg                     load_ptr_q;
-  reg                     head_ptr_q;
+  // --------------------------------------------------------------------------
+  // Slot and head
+  // --------------------------------------------------------------------------
+  // One slot in flops, and the output register of dsl_ib_exe as the second
+  // stage. The fill stage takes the slot when it holds an unclaimed response
+  // and otherwise the one presented at the input, which is loaded into the
+  // slot at the end of the same cycle, so the placement stage always reads
+  // the slot. A claim can only happen while the slot is free or released in
+  // that cycle, because the plan register holds the claimed response.
+  reg  [PK_SLOT_ST_W-1:0] state_q;
+  reg  [   RSP_HDR_W-1:0] hdr_q;
+  reg  [      LINE_W-1:0] data_q;
+  reg  [      QLEN_W-1:0] len_q;
 
-  wire [    PK_SLOTS-1:0] loadable;
+  wire                    loadable;
   wire                    load_fire;
-  wire                    claim_fire;
+  wire                    slot_ready;
+  wire                    claim_slot;
+  wire                    claim_input;
 
-  genvar s;
-  generate
-    for (s = 0; s < PK_SLOTS; s = s + 1) begin : g_loadable
-      assign loadable[s] = (state_q[s] == SLOT_FREE) ||
-          ((state_q[s] == SLOT_CLAIMED) && release_valid && (release_slot == s));
-    end
-  endgenerate
+  assign loadable = (state_q == SLOT_FREE) || ((state_q == SLOT_CLAIMED) && release_valid);
+  assign slot_ready = (state_q == SLOT_READY);
 
-  assign in_ready   = accept_en && loadable[load_ptr_q];
-  assign load_fire  = in_valid && in_ready;
-  assign claim_fire = claim && (state_q[head_ptr_q] == SLOT_READY);
+  // Nothing is taken in the loss cycle, so dsl_ib_exe counts that response
+  assign in_ready = accept_en && !flush && loadable;
+  assign load_fire = in_valid && in_ready;
+  assign claim_slot = claim && slot_ready;
+  assign claim_input = claim && !slot_ready;
 
-  // --------------------------------------------------------------------------
-  // Slot control
-  // --------------------------------------------------------------------------
-  integer k;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (k = 0; k < PK_SLOTS; k = k + 1) begin
-        state_q[k] <= SLOT_FREE;
-      end
-      load_ptr_q <= 1'b0;
-      head_ptr_q <= 1'b0;
+      state_q <= SLOT_FREE;
     end else if (flush) begin
-      // Loss drops every staged response, including one taken in this cycle
-      for (k = 0; k < PK_SLOTS; k = k + 1) begin
-        state_q[k] <= SLOT_FREE;
-      end
-      load_ptr_q <= 1'b0;
-      head_ptr_q <= 1'b0;
-    end else begin
-      for (k = 0; k < PK_SLOTS; k = k + 1) begin
-        if ((state_q[k] == SLOT_CLAIMED) && release_valid && (release_slot == k[0])) begin
-          state_q[k] <= SLOT_FREE;
-        end
-      end
-      if (claim_fire) begin
-        state_q[head_ptr_q] <= SLOT_CLAIMED;
-        head_ptr_q          <= ~head_ptr_q;
-      end
-      if (load_fire) begin
-        state_q[load_ptr_q] <= SLOT_READY;
-        load_ptr_q          <= ~load_ptr_q;
-      end
+      state_q <= SLOT_FREE;
+    end else if (claim_slot) begin
+      state_q <= SLOT_CLAIMED;
+    end else if (load_fire) begin
+      state_q <= claim_input ? SLOT_CLAIMED : SLOT_READY;
+    end else if ((state_q == SLOT_CLAIMED) && release_valid) begin
+      state_q <= SLOT_FREE;
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Slot contents
-  // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (load_fire) begin
-      hdr_q[load_ptr_q] <= in_hdr;
-      data_q[load_ptr_q] <= linearize(
-          in_hdr[MQ_LEN_LSB+:QLEN_W], in_hdr[RS_OFFS_LSB+3+:5], in_data
-      );
-      len_q[load_ptr_q] <= in_hdr[MQ_LEN_LSB+:QLEN_W];
+      hdr_q  <= in_hdr;
+      data_q <= linearize(in_hdr[MQ_LEN_LSB+:QLEN_W], in_hdr[RS_OFFS_LSB+3+:5], in_data);
+      len_q  <= in_hdr[MQ_LEN_LSB+:QLEN_W];
     end
   end
 
-  assign head_ready   = (state_q[head_ptr_q] == SLOT_READY);
-  assign head_len     = len_q[head_ptr_q];
-  assign head_slot    = head_ptr_q;
-  assign slot0_stream = {data_q[0], hdr_q[0]};
-  assign slot1_stream = {data_q[1], hdr_q[1]};
-  assign empty        = (state_q[0] == SLOT_FREE) && (state_q[1] == SLOT_FREE);
+  assign head_ready  = slot_ready || load_fire;
+  assign head_len    = slot_ready ? len_q : in_hdr[MQ_LEN_LSB+:QLEN_W];
+  assign slot_stream = {data_q, hdr_q};
+  assign staged      = (state_q != SLOT_FREE);
+  assign empty       = (state_q == SLOT_FREE);
 
 endmodule

@@ -85,6 +85,9 @@ class TxPackBench:
         # Expectations per VC: accepted messages in order, not yet delivered
         self.expected = {vc: deque() for vc in VCS}
         self.accepted_log = {vc: [] for vc in VCS}
+        # Responses are used in place and taken when placed, so a response
+        # counts as staged from the cycle it is first presented
+        self.presented_log = []
         self.started_count = {vc: 0 for vc in VCS}
         self.delivered = {vc: 0 for vc in VCS}
 
@@ -220,6 +223,15 @@ class TxPackBench:
             self.lines[line] = (data, mask)
         return message
 
+    def staged(self, vc):
+        """Messages the packer can start, in order. The output register of
+        the response source is the second response stage, so the response
+        it presents counts as staged."""
+        messages = list(self.expected[vc])
+        if vc == VC_RSP and self.rsp.current is not None:
+            messages.append(self.rsp.current)
+        return messages
+
     def idle(self):
         return (
             all(not s.pending and s.current is None for s in self.sources.values())
@@ -281,6 +293,9 @@ class TxPackBench:
         ):
             if source.current is None and source.pending and rng.random() >= source.gap:
                 source.current = source.pending.popleft()
+                if source is self.rsp:
+                    source.current.presented = self.cycle
+                    self.presented_log.append(source.current)
             if source.current is not None:
                 valid.value = 1
                 if source is self.rsp:
@@ -319,8 +334,9 @@ class TxPackBench:
             dut.axi_pack_rd_data.value = data | (mask << 2048)
             self.lines_read.add(line)
         else:
+            # The output register of dsl_ob_axi holds the line until the
+            # next read lands
             dut.axi_pack_rd_data_valid.value = 0
-            dut.axi_pack_rd_data.value = self.rng.getrandbits(2304)
 
         dut.pack_rply_ready.value = 1 if rng.random() < self.rply_ready else 0
 
@@ -358,9 +374,10 @@ class TxPackBench:
             snapshot = {}
             for vc in (VC_MGT, VC_RSP):
                 index = self.started_count[vc]
-                log = self.accepted_log[vc]
+                log = self.presented_log if vc == VC_RSP else self.accepted_log[vc]
                 if index < len(log):
-                    snapshot[vc] = (log[index].accepted, len(log[index]), self.avail_now[vc])
+                    staged = log[index].presented if vc == VC_RSP else log[index].accepted
+                    snapshot[vc] = (staged, len(log[index]), self.avail_now[vc])
             self.consume_log.append((cycle, set(started), snapshot))
             for vc in started:
                 self.started_count[vc] += 1
@@ -550,6 +567,8 @@ class TxPackBench:
             self.expected[vc].clear()
             self.accepted_log[vc] = []
             self.started_count[vc] = 0
+        # A response still presented after the loss is sent in the next session
+        self.presented_log = [self.rsp.current] if self.rsp.current is not None else []
         self.credits = {vc: 0 for vc in VCS}
         self.credit_returns.clear()
 

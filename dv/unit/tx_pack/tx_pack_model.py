@@ -57,6 +57,7 @@ class Message:
         self.msg = fields.get("msg")
         self.uid = fields.get("uid")
         self.accepted = None
+        self.presented = None
 
     def __len__(self):
         return len(self.quanta)

@@ -228,7 +228,7 @@ async def priority_exact(dut):
             bench.add_response()
             bench.add_management()
         await staged_then_credits(bench, credits)
-        queues = {vc: list(bench.expected[vc]) for vc in VCS}
+        queues = {vc: bench.staged(vc) for vc in VCS}
         await bench.wait_idle(400)
         expect_exact(bench, plan_flits(queues, credits))
         bench.credits = {vc: 0 for vc in VCS}
@@ -447,7 +447,7 @@ async def loss_mid_message(dut):
         else:
             state = {
                 name: str(getattr(dut, name).value)
-                for name in ("drain_q", "req_empty", "rsp_empty", "mgt_empty", "cont_active", "drop_cont_q")
+                for name in ("drain_q", "req_empty", "mgt_empty", "cont_active")
             }
             for name in ("state_q", "head_ptr_q", "load_ptr_q", "read_pipe0_q", "read_pipe1_q"):
                 state[name] = str(getattr(dut.u_req, name).value)
