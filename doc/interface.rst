@@ -840,7 +840,14 @@ counted and can raise irq.
 A loss resets both directions to a message boundary. The transmitter drops any message whose
 start has been sent and every queued request, response and management message, each whole.
 Queued responses and management messages are flushed at once, and the tags of dropped requests
-complete with SLVERR, one per cycle (section 5.7). Replay contents are discarded. The receiver
+complete with SLVERR, one per cycle (section 5.7). A request message that was queued or
+partly sent at the loss is never sent after it, and its tag is reported for completion exactly
+once. A request whose last quantum was handed to the link layer before the loss is not dropped,
+and its tag completes by timeout or abort. Every response that the transmitter has taken from
+the inbound executor and not handed whole to the link layer is counted on CNT_EXE_STALE (at
+most four per loss, added within two cycles). The transmitter takes no response in the cycle of
+the loss, so a response offered then is dropped and counted by the inbound executor. Replay
+contents are discarded. The receiver
 discards the flits that arrived at pcs_rx in the cycle of the loss and in the two cycles before
 it, and drops any partly received message. Inbound requests whose message was incomplete free
 their slots, and responses to requests of an earlier session are dropped and counted, so a

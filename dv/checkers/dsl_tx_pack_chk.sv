@@ -29,6 +29,7 @@ module dsl_tx_pack_chk (
     input logic [959:0] pack_rply_body,
     input logic [  1:0] pack_rply_cvc,
     input logic [  7:0] pack_rply_ccnt,
+    input logic [  1:0] pack_evt_rsp_flush,
     // Internal state
     input logic [  5:0] cont_rem,
     input logic         plan_valid,
@@ -39,7 +40,9 @@ module dsl_tx_pack_chk (
     input logic         mgt_empty,
     input logic         drain,
     input logic         sent_push,
-    input logic         sent_push_ready
+    input logic         sent_push_ready,
+    input logic [  1:0] req_holds_data,
+    input logic         req_held
 );
 
   localparam logic [5:0] OPC_RD = 6'h10;
@@ -149,6 +152,25 @@ module dsl_tx_pack_chk (
   else $error("dsl_tx_pack: request dropped outside a loss clean-up");
 
   // --------------------------------------------------------------------------
+  // Loss accounting and the request line register
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!armed) exe_pack_rsp_ready |-> !lnk_loss)
+  else $error("dsl_tx_pack: response taken in the loss cycle");
+
+  assert property (@(posedge clk) disable iff (!armed) pack_evt_rsp_flush != 2'd0 |-> $past(
+      lnk_loss
+  ) || $past(
+      lnk_loss, 2
+  ))
+  else $error("dsl_tx_pack: flushed responses reported outside a loss");
+
+  assert property (@(posedge clk) disable iff (!armed) req_holds_data != 2'b11)
+  else $error("dsl_tx_pack: two request slots own the one line register");
+
+  assert property (@(posedge clk) disable iff (!armed) req_held |-> !read_pipe1)
+  else $error("dsl_tx_pack: line read landing on a line not yet copied");
+
+  // --------------------------------------------------------------------------
   // Well-formed messages from the neighbours
   // --------------------------------------------------------------------------
   logic [5:0] req_len, req_nq, rsp_len;
@@ -228,6 +250,7 @@ bind dsl_tx_pack dsl_tx_pack_chk u_dsl_tx_pack_chk (
     .pack_rply_body        (pack_rply_body),
     .pack_rply_cvc         (pack_rply_cvc),
     .pack_rply_ccnt        (pack_rply_ccnt),
+    .pack_evt_rsp_flush    (pack_evt_rsp_flush),
     .cont_rem              (u_fill.cont_rem_q),
     .plan_valid            (u_fill.plan_valid_q),
     .plan_start            (u_fill.plan_start_q),
@@ -237,5 +260,7 @@ bind dsl_tx_pack dsl_tx_pack_chk u_dsl_tx_pack_chk (
     .mgt_empty             (mgt_empty),
     .drain                 (drain_q),
     .sent_push             (claim[0]),
-    .sent_push_ready       (sent_push_ready)
+    .sent_push_ready       (sent_push_ready),
+    .req_holds_data        (u_req.holds_data),
+    .req_held              (u_req.held_q)
 );

@@ -33,6 +33,8 @@ TESTS = [
     "random_light",
     "random_scarce_credits",
     "loss_mid_message",
+    "loss_every_cycle_of_burst",
+    "loss_counts_flushed_responses",
     "retrain_pause",
     "reset_mid_traffic",
 ]

@@ -74,6 +74,10 @@ class TxPackBench:
         self.stopped = False
         self.loss_requests = []
         self.loss_partial = None
+        # Responses taken but not sent whole at a loss, and the count reported
+        self.rsp_lost = 0
+        self.rsp_lost_most = 0
+        self.rsp_flush_reported = 0
 
         # Sources
         self.req = Source("req")
@@ -452,6 +456,7 @@ class TxPackBench:
         if not self.lnk_up or loss:
             self.last_rply = None
 
+        self.rsp_flush_reported += int(dut.pack_evt_rsp_flush.value)
         self.lnk_ready = int(dut.pack_lnk_ready.value)
         if loss:
             self._loss()
@@ -563,6 +568,9 @@ class TxPackBench:
         self.parser.reset()
         self.consume_log.clear()
         self.loss_requests = list(self.expected[VC_REQ])
+        lost = len(self.expected[VC_RSP])
+        self.rsp_lost += lost
+        self.rsp_lost_most = max(self.rsp_lost_most, lost)
         for vc in VCS:
             self.expected[vc].clear()
             self.accepted_log[vc] = []

@@ -474,6 +474,106 @@ async def loss_mid_message(dut):
         raise BenchError(f"too few losses in mid-request: {cut}, {len(bench.drops)} drops")
 
 
+async def lose_link(bench, settle_credits):
+    """Loss for one cycle, wait for the clean-up, then bring the link back."""
+    dut = bench.dut
+    bench.loss_now = True
+    bench.lnk_up = 0
+    await FallingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    bench.loss_now = False
+    for _ in range(300):
+        await RisingEdge(dut.clk)
+        bench.check()
+        if bench.lnk_ready:
+            break
+    else:
+        raise BenchError("pack_lnk_ready stayed low after the loss")
+    bench.check_loss_cleanup()
+    bench.returns_taken.clear()
+    await bench.cycles(3)
+    bench.credits = dict(settle_credits)
+    bench.lnk_up = 1
+
+
+@watchdog(400000)
+async def loss_every_cycle_of_burst(dut):
+    """A burst of queued requests, with a loss in each cycle from the first
+    request offered until the burst has left: no request of the burst is sent
+    after the loss or cut by it, and every request not sent whole before it
+    reports its tag exactly once."""
+    bench = TxPackBench(dut, "burst-loss")
+    adv = {VC_REQ: 8, VC_RSP: 8, VC_MGT: 4}
+    await bench.start(dict(adv))
+    bench.rply_ready = 0.9
+    bench.rd_ready = 0.9
+    kinds = ("WR", "RD", "WRP", "WR", "ATM", "RD", "WR", "WR")
+    offsets = 0
+    offset = 0
+    while True:
+        await bench.wait_idle(2000)
+        before = len(bench.flits)
+        for kind in kinds:
+            bench.add_request(kind)
+        bench.add_response()
+        for _ in range(offset):
+            await RisingEdge(dut.clk)
+            bench.check()
+        burst_done = bench.idle()
+        dropped = len(bench.drops)
+        await lose_link(bench, adv)
+        offsets += 1
+        if burst_done:
+            break
+        if offset > 0 and len(bench.drops) == dropped and len(bench.flits) == before:
+            raise BenchError(f"loss {offset} cycles into the burst dropped and sent nothing")
+        offset += 1
+    await bench.wait_idle(4000)
+    bench.final_checks()
+    dut._log.info("%d loss points, %d requests dropped, delivered %s", offsets, len(bench.drops),
+                  bench.delivered)
+    if offsets < 20:
+        raise BenchError(f"the burst left after {offsets} cycles, too few loss points")
+
+
+@watchdog(400000)
+async def loss_counts_flushed_responses(dut):
+    """Responses taken from the source and not handed on whole at a loss are
+    reported on pack_evt_rsp_flush, once each and only at a loss."""
+    bench = TxPackBench(dut, "rsp-flush")
+    adv = {VC_REQ: 4, VC_RSP: 12, VC_MGT: 4}
+    await bench.start(dict(adv))
+    bench.rply_ready = 0.5
+    bench.rsp.gap = 0.1
+    losses = 0
+    for round_ in range(60):
+        for _ in range(12):
+            if bench.rng.random() < 0.2:
+                bench.add_request()
+            bench.add_response(rsp_of_length(bench, bench.rng.choice((1, 2, 9, 17, 33)),
+                                             bench.next_uid()))
+        for _ in range(bench.rng.randint(3, 40)):
+            await RisingEdge(dut.clk)
+            bench.check()
+        await lose_link(bench, adv)
+        losses += 1
+        await bench.cycles(4)
+        if bench.rsp_flush_reported != bench.rsp_lost:
+            raise BenchError(
+                f"loss {losses}: {bench.rsp_flush_reported} flushed responses reported, "
+                f"{bench.rsp_lost} taken and not sent whole"
+            )
+    bench.rsp.pending.clear()
+    await bench.wait_idle(20000)
+    bench.final_checks()
+    if bench.rsp_flush_reported != bench.rsp_lost:
+        raise BenchError("flushed responses reported outside a loss")
+    dut._log.info("%d losses, %d responses flushed, at most %d at once", losses, bench.rsp_lost,
+                  bench.rsp_lost_most)
+    if bench.rsp_lost < 30 or bench.rsp_lost_most < 2:
+        raise BenchError(f"too few flushed responses: {bench.rsp_lost}, most {bench.rsp_lost_most}")
+
+
 # ----------------------------------------------------------------------------
 # Retrain and reset
 # ----------------------------------------------------------------------------
