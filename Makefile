@@ -144,12 +144,15 @@ mutants:
 # Synthesis and layout
 # ----------------------------------------------------------------------------
 # The flow runs in a build folder of its own and reads syn/*.mk from here.
+# ABC stalls where TERM is unset or dumb and TMPDIR is long, so both are set.
+FLOW_ENV = TMPDIR=/tmp TERM=xterm
+
 synth: filelists
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
 	  || { echo "error: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
 	@mkdir -p $(BUILD)/synth/$(TOP)
-	cd $(BUILD)/synth/$(TOP) && $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk synth
-	cd $(BUILD)/synth/$(TOP) && $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	cd $(BUILD)/synth/$(TOP) && $(FLOW_ENV) $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk synth
+	cd $(BUILD)/synth/$(TOP) && $(FLOW_ENV) $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
 	$(PYTHON) scripts/flop_count.py --limit $(FLOP_LIMIT) \
 	  $(BUILD)/synth/$(TOP)/reports/asap7/$(TOP)/base/synth_stat.txt
@@ -160,7 +163,7 @@ pnr: filelists
 	@set -e; for unit in $(UNITS); do \
 	  mkdir -p $(BUILD)/pnr/$$unit; \
 	  echo "pnr: $$unit"; \
-	  ( cd $(BUILD)/pnr/$$unit && $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/units/$$unit.mk finish ) \
+	  ( cd $(BUILD)/pnr/$$unit && $(FLOW_ENV) $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/units/$$unit.mk finish ) \
 	    > $(BUILD)/pnr/$$unit.log 2>&1 || { tail -n 40 $(BUILD)/pnr/$$unit.log; exit 1; }; \
 	  $(PYTHON) scripts/pnr_check.py $(BUILD)/pnr/$$unit $$unit; \
 	done
