@@ -414,7 +414,13 @@ Registers not listed hold one field at bit 0 of the width given.
    * - NTF_ROUTE0
      - [7:0]
      - LEN
-     - Route length in bytes
+     - Route length in bytes, at most 15. A notification is path addressed when LEN is
+       nonzero and ID addressed when it is zero.
+   * - NTF_ROUTE0
+     - [17:8]
+     - NODE
+     - Destination node id of an ID-addressed notification, read only while LEN is zero
+       (these bits are route bytes 0 and 1 otherwise)
    * - NTF_ROUTE0..3
      - 8 bits each
      - route bytes
@@ -424,14 +430,16 @@ Registers not listed hold one field at bit 0 of the width given.
    * - NTF_TIMING
      - [15:0]
      - INTERVAL
-     - Resend interval, in units of 1024 clock cycles (reset 64)
+     - Resend interval, in units of 1024 clock cycles (reset 64). Zero disables
+       resends.
    * - NTF_TIMING
      - [31:16]
      - TIMEOUT
-     - Acknowledgement timeout, in units of 1024 clock cycles (reset 1024)
+     - Acknowledgement timeout from the attach, in units of 1024 clock cycles
+       (reset 1024). Zero acts as 1.
 
-The notification entries are storage for the notification sender, which is not
-part of this release. Their registers are read and written like any other.
+The notification sender reads the entries as given in section 10.5. Their
+registers are read and written like any other.
 
 Timing fields
 =============
@@ -508,7 +516,8 @@ inbound window by IBW_CTRL(w) and its base. The control fields are listed below.
    * - OBW_CTRL, IBW_CTRL
      - [13:8]
      - SIZE
-     - log2 of the window size in bytes, 12 to 47 (reset 12, 4 KB)
+     - log2 of the window size in bytes, 12 to 47 (reset 12, 4 KB), reads back
+       limited to that range
    * - OBW_CTRL
      - [25:16]
      - DST
@@ -523,11 +532,11 @@ inbound window by IBW_CTRL(w) and its base. The control fields are listed below.
      - Address bits [47:32] of the base
 
 The bases drive cfg_obw_base, cfg_obw_rbase and cfg_ibw_base as address bits
-[47:12]. SIZE is converted into the compare mask, which is held in flops and
-loaded in the same cycle as SIZE. With S the value of SIZE limited to the range
-12 to 47 (a smaller value acts as 12, a larger one as 47), mask bit b, which
-covers address bit 12 + b, is 1 when 12 + b >= S. SIZE reads back as written.
-Bases are stored as written. Software must align every base to the window size,
+[47:12]. A write of SIZE is converted into the compare mask, which is held in
+flops. With S the written value limited to the range 12 to 47 (a smaller value
+acts as 12, a larger one as 47), mask bit b, which covers address bit 12 + b,
+is 1 when 12 + b >= S. Only the mask is stored, so SIZE reads back as S, the
+size in effect. Bases are stored as written. Software must align every base to the window size,
 because the base bits below S are not compared and not translated.
 
 Firewall, counters and interrupts
@@ -585,12 +594,15 @@ reset stays busy for about 1,024 cycles.
 Event counters
 --------------
 
-Each counter is 32 bits wide, counts one for every cycle in which its event input
-is high, stops at 0xFFFF_FFFF and is cleared by a write (type RC). An event input
-that is high in cycle t is counted at the end of cycle t + 1, so the count can be
-read from cycle t + 2. A clearing write takes effect at the end of its last
-cycle, and an event counted at the same clock edge is counted after the clear.
-The counters are listed in the following table.
+Each counter is 16 bits wide, reads as zero in bits [31:16], counts one for
+every cycle in which its event input is high, stops at 0xFFFF and is cleared by
+a write (type RC). CNT_EXE_STALE also adds the count on pack_evt_rsp_flush (0
+to 2 responses flushed by the packer at a loss), so it can grow by 3 in one
+cycle. An event input that is high in cycle t is counted at the end of cycle
+t + 1, so the count can be read from cycle t + 2. A clearing write takes effect
+at the end of its last cycle, and an event counted at the same clock edge is
+counted after the clear. Software that needs more than 16 bits reads and clears
+a counter before it saturates. The counters are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -647,7 +659,7 @@ The counters are listed in the following table.
    * - 0x042C
      - 11
      - CNT_EXE_STALE
-     - exe_evt_stale
+     - exe_evt_stale plus pack_evt_rsp_flush
    * - 0x0430
      - 12
      - CNT_MGT_BAD
@@ -668,14 +680,31 @@ The counters are listed in the following table.
      - 16
      - CNT_DETACH
      - lnk_detach
+   * - 0x0444
+     - 17
+     - CNT_STRAY
+     - exe_evt_stray, a B or R at the manager port with no outstanding transaction
+   * - 0x0448
+     - 18
+     - CNT_NTF_SENT
+     - mgt_evt_ntf_sent, first sends of notifications
+   * - 0x044C
+     - 19
+     - CNT_NTF_RESENT
+     - mgt_evt_ntf_resent, resends of notifications
+   * - 0x0450
+     - 20
+     - CNT_NTF_TMO
+     - mgt_evt_ntf_tmo, notification entries that timed out
 
 Interrupts
 ----------
 
 IRQ_STATUS and IRQ_ENABLE share the bit layout below. A status bit is cleared by
-writing 1 (W1C). An event input that is high in cycle t sets its bit at the end
-of cycle t + 1, at the same edge as the counter, except FW_DONE, which is set at
-the end of the cycle in which exe_csr_fw_done is high. A set wins over a clear
+writing 1 (W1C). An event input that is high (for pack_evt_rsp_flush, nonzero)
+in cycle t sets its bit at the end of cycle t + 1, at the same edge as the
+counter, except FW_DONE, which is set at the end of the cycle in which
+exe_csr_fw_done is high. A set wins over a clear
 at the same edge. irq is a flop, high in cycle t + 1 when IRQ_STATUS and
 IRQ_ENABLE have a common bit set in cycle t. The attach and detach counts of
 EVT_STATUS change at the same edge as their counters.
@@ -723,6 +752,16 @@ EVT_STATUS change at the same edge as their counters.
    * - 11
      - CRC
      - chk_evt_crc
+   * - 12
+     - NTF_TMO
+     - mgt_evt_ntf_tmo (notification acknowledgement timeout)
+   * - 13
+     - ABORT
+     - trk_evt_abort (a tag completed by the abort deadline)
+   * - 14
+     - STALE
+     - trk_evt_stale, exe_evt_stale or pack_evt_rsp_flush (a stale or flushed
+       response)
 
 Reset
 =====

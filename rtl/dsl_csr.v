@@ -36,6 +36,10 @@ module dsl_csr (
     cfg_ack_timer,
     cfg_param_interval,
     cfg_retrain_tmo,
+    cfg_ntf_registrant,
+    cfg_ntf_route,
+    cfg_ntf_interval,
+    cfg_ntf_timeout,
     csr_exe_fw_req,
     csr_exe_fw_we,
     csr_exe_fw_row,
@@ -70,6 +74,9 @@ module dsl_csr (
     pack_evt_rsp_flush,
     trk_evt_abort,
     mgt_evt_bad,
+    mgt_evt_ntf_sent,
+    mgt_evt_ntf_resent,
+    mgt_evt_ntf_tmo,
     axi_evt_decerr,
     axi_evt_slverr
 );
@@ -90,6 +97,8 @@ module dsl_csr (
   localparam integer NTF_IDX_W = $clog2(NTF_ENTRIES);
   localparam integer NTF_PART_W = NTF_IDX_LSB - 2;
   localparam integer NTF_REGION_LSB = NTF_IDX_LSB + NTF_IDX_W;
+  localparam integer NTF_ROUTE_W = NTF_ROUTE_WORDS * REG_DATA_W;
+  localparam integer CNT_INC_W = 2;
   localparam integer OBW_REGION_LSB = $clog2(REG_OBW_STRIDE) + $clog2(NUM_OB_WIN);
   localparam integer OBW_PART_W = $clog2(REG_OBW_STRIDE) - 2;
   localparam integer IBW_REGION_LSB = $clog2(REG_IBW_STRIDE) + $clog2(NUM_IB_WIN);
@@ -147,6 +156,12 @@ module dsl_csr (
   output wire [PARAM_INTERVAL_W-1:0] cfg_param_interval;
   output wire [RETRAIN_TMO_W-1:0] cfg_retrain_tmo;
 
+  // Notification table, entry n at n times the field width
+  output wire [NTF_ENTRIES*REG_DATA_W-1:0] cfg_ntf_registrant;
+  output wire [NTF_ENTRIES*NTF_ROUTE_W-1:0] cfg_ntf_route;
+  output wire [NTF_ENTRIES*NTF_TIMING_INTERVAL_W-1:0] cfg_ntf_interval;
+  output wire [NTF_ENTRIES*NTF_TIMING_TIMEOUT_W-1:0] cfg_ntf_timeout;
+
   // Firewall indirect access
   output wire csr_exe_fw_req;
   output wire csr_exe_fw_we;
@@ -182,13 +197,13 @@ module dsl_csr (
   input wire exe_evt_nowin;
   input wire exe_evt_dstmis;
   input wire exe_evt_stale;
-  // Counted once the register map has their fields
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire exe_evt_stray;
-  input wire [1:0] pack_evt_rsp_flush;
+  input wire [CNT_INC_W-1:0] pack_evt_rsp_flush;
   input wire trk_evt_abort;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire mgt_evt_bad;
+  input wire mgt_evt_ntf_sent;
+  input wire mgt_evt_ntf_resent;
+  input wire mgt_evt_ntf_tmo;
   input wire axi_evt_decerr;
   input wire axi_evt_slverr;
 
@@ -300,32 +315,42 @@ module dsl_csr (
   // ==========================================================================
   // Event inputs
   // ==========================================================================
-  reg  [CNT_NUM-1:0] evt_q;
-  wire [CNT_NUM-1:0] evt_in;
+  reg  [  CNT_NUM-1:0] evt_q;
+  reg  [CNT_INC_W-1:0] flush_q;
+  reg                  abort_q;
+  wire [  CNT_NUM-1:0] evt_in;
 
-  assign evt_in[CNT_CRC]       = chk_evt_crc;
-  assign evt_in[CNT_SEQ]       = chk_evt_seq;
-  assign evt_in[CNT_DUP]       = chk_evt_dup;
-  assign evt_in[CNT_REPLAY]    = rply_evt_replay;
-  assign evt_in[CNT_RETRAIN]   = rply_evt_retrain;
-  assign evt_in[CNT_MALFORMED] = unpk_evt_malformed;
-  assign evt_in[CNT_TRK_STALE] = trk_evt_stale;
-  assign evt_in[CNT_TIMEOUT]   = trk_evt_timeout;
-  assign evt_in[CNT_DENIED]    = exe_evt_denied;
-  assign evt_in[CNT_NOWIN]     = exe_evt_nowin;
-  assign evt_in[CNT_DSTMIS]    = exe_evt_dstmis;
-  assign evt_in[CNT_EXE_STALE] = exe_evt_stale;
-  assign evt_in[CNT_MGT_BAD]   = mgt_evt_bad;
-  assign evt_in[CNT_DECERR]    = axi_evt_decerr;
-  assign evt_in[CNT_SLVERR]    = axi_evt_slverr;
-  assign evt_in[CNT_ATTACH]    = lnk_attach;
-  assign evt_in[CNT_DETACH]    = lnk_detach;
+  assign evt_in[CNT_CRC]        = chk_evt_crc;
+  assign evt_in[CNT_SEQ]        = chk_evt_seq;
+  assign evt_in[CNT_DUP]        = chk_evt_dup;
+  assign evt_in[CNT_REPLAY]     = rply_evt_replay;
+  assign evt_in[CNT_RETRAIN]    = rply_evt_retrain;
+  assign evt_in[CNT_MALFORMED]  = unpk_evt_malformed;
+  assign evt_in[CNT_TRK_STALE]  = trk_evt_stale;
+  assign evt_in[CNT_TIMEOUT]    = trk_evt_timeout;
+  assign evt_in[CNT_DENIED]     = exe_evt_denied;
+  assign evt_in[CNT_NOWIN]      = exe_evt_nowin;
+  assign evt_in[CNT_DSTMIS]     = exe_evt_dstmis;
+  assign evt_in[CNT_EXE_STALE]  = exe_evt_stale;
+  assign evt_in[CNT_MGT_BAD]    = mgt_evt_bad;
+  assign evt_in[CNT_DECERR]     = axi_evt_decerr;
+  assign evt_in[CNT_SLVERR]     = axi_evt_slverr;
+  assign evt_in[CNT_ATTACH]     = lnk_attach;
+  assign evt_in[CNT_DETACH]     = lnk_detach;
+  assign evt_in[CNT_STRAY]      = exe_evt_stray;
+  assign evt_in[CNT_NTF_SENT]   = mgt_evt_ntf_sent;
+  assign evt_in[CNT_NTF_RESENT] = mgt_evt_ntf_resent;
+  assign evt_in[CNT_NTF_TMO]    = mgt_evt_ntf_tmo;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evt_q <= {CNT_NUM{1'b0}};
+      evt_q   <= {CNT_NUM{1'b0}};
+      flush_q <= {CNT_INC_W{1'b0}};
+      abort_q <= 1'b0;
     end else begin
-      evt_q <= evt_in;
+      evt_q   <= evt_in;
+      flush_q <= pack_evt_rsp_flush;
+      abort_q <= trk_evt_abort;
     end
   end
 
@@ -620,6 +645,14 @@ module dsl_csr (
 
       assign ntf_words[(n*REG_NTF_WORDS+0)*REG_DATA_W+:REG_DATA_W] = registrant_q;
       assign ntf_words[(n*REG_NTF_WORDS+5)*REG_DATA_W+:REG_DATA_W] = timing_q;
+
+      assign cfg_ntf_registrant[n*REG_DATA_W+:REG_DATA_W] = registrant_q;
+      assign cfg_ntf_route[n*NTF_ROUTE_W+:NTF_ROUTE_W] =
+          ntf_words[(n*REG_NTF_WORDS+1)*REG_DATA_W+:NTF_ROUTE_W];
+      assign cfg_ntf_interval[n*NTF_TIMING_INTERVAL_W+:NTF_TIMING_INTERVAL_W] =
+          timing_q[NTF_TIMING_INTERVAL_LSB+:NTF_TIMING_INTERVAL_W];
+      assign cfg_ntf_timeout[n*NTF_TIMING_TIMEOUT_W+:NTF_TIMING_TIMEOUT_W] =
+          timing_q[NTF_TIMING_TIMEOUT_LSB+:NTF_TIMING_TIMEOUT_W];
     end
   endgenerate
 
@@ -809,6 +842,9 @@ module dsl_csr (
   assign irq_set[IRQ_MGT_BAD] = evt_q[CNT_MGT_BAD];
   assign irq_set[IRQ_AXI_ERR] = evt_q[CNT_DECERR] || evt_q[CNT_SLVERR];
   assign irq_set[IRQ_CRC] = evt_q[CNT_CRC];
+  assign irq_set[IRQ_NTF_TMO] = evt_q[CNT_NTF_TMO];
+  assign irq_set[IRQ_ABORT] = abort_q;
+  assign irq_set[IRQ_STALE] = evt_q[CNT_TRK_STALE] || evt_q[CNT_EXE_STALE] || (flush_q != 0);
 
   // A new event wins over a clear of the same bit
   assign irq_clear = sw_hit(
@@ -838,23 +874,32 @@ module dsl_csr (
   // ==========================================================================
   // Event counters
   // ==========================================================================
-  wire [CNT_NUM-1:0] cnt_clear;
+  wire [          CNT_NUM-1:0] cnt_clear;
+  wire [CNT_NUM*CNT_INC_W-1:0] cnt_inc;
 
+  // Flushed responses add to the inbound stale count, up to three per cycle
   generate
-    for (k = 0; k < CNT_NUM; k = k + 1) begin : g_cnt_clear
+    for (k = 0; k < CNT_NUM; k = k + 1) begin : g_cnt_in
       assign cnt_clear[k] = sw_hit(REG_CNT_CRC + 4 * k);
+      if (k == CNT_EXE_STALE) begin : g_stale
+        assign cnt_inc[k*CNT_INC_W+:CNT_INC_W] = flush_q + {{(CNT_INC_W - 1) {1'b0}}, evt_q[k]};
+      end else begin : g_single
+        assign cnt_inc[k*CNT_INC_W+:CNT_INC_W] = {{(CNT_INC_W - 1) {1'b0}}, evt_q[k]};
+      end
     end
   endgenerate
 
   dsl_csr_cnt #(
-      .NUM  (CNT_NUM),
-      .WIDTH(CNT_W)
+      .NUM   (CNT_NUM),
+      .WIDTH (CNT_W),
+      .INC_W (CNT_INC_W),
+      .DATA_W(REG_DATA_W)
   ) u_cnt (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cnt_event     (evt_q),
+      .cnt_inc       (cnt_inc),
       .cnt_clear     (cnt_clear),
-      .cnt_clear_mask(sw_wmask),
+      .cnt_clear_mask(sw_wmask[CNT_W-1:0]),
       .cnt_value     (cnt_words)
   );
 

@@ -87,9 +87,6 @@ module dsl_csr_mgt (
   reg  [REG_DATA_W-1:0] wdata_q;
   reg  [  MG_MGR_W-1:0] mgr_q;
   reg  [REG_DATA_W-1:0] cur_q;
-  reg                   mapped_q;
-  reg  [     ACC_W-1:0] access_q;
-  reg  [REG_DATA_W-1:0] reset_q;
   reg  [  STATUS_W-1:0] status_q;
   reg                   rsp_valid_q;
   reg  [REG_DATA_W-1:0] rsp_rdata_q;
@@ -104,9 +101,11 @@ module dsl_csr_mgt (
 
   assign accept     = req_valid && ready_q;
   assign read_hold  = apb_write_done || fw_done;
-  assign writable   = mapped_q && (access_q != ACC_RO);
-  assign fw_refused = ((access_q == ACC_FW) || (access_q == ACC_FWCMD)) && fw_busy;
-  assign at_reset   = (cur_q == reset_q);
+  // The attributes are decoded from addr_q, which holds still for the
+  // whole operation, so they are used as they stand
+  assign writable   = rd_mapped && (rd_access != ACC_RO);
+  assign fw_refused = ((rd_access == ACC_FW) || (rd_access == ACC_FWCMD)) && fw_busy;
+  assign at_reset   = (cur_q == rd_reset);
   assign is_holder  = (mgr_q == cur_q);
 
   // ==========================================================================
@@ -118,14 +117,14 @@ module dsl_csr_mgt (
     wr_data = wdata_q;
     case (op_q)
       MGT_OP_READ: begin
-        if (!mapped_q) begin
+        if (!rd_mapped) begin
           status = MGT_ST_BADADDR;
         end
       end
       MGT_OP_WRITE: begin
         if (!writable) begin
           status = MGT_ST_BADADDR;
-        end else if (access_q == ACC_CLAIM) begin
+        end else if (rd_access == ACC_CLAIM) begin
           status = MGT_ST_DENIED;
         end else if (fw_refused) begin
           status = MGT_ST_FAILED;
@@ -145,13 +144,13 @@ module dsl_csr_mgt (
       MGT_OP_RESET: begin
         if (!writable) begin
           status = MGT_ST_BADADDR;
-        end else if ((access_q == ACC_CLAIM) && !is_holder) begin
+        end else if ((rd_access == ACC_CLAIM) && !is_holder) begin
           status = MGT_ST_DENIED;
         end else if (fw_refused) begin
           status = MGT_ST_FAILED;
         end else begin
           write   = 1'b1;
-          wr_data = (access_q == ACC_W1C) ? ALL_ONES : reset_q;
+          wr_data = (rd_access == ACC_W1C) ? ALL_ONES : rd_reset;
         end
       end
       default: status = MGT_ST_FAILED;
@@ -170,9 +169,6 @@ module dsl_csr_mgt (
       wdata_q     <= {REG_DATA_W{1'b0}};
       mgr_q       <= {MG_MGR_W{1'b0}};
       cur_q       <= {REG_DATA_W{1'b0}};
-      mapped_q    <= 1'b0;
-      access_q    <= ACC_RO;
-      reset_q     <= {REG_DATA_W{1'b0}};
       status_q    <= MGT_ST_OK;
       rsp_valid_q <= 1'b0;
       rsp_rdata_q <= {REG_DATA_W{1'b0}};
@@ -191,10 +187,7 @@ module dsl_csr_mgt (
           end
         end
         ST_READ: begin
-          cur_q    <= rd_data;
-          mapped_q <= rd_mapped;
-          access_q <= rd_access;
-          reset_q  <= rd_reset;
+          cur_q <= rd_data;
           if (!read_hold) begin
             state_q <= ST_COMMIT;
           end

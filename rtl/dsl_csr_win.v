@@ -81,6 +81,20 @@ module dsl_csr_win #(
   endfunction
 
 
+  // Size in effect, from the mask: 12 plus the number of clear low bits
+  function automatic [SIZE_W-1:0] mask_size;
+    input [BASE_W-1:0] mask;
+    integer b;
+    begin
+      mask_size = WIN_SIZE_MAX[SIZE_W-1:0];
+      for (b = BASE_W - 1; b >= 0; b = b - 1) begin
+        if (mask[b]) begin
+          mask_size = b[SIZE_W-1:0] + WIN_SIZE_MIN[SIZE_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Write decode
   // ==========================================================================
@@ -104,7 +118,7 @@ module dsl_csr_win #(
   wire                     en_data;
   wire                     en_mask;
   wire [       SIZE_W-1:0] size_data;
-  wire [       SIZE_W-1:0] size_mask_bits;
+  wire                     size_write;
   wire [        DST_W-1:0] dst_data;
   wire [        DST_W-1:0] dst_mask;
   wire [WIN_BASE_LO_W-1:0] lo_data;
@@ -112,21 +126,22 @@ module dsl_csr_win #(
   wire [WIN_BASE_HI_W-1:0] hi_data;
   wire [WIN_BASE_HI_W-1:0] hi_mask;
 
-  assign en_data        = sw_wdata[WIN_CTRL_EN];
-  assign en_mask        = sw_wmask[WIN_CTRL_EN];
-  assign size_data      = sw_wdata[WIN_CTRL_SIZE_LSB+:SIZE_W];
-  assign size_mask_bits = sw_wmask[WIN_CTRL_SIZE_LSB+:SIZE_W];
-  assign dst_data       = sw_wdata[OBW_CTRL_DST_LSB+:DST_W];
-  assign dst_mask       = sw_wmask[OBW_CTRL_DST_LSB+:DST_W];
-  assign lo_data        = sw_wdata[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
-  assign lo_mask        = sw_wmask[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
-  assign hi_data        = sw_wdata[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
-  assign hi_mask        = sw_wmask[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
+  assign en_data    = sw_wdata[WIN_CTRL_EN];
+  assign en_mask    = sw_wmask[WIN_CTRL_EN];
+  assign size_data  = sw_wdata[WIN_CTRL_SIZE_LSB+:SIZE_W];
+  assign size_write = sw_wmask[WIN_CTRL_SIZE_LSB];
+  assign dst_data   = sw_wdata[OBW_CTRL_DST_LSB+:DST_W];
+  assign dst_mask   = sw_wmask[OBW_CTRL_DST_LSB+:DST_W];
+  assign lo_data    = sw_wdata[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
+  assign lo_mask    = sw_wmask[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
+  assign hi_data    = sw_wdata[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
+  assign hi_mask    = sw_wmask[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
 
   // ==========================================================================
   // Outbound windows
   // ==========================================================================
   wire [DATA_W-1:0] ob_ctrl_word    [0:OB_WINDOWS-1];
+  wire [BASE_W-1:0] ob_mask_word    [0:OB_WINDOWS-1];
   wire [DATA_W-1:0] ob_lbase_lo_word[0:OB_WINDOWS-1];
   wire [DATA_W-1:0] ob_lbase_hi_word[0:OB_WINDOWS-1];
   wire [DATA_W-1:0] ob_rbase_lo_word[0:OB_WINDOWS-1];
@@ -137,7 +152,6 @@ module dsl_csr_win #(
   generate
     for (w = 0; w < OB_WINDOWS; w = w + 1) begin : g_ob
       reg               en_q;
-      reg  [SIZE_W-1:0] size_q;
       reg  [BASE_W-1:0] mask_q;
       reg  [ DST_W-1:0] dst_q;
       reg  [BASE_W-1:0] base_q;
@@ -149,13 +163,11 @@ module dsl_csr_win #(
       reg  [DATA_W-1:0] rbase_hi_word;
       wire              sel;
       wire              en_next;
-      wire [SIZE_W-1:0] size_next;
 
-      // Read images
+      // Read images, SIZE added after the read multiplexer
       always @* begin
         ctrl_word = {DATA_W{1'b0}};
         ctrl_word[WIN_CTRL_EN] = en_q;
-        ctrl_word[WIN_CTRL_SIZE_LSB+:SIZE_W] = size_q;
         ctrl_word[OBW_CTRL_DST_LSB+:DST_W] = dst_q;
         lbase_lo_word = {DATA_W{1'b0}};
         lbase_lo_word[WIN_BASE_LO_LSB+:WIN_BASE_LO_W] = base_q[0+:WIN_BASE_LO_W];
@@ -167,22 +179,21 @@ module dsl_csr_win #(
         rbase_hi_word[WIN_BASE_HI_LSB+:WIN_BASE_HI_W] = rbase_q[WIN_BASE_LO_W+:WIN_BASE_HI_W];
       end
 
-      assign sel       = ob_we && (ob_index == w[OB_IDX_W-1:0]);
-      assign en_next   = en_mask ? en_data : en_q;
-      assign size_next = (size_q & ~size_mask_bits) | (size_data & size_mask_bits);
+      assign sel     = ob_we && (ob_index == w[OB_IDX_W-1:0]);
+      assign en_next = en_mask ? en_data : en_q;
 
-      // The mask is loaded with the size, so it is never a cycle behind
+      // SIZE sits in one byte, so its strobe is one bit
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           en_q   <= RST_WIN_CTRL[WIN_CTRL_EN];
-          size_q <= RST_WIN_CTRL[WIN_CTRL_SIZE_LSB+:SIZE_W];
           mask_q <= size_mask(RST_WIN_CTRL[WIN_CTRL_SIZE_LSB+:SIZE_W]);
           dst_q  <= RST_WIN_CTRL[OBW_CTRL_DST_LSB+:DST_W];
         end else if (sel && (ob_word == OB_WORD_CTRL)) begin
-          en_q   <= en_next;
-          size_q <= size_next;
-          mask_q <= size_mask(size_next);
-          dst_q  <= (dst_q & ~dst_mask) | (dst_data & dst_mask);
+          en_q <= en_next;
+          if (size_write) begin
+            mask_q <= size_mask(size_data);
+          end
+          dst_q <= (dst_q & ~dst_mask) | (dst_data & dst_mask);
         end
       end
 
@@ -209,6 +220,7 @@ module dsl_csr_win #(
       end
 
       assign ob_ctrl_word[w]             = ctrl_word;
+      assign ob_mask_word[w]             = mask_q;
       assign ob_lbase_lo_word[w]         = lbase_lo_word;
       assign ob_lbase_hi_word[w]         = lbase_hi_word;
       assign ob_rbase_lo_word[w]         = rbase_lo_word;
@@ -226,13 +238,13 @@ module dsl_csr_win #(
   // Inbound windows
   // ==========================================================================
   wire [DATA_W-1:0] ib_ctrl_word   [0:IB_WINDOWS-1];
+  wire [BASE_W-1:0] ib_mask_word   [0:IB_WINDOWS-1];
   wire [DATA_W-1:0] ib_base_lo_word[0:IB_WINDOWS-1];
   wire [DATA_W-1:0] ib_base_hi_word[0:IB_WINDOWS-1];
 
   generate
     for (w = 0; w < IB_WINDOWS; w = w + 1) begin : g_ib
       reg               en_q;
-      reg  [SIZE_W-1:0] size_q;
       reg  [BASE_W-1:0] mask_q;
       reg  [BASE_W-1:0] base_q;
       reg  [DATA_W-1:0] ctrl_word;
@@ -240,31 +252,28 @@ module dsl_csr_win #(
       reg  [DATA_W-1:0] base_hi_word;
       wire              sel;
       wire              en_next;
-      wire [SIZE_W-1:0] size_next;
 
       always @* begin
         ctrl_word = {DATA_W{1'b0}};
         ctrl_word[WIN_CTRL_EN] = en_q;
-        ctrl_word[WIN_CTRL_SIZE_LSB+:SIZE_W] = size_q;
         base_lo_word = {DATA_W{1'b0}};
         base_lo_word[WIN_BASE_LO_LSB+:WIN_BASE_LO_W] = base_q[0+:WIN_BASE_LO_W];
         base_hi_word = {DATA_W{1'b0}};
         base_hi_word[WIN_BASE_HI_LSB+:WIN_BASE_HI_W] = base_q[WIN_BASE_LO_W+:WIN_BASE_HI_W];
       end
 
-      assign sel       = ib_we && (ib_index == w[IB_IDX_W-1:0]);
-      assign en_next   = en_mask ? en_data : en_q;
-      assign size_next = (size_q & ~size_mask_bits) | (size_data & size_mask_bits);
+      assign sel     = ib_we && (ib_index == w[IB_IDX_W-1:0]);
+      assign en_next = en_mask ? en_data : en_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           en_q   <= RST_WIN_CTRL[WIN_CTRL_EN];
-          size_q <= RST_WIN_CTRL[WIN_CTRL_SIZE_LSB+:SIZE_W];
           mask_q <= size_mask(RST_WIN_CTRL[WIN_CTRL_SIZE_LSB+:SIZE_W]);
         end else if (sel && (ib_word == IB_WORD_CTRL)) begin
-          en_q   <= en_next;
-          size_q <= size_next;
-          mask_q <= size_mask(size_next);
+          en_q <= en_next;
+          if (size_write) begin
+            mask_q <= size_mask(size_data);
+          end
         end
       end
 
@@ -280,6 +289,7 @@ module dsl_csr_win #(
       end
 
       assign ib_ctrl_word[w]            = ctrl_word;
+      assign ib_mask_word[w]            = mask_q;
       assign ib_base_lo_word[w]         = base_lo_word;
       assign ib_base_hi_word[w]         = base_hi_word;
 
@@ -315,7 +325,10 @@ module dsl_csr_win #(
           data = {DATA_W{1'b0}};
         end else if (addr[ADDR_W-1:OB_REGION_LSB] == OB_REGION) begin
           case (ob_part)
-            OB_WORD_CTRL:     data = ob_ctrl_word[ob_sel];
+            OB_WORD_CTRL: begin
+              data = ob_ctrl_word[ob_sel];
+              data[WIN_CTRL_SIZE_LSB+:SIZE_W] = mask_size(ob_mask_word[ob_sel]);
+            end
             OB_WORD_LBASE_LO: data = ob_lbase_lo_word[ob_sel];
             OB_WORD_LBASE_HI: data = ob_lbase_hi_word[ob_sel];
             OB_WORD_RBASE_LO: data = ob_rbase_lo_word[ob_sel];
@@ -324,7 +337,10 @@ module dsl_csr_win #(
           endcase
         end else if (addr[ADDR_W-1:IB_REGION_LSB] == IB_REGION) begin
           case (ib_part)
-            IB_WORD_CTRL:    data = ib_ctrl_word[ib_sel];
+            IB_WORD_CTRL: begin
+              data = ib_ctrl_word[ib_sel];
+              data[WIN_CTRL_SIZE_LSB+:SIZE_W] = mask_size(ib_mask_word[ib_sel]);
+            end
             IB_WORD_BASE_LO: data = ib_base_lo_word[ib_sel];
             IB_WORD_BASE_HI: data = ib_base_hi_word[ib_sel];
             default:         data = {DATA_W{1'b0}};

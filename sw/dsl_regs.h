@@ -77,6 +77,10 @@
 #define DSL_REG_CNT_SLVERR                   0x0438u
 #define DSL_REG_CNT_ATTACH                   0x043Cu
 #define DSL_REG_CNT_DETACH                   0x0440u
+#define DSL_REG_CNT_STRAY                    0x0444u
+#define DSL_REG_CNT_NTF_SENT                 0x0448u
+#define DSL_REG_CNT_NTF_RESENT               0x044Cu
+#define DSL_REG_CNT_NTF_TMO                  0x0450u
 
 /* Counter index, address = REG_CNT_CRC + 4 * index */
 #define DSL_CNT_CRC                          0
@@ -96,8 +100,12 @@
 #define DSL_CNT_SLVERR                       14
 #define DSL_CNT_ATTACH                       15
 #define DSL_CNT_DETACH                       16
-#define DSL_CNT_NUM                          17
-#define DSL_CNT_W                            32
+#define DSL_CNT_STRAY                        17
+#define DSL_CNT_NTF_SENT                     18
+#define DSL_CNT_NTF_RESENT                   19
+#define DSL_CNT_NTF_TMO                      20
+#define DSL_CNT_NUM                          21
+#define DSL_CNT_W                            16
 
 /* ------------------------------------------------------------------------ */
 /* Outbound windows, 0x0800, window w at + w * REG_OBW_STRIDE */
@@ -162,10 +170,16 @@
 /* the 16 at bits [8(k mod 4) +: 8] of NTF_ROUTE(k / 4) */
 #define DSL_NTF_ROUTE_LEN_LSB                0
 #define DSL_NTF_ROUTE_LEN_W                  8
+#define DSL_NTF_ROUTE_NODE_LSB               8
+#define DSL_NTF_ROUTE_NODE_W                 10
 #define DSL_NTF_TIMING_INTERVAL_LSB          0
 #define DSL_NTF_TIMING_INTERVAL_W            16
 #define DSL_NTF_TIMING_TIMEOUT_LSB           16
 #define DSL_NTF_TIMING_TIMEOUT_W             16
+#define DSL_NTF_TIME_UNIT_W                  10
+
+/* Notification value: EVT_STATUS counts after the event, and its kind */
+#define DSL_NTF_VALUE_EVENT                  16
 
 /* Timing registers, each field at bit 0 unless given */
 #define DSL_TMO_TICK_W                       24
@@ -193,7 +207,10 @@
 #define DSL_IRQ_MGT_BAD                      9
 #define DSL_IRQ_AXI_ERR                      10
 #define DSL_IRQ_CRC                          11
-#define DSL_IRQ_W                            12
+#define DSL_IRQ_NTF_TMO                      12
+#define DSL_IRQ_ABORT                        13
+#define DSL_IRQ_STALE                        14
+#define DSL_IRQ_W                            15
 
 /* Firewall access */
 #define DSL_FW_ROW_IDX_W                     10

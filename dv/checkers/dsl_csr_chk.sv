@@ -8,9 +8,10 @@ module dsl_csr_chk #(
     parameter int OB_WINDOWS = 32,
     parameter int IB_WINDOWS = 32,
     parameter int BASE_W     = 36,
-    parameter int CNT_NUM    = 17,
-    parameter int CNT_W      = 32,
-    parameter int IRQ_W      = 12
+    parameter int CNT_NUM    = 21,
+    parameter int CNT_W      = 16,
+    parameter int CNT_MULTI  = 11,
+    parameter int IRQ_W      = 15
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -54,7 +55,7 @@ module dsl_csr_chk #(
     input logic [            IRQ_W-1:0] irq_status_q,
     input logic [            IRQ_W-1:0] irq_enable_q,
     input logic [          CNT_NUM-1:0] cnt_clear,
-    input logic [    CNT_NUM*CNT_W-1:0] cnt_words
+    input logic [       CNT_NUM*32-1:0] cnt_words
 );
 
   // ==========================================================================
@@ -189,7 +190,8 @@ module dsl_csr_chk #(
   end
 
   // Counters only grow, by at most one, until cleared, and stick at the top.
-  // A test that preloads a counter turns the step check off.
+  // The counter that also takes flushed responses grows by up to three. A
+  // test that preloads a counter turns the step check off.
   bit cnt_step_check;
 
   initial cnt_step_check = !$test$plusargs("dsl_csr_cnt_preload");
@@ -200,7 +202,12 @@ module dsl_csr_chk #(
     logic             last_clear;
     logic             last_valid;
 
-    assign value = cnt_words[i*CNT_W+:CNT_W];
+    localparam int Step = (i == CNT_MULTI) ? 3 : 1;
+
+    logic [CNT_W-1:0] step;
+
+    assign value = cnt_words[i*32+:CNT_W];
+    assign step  = value - last_value;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -216,12 +223,15 @@ module dsl_csr_chk #(
 
     assert property (@(posedge clk) disable iff (!rst_n || !cnt_step_check)
                      last_valid && !last_clear |->
-                     (value == last_value) || (value == last_value + 1'b1))
+                     (value >= last_value) && (step <= CNT_W'(Step)))
     else $error("dsl_csr: counter %0d stepped from %0h to %0h", i, last_value, value);
 
     assert property (@(posedge clk) disable iff (!armed)
                      last_valid && !last_clear && (&last_value) |-> &value)
     else $error("dsl_csr: counter %0d left saturation without a clear", i);
+
+    assert property (@(posedge clk) disable iff (!armed) cnt_words[i*32+CNT_W+:32-CNT_W] == '0)
+    else $error("dsl_csr: counter %0d reads bits above its width", i);
   end
 
 endmodule
@@ -232,6 +242,7 @@ bind dsl_csr dsl_csr_chk #(
     .BASE_W    (WIN_W),
     .CNT_NUM   (CNT_NUM),
     .CNT_W     (CNT_W),
+    .CNT_MULTI (CNT_EXE_STALE),
     .IRQ_W     (IRQ_W)
 ) u_dsl_csr_chk (
     .clk               (clk),

@@ -145,6 +145,11 @@ class CsrModel:
 
     def _store(self, reg: Register, value: int):
         reg.value = value & field_mask(reg.name)
+        if reg.name.startswith(("OBW_CTRL", "IBW_CTRL")):
+            # SIZE holds the size in effect, limited to 12 to 47
+            size = (reg.value >> D.WIN_CTRL_SIZE_LSB) & 0x3F
+            size = min(max(size, D.WIN_SIZE_MIN), D.WIN_SIZE_MAX)
+            reg.value = (reg.value & ~(0x3F << D.WIN_CTRL_SIZE_LSB)) | (size << D.WIN_CTRL_SIZE_LSB)
         if reg.name == "FW_CMD":
             self._fw_cmd(value)
             reg.value = 0

@@ -74,6 +74,10 @@ localparam [15:0] REG_CNT_DECERR           = 16'h0434;
 localparam [15:0] REG_CNT_SLVERR           = 16'h0438;
 localparam [15:0] REG_CNT_ATTACH           = 16'h043C;
 localparam [15:0] REG_CNT_DETACH           = 16'h0440;
+localparam [15:0] REG_CNT_STRAY            = 16'h0444;
+localparam [15:0] REG_CNT_NTF_SENT         = 16'h0448;
+localparam [15:0] REG_CNT_NTF_RESENT       = 16'h044C;
+localparam [15:0] REG_CNT_NTF_TMO          = 16'h0450;
 
 // Counter index, address = REG_CNT_CRC + 4 * index
 localparam integer CNT_CRC                 = 0;
@@ -93,8 +97,12 @@ localparam integer CNT_DECERR              = 13;
 localparam integer CNT_SLVERR              = 14;
 localparam integer CNT_ATTACH              = 15;
 localparam integer CNT_DETACH              = 16;
-localparam integer CNT_NUM                 = 17;
-localparam integer CNT_W                   = 32;
+localparam integer CNT_STRAY               = 17;
+localparam integer CNT_NTF_SENT            = 18;
+localparam integer CNT_NTF_RESENT          = 19;
+localparam integer CNT_NTF_TMO             = 20;
+localparam integer CNT_NUM                 = 21;
+localparam integer CNT_W                   = 16;
 
 // ----------------------------------------------------------------------------
 // Outbound windows, 0x0800, window w at + w * REG_OBW_STRIDE
@@ -159,10 +167,16 @@ localparam integer LINK_STATUS_STATE_W     = 3;
 // the 16 at bits [8(k mod 4) +: 8] of NTF_ROUTE(k / 4)
 localparam integer NTF_ROUTE_LEN_LSB       = 0;
 localparam integer NTF_ROUTE_LEN_W         = 8;
+localparam integer NTF_ROUTE_NODE_LSB      = 8;
+localparam integer NTF_ROUTE_NODE_W        = 10;
 localparam integer NTF_TIMING_INTERVAL_LSB = 0;
 localparam integer NTF_TIMING_INTERVAL_W   = 16;
 localparam integer NTF_TIMING_TIMEOUT_LSB  = 16;
 localparam integer NTF_TIMING_TIMEOUT_W    = 16;
+localparam integer NTF_TIME_UNIT_W         = 10;
+
+// Notification value: EVT_STATUS counts after the event, and its kind
+localparam integer NTF_VALUE_EVENT         = 16;
 
 // Timing registers, each field at bit 0 unless given
 localparam integer TMO_TICK_W              = 24;
@@ -190,7 +204,10 @@ localparam integer IRQ_MALFORMED           = 8;
 localparam integer IRQ_MGT_BAD             = 9;
 localparam integer IRQ_AXI_ERR             = 10;
 localparam integer IRQ_CRC                 = 11;
-localparam integer IRQ_W                   = 12;
+localparam integer IRQ_NTF_TMO             = 12;
+localparam integer IRQ_ABORT               = 13;
+localparam integer IRQ_STALE               = 14;
+localparam integer IRQ_W                   = 15;
 
 // Firewall access
 localparam integer FW_ROW_IDX_W            = 10;

@@ -18,7 +18,9 @@ from cocotbext.apb import Apb4Bus, ApbMaster
 from csr_model import (
     BY_NAME,
     CMD,
+    COUNTER_OF_INPUT,
     EVENT_INPUTS,
+    FLUSH_INPUT,
     IRQ_BITS,
     MASK32,
     REGS,
@@ -49,6 +51,10 @@ CFG_SIGNALS = [
     "cfg_ibw_en",
     "cfg_ibw_base",
     "cfg_ibw_mask",
+    "cfg_ntf_registrant",
+    "cfg_ntf_route",
+    "cfg_ntf_interval",
+    "cfg_ntf_timeout",
 ]
 
 
@@ -81,6 +87,7 @@ class CsrEnv:
         self.in_reset = True
         self.apb_pending = None
         self.prev_events = 0
+        self.prev_flush = 0
         self.prev_irq = 0
         self.mgt_state = "IDLE"
         self.mgt_ready = False
@@ -247,6 +254,9 @@ class CsrEnv:
                 bit = 1 if rate and self.rng.random() < rate else 0
                 if index in self.one_shot:
                     bit = 1
+                # The flush input carries a count of one or two
+                if bit and name == FLUSH_INPUT:
+                    bit = self.rng.randint(1, 2)
                 getattr(dut, name).value = bit
                 self.event_pulses[index] += bit
             self.one_shot.clear()
@@ -258,6 +268,11 @@ class CsrEnv:
         self.one_shot.add(EVENT_INPUTS.index(name))
         await RisingEdge(self.dut.clk)
         await FallingEdge(self.dut.clk)
+
+    def counted_pulses(self, counter: int) -> int:
+        """Event count driven so far on every input of one counter."""
+        return sum(self.event_pulses[index] for index, name in enumerate(EVENT_INPUTS)
+                   if COUNTER_OF_INPUT.get(name) == counter)
 
     def set_event_rates(self, rate) -> None:
         if isinstance(rate, (int, float)):
@@ -279,6 +294,7 @@ class CsrEnv:
         self.since_reset = 0
         self.apb_pending = None
         self.prev_events = 0
+        self.prev_flush = 0
         self.prev_irq = 0
         self.mgt_state = "IDLE"
         self.mgt_ready = False
@@ -315,7 +331,8 @@ class CsrEnv:
         fw_rdata = int(dut.exe_csr_fw_rdata.value) if fw_done else 0
         events = 0
         for index, name in enumerate(EVENT_INPUTS):
-            events |= int(getattr(dut, name).value) << index
+            events |= int(int(getattr(dut, name).value) != 0) << index
+        flush = int(getattr(dut, FLUSH_INPUT).value)
 
         # Outputs: APB handshake
         commit_now = self.mgt_state == "COMMIT"
@@ -431,9 +448,10 @@ class CsrEnv:
         for effect in (apb_write_effect, mgt_effect):
             if effect is not None:
                 model.write(*effect)
-        for index in range(len(EVENT_INPUTS)):
-            if self.prev_events >> index & 1:
-                model.count(index)
+        for index, name in enumerate(EVENT_INPUTS):
+            if self.prev_events >> index & 1 and name in COUNTER_OF_INPUT:
+                amount = self.prev_flush if name == FLUSH_INPUT else 1
+                model.count(COUNTER_OF_INPUT[name], amount)
         for name, (bit, inputs) in IRQ_BITS.items():
             for event in inputs:
                 if self.prev_events >> EVENT_INPUTS.index(event) & 1:
@@ -446,6 +464,7 @@ class CsrEnv:
             model.fw_finish(fw_rdata)
 
         self.prev_events = events
+        self.prev_flush = flush
         self.prev_irq = irq_now
         self.mgt_state = state_next
         self.mgt_ready = ready_next

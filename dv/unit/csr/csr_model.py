@@ -46,9 +46,21 @@ COUNTERS = [
     ("CNT_SLVERR", "axi_evt_slverr"),
     ("CNT_ATTACH", "lnk_attach"),
     ("CNT_DETACH", "lnk_detach"),
+    ("CNT_STRAY", "exe_evt_stray"),
+    ("CNT_NTF_SENT", "mgt_evt_ntf_sent"),
+    ("CNT_NTF_RESENT", "mgt_evt_ntf_resent"),
+    ("CNT_NTF_TMO", "mgt_evt_ntf_tmo"),
 ]
-EVENT_INPUTS = [event for _, event in COUNTERS]
 CNT_BASE = 0x0400
+CNT_MAX = 0xFFFF
+
+# Event inputs: one per counter, then the flushed-response count (0 to 2 per
+# cycle, added to CNT_EXE_STALE) and the abort pulse, which only sets an
+# interrupt status bit
+FLUSH_INPUT = "pack_evt_rsp_flush"
+EVENT_INPUTS = [event for _, event in COUNTERS] + [FLUSH_INPUT, "trk_evt_abort"]
+COUNTER_OF_INPUT = {event: index for index, (_, event) in enumerate(COUNTERS)}
+COUNTER_OF_INPUT[FLUSH_INPUT] = [name for name, _ in COUNTERS].index("CNT_EXE_STALE")
 
 # Interrupt bits: name -> (bit, event inputs that set it)
 IRQ_BITS = {
@@ -64,8 +76,11 @@ IRQ_BITS = {
     "MGT_BAD": (9, ["mgt_evt_bad"]),
     "AXI_ERR": (10, ["axi_evt_decerr", "axi_evt_slverr"]),
     "CRC": (11, ["chk_evt_crc"]),
+    "NTF_TMO": (12, ["mgt_evt_ntf_tmo"]),
+    "ABORT": (13, ["trk_evt_abort"]),
+    "STALE": (14, ["trk_evt_stale", "exe_evt_stale", FLUSH_INPUT]),
 }
-IRQ_MASK = 0xFFF
+IRQ_MASK = 0x7FFF
 
 FW_BUSY, FW_DONE = 0x1, 0x2
 FW_START, FW_WRITE = 0x1, 0x2
@@ -137,6 +152,16 @@ def strobe_mask(strobe: int) -> int:
     return sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
 
 
+def stored_value(reg: Reg, value: int) -> int:
+    """What a register holds after a write of value: its stored bits, and a
+    window SIZE limited to the range in effect."""
+    value &= reg.stored
+    if reg.name.startswith(("OBW_CTRL", "IBW_CTRL")):
+        size = min(max(value >> 8 & 0x3F, WIN_SIZE_MIN), WIN_SIZE_MAX)
+        value = (value & ~(0x3F << 8)) | (size << 8)
+    return value
+
+
 def window_mask(size: int) -> int:
     """Compare mask of a window from its SIZE field."""
     limited = min(max(size, WIN_SIZE_MIN), WIN_SIZE_MAX)
@@ -206,7 +231,7 @@ class CsrModel:
             self.irq_status &= ~(data & mask) & IRQ_MASK
             return False
         old = self.values[addr]
-        self.values[addr] = ((old & ~mask) | (data & mask)) & reg.stored
+        self.values[addr] = stored_value(reg, (old & ~mask) | (data & mask))
         if reg.access == CMD and (data & mask & FW_START):
             self.fw_busy = True
             self.fw_done = False
@@ -249,9 +274,8 @@ class CsrModel:
     # ------------------------------------------------------------------------
     # Events and the firewall
     # ------------------------------------------------------------------------
-    def count(self, index: int) -> None:
-        if self.counters[index] < MASK32:
-            self.counters[index] += 1
+    def count(self, index: int, amount: int = 1) -> None:
+        self.counters[index] = min(self.counters[index] + amount, CNT_MAX)
 
     def fw_finish(self, rdata: int) -> None:
         if not self.values[BY_NAME["FW_CMD"].addr] & FW_WRITE:
@@ -310,4 +334,14 @@ class CsrModel:
             ib["cfg_ibw_mask"] |= window_mask(ctrl >> 8 & 0x3F) << (36 * w)
         cfg.update(ob)
         cfg.update(ib)
+        ntf = {"cfg_ntf_registrant": 0, "cfg_ntf_route": 0, "cfg_ntf_interval": 0,
+               "cfg_ntf_timeout": 0}
+        for n in range(NTF_ENTRIES):
+            route = sum(value(f"NTF_ROUTE{k}_{n}") << (32 * k) for k in range(4))
+            timing = value(f"NTF_TIMING{n}")
+            ntf["cfg_ntf_registrant"] |= value(f"NTF_REG{n}") << (32 * n)
+            ntf["cfg_ntf_route"] |= route << (128 * n)
+            ntf["cfg_ntf_interval"] |= (timing & 0xFFFF) << (16 * n)
+            ntf["cfg_ntf_timeout"] |= (timing >> 16) << (16 * n)
+        cfg.update(ntf)
         return cfg

@@ -14,6 +14,7 @@ from csr_env import CsrEnv, fw_reg
 from csr_model import (
     BY_NAME,
     CNT_BASE,
+    CNT_MAX,
     COUNTERS,
     EVENT_INPUTS,
     IRQ_BITS,
@@ -28,6 +29,7 @@ from csr_model import (
     ST_DENIED,
     ST_FAILED,
     ST_OK,
+    stored_value,
     window_mask,
 )
 
@@ -91,7 +93,7 @@ async def test_rw_access(dut):
         if reg.access == RO:
             assert value == env.model.read(reg.addr, 0), f"{reg.name} changed by a write"
         elif reg.stored:
-            assert value == data & reg.stored, f"{reg.name} reads {value:#x} after {data:#x}"
+            assert value == stored_value(reg, data), f"{reg.name} reads {value:#x} after {data:#x}"
     # Unmapped and unaligned addresses
     for address in unmapped_addresses(env, 60):
         await env.apb_write(address, env.rng.getrandbits(32), error=True)
@@ -116,7 +118,7 @@ async def test_pstrb(dut):
         await env.apb_write(reg.addr, data, strobe=strobe)
         after = await env.apb_read(reg.addr)
         mask = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
-        expected = ((before & ~mask) | (data & mask)) & reg.stored
+        expected = stored_value(reg, (before & ~mask) | (data & mask))
         assert after == expected, f"{reg.name}: {after:#x} after strobe {strobe:#x}"
     env.finish()
 
@@ -130,16 +132,16 @@ async def test_counters(dut):
 
     # Directed: a burst of pulses with no clear in flight
     rates = [0.05 + 0.05 * (i % 5) for i in range(len(EVENT_INPUTS))]
-    start_pulses = list(env.event_pulses)
+    start_pulses = [env.counted_pulses(index) for index in range(len(COUNTERS))]
     env.set_event_rates(rates)
     await env.cycles(600)
     env.set_event_rates(0)
     await env.cycles(4)
-    for index, (name, _) in enumerate(COUNTERS):
+    for index, (name, event) in enumerate(COUNTERS):
         value = await env.apb_read(addr(name))
-        pulses = env.event_pulses[index] - start_pulses[index]
-        assert pulses > 0, f"no pulse was driven on {EVENT_INPUTS[index]}"
-        assert value == pulses, f"{name} counted {value}, {pulses} pulses driven"
+        pulses = env.counted_pulses(index) - start_pulses[index]
+        assert pulses > 0, f"no pulse was driven on {event}"
+        assert value == pulses, f"{name} counted {value}, {pulses} events driven"
 
     # Clears under traffic, full and partial strobes, by APB and management
     env.set_event_rates(0.3)
@@ -165,7 +167,7 @@ async def test_counters(dut):
 async def test_counter_saturation(dut):
     env = await start(dut, seed=5)
     for index in range(len(COUNTERS)):
-        start_value = MASK32 - env.rng.randint(0, 20)
+        start_value = CNT_MAX - env.rng.randint(0, 20)
         await RisingEdge(dut.clk)
         dut.u_cnt.g_cnt[index].count_q.value = start_value
         env.model.counters[index] = start_value
@@ -175,7 +177,7 @@ async def test_counter_saturation(dut):
     await env.cycles(4)
     for name, _ in COUNTERS:
         value = await env.apb_read(addr(name))
-        assert value == MASK32, f"{name} is {value:#x}, not saturated"
+        assert value == CNT_MAX, f"{name} is {value:#x}, not saturated"
     # A clear restarts counting from zero
     env.set_event_rates(0.5)
     for name, _ in COUNTERS:
@@ -185,7 +187,7 @@ async def test_counter_saturation(dut):
     await env.cycles(4)
     for name, _ in COUNTERS:
         value = await env.apb_read(addr(name))
-        assert 0 < value < 100, f"{name} is {value:#x} after a clear"
+        assert 0 < value < 300, f"{name} is {value:#x} after a clear"
     env.finish()
 
 
@@ -235,6 +237,45 @@ async def test_interrupts(dut):
             await env.apb_read(addr("IRQ_STATUS"))
     env.set_event_rates(0)
     await env.cycles(4)
+    env.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_irq_event_classes(dut):
+    """Notification timeout, abort and stale response: irq rises for each
+    enabled class from each of its inputs, stays low for the class left
+    disabled, and falls after the write-one-to-clear."""
+    env = await start(dut, seed=16)
+    classes = ["NTF_TMO", "ABORT", "STALE"]
+    for disabled in classes:
+        enabled = [name for name in classes if name != disabled]
+        await env.apb_write(addr("IRQ_STATUS"), MASK32)
+        await env.apb_write(addr("IRQ_ENABLE"),
+                            sum(1 << IRQ_BITS[name][0] for name in enabled))
+
+        # The disabled class sets its status bit only
+        bit, inputs = IRQ_BITS[disabled]
+        for event in inputs:
+            await env.pulse(event)
+            await env.cycles(4)
+            assert int(dut.irq.value) == 0, f"irq raised by {event} with {disabled} disabled"
+            status = await env.apb_read(addr("IRQ_STATUS"))
+            assert status == 1 << bit, f"status {status:#x} after {event}"
+            await env.apb_write(addr("IRQ_STATUS"), 1 << bit)
+
+        for name in enabled:
+            bit, inputs = IRQ_BITS[name]
+            for event in inputs:
+                await env.cycles(2)
+                assert int(dut.irq.value) == 0, f"irq high before {event}"
+                await env.pulse(event)
+                await env.cycles(4)
+                assert int(dut.irq.value) == 1, f"irq low after {event} with {name} enabled"
+                status = await env.apb_read(addr("IRQ_STATUS"))
+                assert status == 1 << bit, f"status {status:#x} after {event}"
+                await env.apb_write(addr("IRQ_STATUS"), 1 << bit)
+                await env.cycles(3)
+                assert int(dut.irq.value) == 0, f"irq still high after clearing {name}"
     env.finish()
 
 
@@ -478,6 +519,9 @@ async def test_cfg_outputs(dut):
         for signal in (dut.cfg_obw_mask, dut.cfg_ibw_mask):
             mask = int(signal.value) >> (36 * window) & ((1 << 36) - 1)
             assert mask == expected, f"size {size}: mask {mask:#x}"
+        for name in (f"OBW_CTRL{window}", f"IBW_CTRL{window}"):
+            ctrl = await env.apb_read(addr(name))
+            assert ctrl >> 8 & 0x3F == limited, f"size {size} reads back {ctrl >> 8 & 0x3F}"
     # Random windows and timers through both ports
     names = [reg.name for reg in REGS.values()
              if reg.stored and reg.name.startswith(("OBW", "IBW", "TMO", "ABORT", "QUAR",
@@ -532,6 +576,38 @@ async def test_reset_first_cycle(dut):
         await env.apb_write(addr("LINK_CTRL"), 1)
         await env.apb_write(addr("OBW_CTRL0"), 0x31F01)
         assert int(dut.cfg_link_en.value) == 1
+    env.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_first_cycle_reads(dut):
+    """After traffic has changed every kind of register, reset is asserted
+    and an APB read whose setup phase is the first cycle after reset returns
+    the reset value, for a spread of registers including every counter."""
+    env = CsrEnv(dut, seed=17)
+    await env.reset()
+    await env.cycles(2)
+    targets = [reg for reg in REGS.values() if not fw_reg(reg.addr)]
+    counters = [BY_NAME[name] for name, _ in COUNTERS]
+    plan = counters + env.rng.sample(targets, 40)
+    for reg in plan:
+        # Disturb the register, and run events so counters and status move
+        env.set_event_rates(0.3)
+        if reg.stored and reg.access != RO:
+            await env.apb_write(reg.addr, env.rng.getrandbits(32))
+        await env.apb_write(addr("IRQ_ENABLE"), MASK32)
+        await env.cycles(10)
+        env.set_event_rates(0)
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await env.cycles(2)
+        read = cocotb.start_soon(env.apb_read(reg.addr))
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        value = await read
+        assert value == reg.reset, f"{reg.name} reads {value:#x} in the first cycle"
+        entry = env.apb_log[-1]
+        assert entry["setup_since_reset"] == 1, "the read did not start in the first cycle"
     env.finish()
 
 

@@ -7,7 +7,7 @@ from pathlib import Path
 import pytest
 from sim import REPO_ROOT, build_and_test
 
-from csr_model import BY_NAME, COUNTERS
+from csr_model import BY_NAME, CNT_MAX, COUNTERS, IRQ_BITS
 
 HERE = Path(__file__).resolve().parent
 SOURCES = [
@@ -24,6 +24,7 @@ TESTS = [
     "test_pstrb",
     "test_counters",
     "test_interrupts",
+    "test_irq_event_classes",
     "test_firewall",
     "test_mgt_ops",
     "test_mgt_back_to_back",
@@ -31,6 +32,7 @@ TESTS = [
     "test_apb_mgt_race",
     "test_cfg_outputs",
     "test_reset_first_cycle",
+    "test_first_cycle_reads",
     "test_reset_mid_traffic",
     "test_random_mix",
 ]
@@ -60,24 +62,61 @@ def test_csr_counter_saturation():
 
 
 def _localparams(path):
+    """Every localparam of the include file. A statement whose value is not a
+    plain number fails the test, so no name escapes the comparison."""
     values = {}
+    text = re.sub(r"//[^\n]*", "", path.read_text())
+    statements = re.findall(r"\blocalparam\b[^;]*;", text)
     pattern = re.compile(r"localparam\s+(?:integer|\[[^\]]+\])\s+(\w+)\s*=\s*([^;]+);")
-    for match in pattern.finditer(path.read_text()):
-        name, text = match.groups()
-        text = text.strip().replace("_", "")
-        sized = re.fullmatch(r"\d+'([hdb])([0-9A-Fa-f]+)", text)
+    for statement in statements:
+        match = pattern.fullmatch(statement.strip())
+        assert match, f"{path.name}: cannot parse {statement!r}"
+        name, value = match.groups()
+        value = value.strip().replace("_", "")
+        sized = re.fullmatch(r"\d+'([hdb])([0-9A-Fa-f]+)", value)
         if sized:
             values[name] = int(sized.group(2), {"h": 16, "d": 10, "b": 2}[sized.group(1)])
-        elif re.fullmatch(r"\d+", text):
-            values[name] = int(text)
+        else:
+            assert re.fullmatch(r"\d+", value), f"{path.name}: {name} = {value} is not a number"
+            values[name] = int(value)
+    assert values, f"{path.name}: no localparam found"
     return values
 
 
 def _defines(path):
+    """Every macro of the C header except its include guard."""
     values = {}
-    for match in re.finditer(r"#define\s+(DSL_\w+)\s+(0x[0-9A-Fa-f]+|\d+)u?\b", path.read_text()):
+    text = re.sub(r"/\*.*?\*/", "", path.read_text(), flags=re.DOTALL)
+    for line in text.splitlines():
+        line = line.strip()
+        if not line.startswith("#define"):
+            continue
+        match = re.fullmatch(r"#define\s+(DSL_\w+)\s+(0x[0-9A-Fa-f]+|\d+)u?", line)
+        if match is None:
+            # The include guard and the address helpers carry no value
+            helper = re.match(r"#define\s+DSL_\w+\(", line)
+            guard = re.fullmatch(r"#define\s+DSL_REGS_H", line)
+            assert helper or guard, f"dsl_regs.h: cannot parse {line!r}"
+            continue
         values[match.group(1)] = int(match.group(2), 0)
+    assert values, "dsl_regs.h: no macro found"
     return values
+
+
+def test_c_header_matches_include():
+    """sw/dsl_regs.h and rtl/include/dsl_regs.vh carry the same names with the
+    same values: every offset, field position, width and reset value."""
+    params = _localparams(REPO_ROOT / "rtl" / "include" / "dsl_regs.vh")
+    defines = _defines(REPO_ROOT / "sw" / "dsl_regs.h")
+    problems = []
+    for name, value in sorted(params.items()):
+        got = defines.get(f"DSL_{name}")
+        if got != value:
+            problems.append(f"DSL_{name} is {got}, dsl_regs.vh has {value:#x}")
+    for name in sorted(defines):
+        if name[len("DSL_"):] not in params:
+            problems.append(f"{name} has no localparam in dsl_regs.vh")
+    assert not problems, "\n".join(problems)
 
 
 def test_csr_headers_match_model():
@@ -118,6 +157,11 @@ def test_csr_headers_match_model():
     }
     for param, reg in resets.items():
         expected[param] = BY_NAME[reg].reset
+    for name, (bit, _) in IRQ_BITS.items():
+        expected[f"IRQ_{name}"] = bit
+    expected["IRQ_W"] = max(bit for bit, _ in IRQ_BITS.values()) + 1
+    expected["CNT_NUM"] = len(COUNTERS)
+    expected["CNT_W"] = CNT_MAX.bit_length()
     problems = []
     for name, value in expected.items():
         if params.get(name) != value:
