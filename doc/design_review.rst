@@ -99,8 +99,8 @@ mutants) checks that the unit tests catch faults in every unit.
      - Major
      - Strict priority management, then response, then request. Management is bounded by its
        four credits and one response per request.
-     - Unit test_tx_pack.py priority_exact. Top-level tag_behind_responses. Notification
-       retries: not yet written, because notifications are not in this release.
+     - Unit test_tx_pack.py priority_exact. Top-level tag_behind_responses. Notifications and
+       responses alternate at the agent's output: unit test_mgt.py notify_with_requests.
    * - 8
      - A manager releases the port, the response is lost, a second manager claims, and the
        retried release erases the new claim. The notification table has the same flaw.

@@ -1318,8 +1318,8 @@ Interrupt           irq low
 No port accepts a transfer while the logic behind it is in reset. AXI requires both sides of an
 interface to leave reset together. The integration therefore resets the network-on-chip interfaces
 of both AXI ports with the controller, or keeps them idle across its reset. After reset the
-manager port holds bready and rready high while it has nothing outstanding, and drops and counts a
-B or R whose ID has no outstanding transaction.
+manager port holds bready and rready high while it has nothing outstanding, and drops a B or R
+whose ID has no outstanding transaction and counts it on CNT_STRAY.
 
 Effect on the peer
 ==================
@@ -1374,9 +1374,9 @@ The management agent executes one register operation at a time, in arrival order
 every MGT_REQ with exactly one MGT_RSP. The exception is a link loss, at which the requests the
 agent holds are dropped without a response (section 4.10), and the manager retries them. The
 response's value is the register value held after the operation. An MGT_RSP or MGT_NTF received
-by the controller is dropped and counted on CNT_MGT_BAD. An MGT_NTF_ACK is accepted without
-effect (section 10.5). The operations are listed in
-the following table.
+by the controller is dropped and counted on CNT_MGT_BAD. An MGT_NTF_ACK gets no response and
+acts only on the notifications (section 10.5). The operations are listed in the following
+table.
 
 =======  ==================================================================================
 Op       Effect
@@ -1440,15 +1440,101 @@ conditional writes back to back and an APB write racing them are ordered as in s
 Notifications
 =============
 
-Notifications are not in this release, so no MGT_NTF is sent and a received MGT_NTF_ACK has no
-effect.
+The agent reports every attach and detach event to each registered entry of the notification
+table in an MGT_NTF. An entry is registered while its NTF_REG holds a nonzero manager ID.
+Notifications leave through the same output register towards tx_pack as responses, on the MGT
+VC.
 
-Every attach and detach event is reported to each registered manager in an MGT_NTF, routed by the
-entry's route (path or node ID). The notification carries the entry's registrant as manager, a
-tid that is new for every event, and the link event status as value. It is resent every resend
-interval until an MGT_NTF_ACK with the same tid and manager arrives, or until the entry's ack
-timeout expires. A detach can be reported only once the link is back, so detach events are held
-and sent after the next attach, and the event counts in every notification show what was missed.
+An attach starts a round. Let t_a be the cycle in which lnk_attach is high, which is the first
+cycle of UP after PARAM. At the end of t_a every entry registered in t_a is given an attach
+notification and, if a detach has occurred since the previous attach, a detach notification
+ahead of it. An entry registered later in the round waits for the next attach. A notification
+is resent until an MGT_NTF_ACK with its tid and manager arrives, until the entry's ack timeout
+expires, or until the round ends.
+
+The fields of an MGT_NTF are given in the following table. Fields not listed are zero.
+
+===================  ========================================================================
+Field                Value
+===================  ========================================================================
+opcode, len          MGT_NTF (0x32), 5
+path                 1 when NTF_ROUTE0.LEN is nonzero, otherwise 0
+dst_id               NTF_ROUTE0.NODE when path is 0, otherwise zero
+src_id               The node ID (DEV_ID[9:0]) when the notification is loaded
+tid                  Value bits [15:0]
+manager              The entry's NTF_REG when the notification is loaded
+paddr                0x0010, the address of EVT_STATUS
+route length, route  NTF_ROUTE0 to NTF_ROUTE3 as stored when path is 1, otherwise zero
+value                Bits [7:0] and [15:8] are the attach and detach counts of EVT_STATUS just
+                     after the reported event. Bit 16 is 1 for an attach and 0 for a detach.
+===================  ========================================================================
+
+In round A (the A-th attach since reset) after D detaches, the detach notification therefore
+carries the counts A - 1 and D, and the attach notification A and D, both modulo 256. The tid
+changes with every event and repeats only when both 8-bit counts wrap. Several detaches before
+one attach are reported by one detach notification, whose detach count shows how many
+occurred, so a manager sees from the counts which events it missed.
+
+Order and timing
+----------------
+
+An entry has at most two notifications in a round, detach and attach. Due notifications are loaded
+into the output register in entry order, entry 0 first, and within an entry the detach
+notification ahead of the attach notification. The first notification of a round is loaded in
+cycle t_a + 1 at the earliest and offered to tx_pack from cycle t_a + 2. tx_pack takes it once
+DATA flits are allowed.
+
+Time in a round is counted in units of 1,024 cycles from the attach, and the INTERVAL and
+TIMEOUT fields of NTF_TIMING are in these units. Entry n is examined in cycle
+t_a + 1 + 1024 x u + n for u = 1, 2 and so on, and in that cycle the following applies.
+
+* If u >= max(TIMEOUT, 1), the entry times out. Its notifications that are not acknowledged
+  stop, and mgt_evt_ntf_tmo is high in cycle t_a + 2 + 1024 x max(TIMEOUT, 1) + n, once per
+  entry and round. This counts CNT_NTF_TMO and sets IRQ_STATUS.NTF_TMO.
+* Otherwise, if INTERVAL is nonzero and u is the entry's next resend unit, each notification of
+  the entry that is not acknowledged becomes due again. The first resend unit is INTERVAL and
+  each later one is INTERVAL units after the previous one. A due notification is loaded no
+  earlier than the following cycle.
+
+The timeout cycle is exact. A resend is offered to tx_pack no earlier than two cycles after its
+examination cycle, and later only by the notifications ahead of it in entry order, the
+responses it alternates with, and tx_pack backpressure. INTERVAL = 0 disables resends, and
+TIMEOUT = 0 acts as 1. The registers are read when used, so a change during a round applies
+from the next examination. Each notification taken by tx_pack counts once, on CNT_NTF_SENT for
+its first send and on CNT_NTF_RESENT for each resend.
+
+Acknowledgement and deregistration
+----------------------------------
+
+An MGT_NTF_ACK stops every notification in progress whose tid equals the ack's tid and whose
+entry's NTF_REG equals the ack's manager, from the cycle after the ack reaches the agent. A
+resend already in the output register at that time is still sent. An ack that matches nothing
+has no effect and is not counted. An ack frees its receive slot like any packet that gets no
+response.
+
+An entry whose NTF_REG reads zero, after a RESET by its registrant or an APB write, stops its
+notifications from the next cycle without a timeout. A manager that registers in the same
+round gets no notification before the next attach. A change of NTF_REG to another nonzero
+manager during a round carries on with the new manager in later resends.
+
+Link loss
+---------
+
+A detach ends the round. Notifications that are not acknowledged are abandoned without a
+timeout, nothing is sent while the link is down, and the detach is held for the next round. A
+notification in the output register at the loss is dropped, and notifications taken by tx_pack
+but not yet sent are flushed with the other queued messages (section 4.10). A RETRAIN that
+resumes UP is no event and does not disturb a round.
+
+Sharing the MGT VC
+------------------
+
+Responses and notifications share the output register and the peer's four MGT credits. When a
+response and a notification are both ready to be loaded, they take turns, so neither waits
+behind more than one message of the other kind. At most eight notifications are due at a time,
+and each is loaded at most once per unit of 1,024 cycles, so notifications never hold the VC
+for long. Notifications use no receive credit, and the agent still sends exactly one response
+per request.
 
 Manager obligations
 ===================

@@ -412,7 +412,9 @@ run.
 
 The following are not yet tested at the top level:
 
-* notifications (the notification sender is not part of this release),
+* notifications, which are covered by the dsl_mgt unit tests with dsl_csr (four entries with
+  immediate, late, missing and withdrawn acknowledgements, a link flap, and requests
+  interleaved under backpressure),
 * the abort completion bound of a flapping link and the growth term for pieces waiting for
   tags,
 * the quarantine interval and late responses into a quarantined tag,

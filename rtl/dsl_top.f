@@ -41,4 +41,5 @@ rtl/dsl_ib_exe_fw.v
 rtl/dsl_ib_exe_ctx.v
 rtl/dsl_ib_exe_wr.v
 rtl/dsl_mgt.v
+rtl/dsl_mgt_ntf.v
 rtl/dsl_top.v

@@ -335,6 +335,13 @@ module dsl_top (
   wire                         exe_evt_stray;
   wire [                  1:0] pack_evt_rsp_flush;
   wire                         mgt_evt_bad;
+  wire                         mgt_evt_ntf_sent;
+  wire                         mgt_evt_ntf_resent;
+  wire                         mgt_evt_ntf_tmo;
+  wire [                127:0] cfg_ntf_registrant;
+  wire [                511:0] cfg_ntf_route;
+  wire [                 63:0] cfg_ntf_interval;
+  wire [                 63:0] cfg_ntf_timeout;
   wire                         axi_evt_decerr;
   wire                         axi_evt_slverr;
 
@@ -375,6 +382,10 @@ module dsl_top (
       .cfg_ack_timer     (cfg_ack_timer),
       .cfg_param_interval(cfg_param_interval),
       .cfg_retrain_tmo   (cfg_retrain_tmo),
+      .cfg_ntf_registrant(cfg_ntf_registrant),
+      .cfg_ntf_route     (cfg_ntf_route),
+      .cfg_ntf_interval  (cfg_ntf_interval),
+      .cfg_ntf_timeout   (cfg_ntf_timeout),
       .csr_exe_fw_req    (csr_exe_fw_req),
       .csr_exe_fw_we     (csr_exe_fw_we),
       .csr_exe_fw_row    (csr_exe_fw_row),
@@ -409,6 +420,9 @@ module dsl_top (
       .pack_evt_rsp_flush(pack_evt_rsp_flush),
       .trk_evt_abort     (trk_evt_abort),
       .mgt_evt_bad       (mgt_evt_bad),
+      .mgt_evt_ntf_sent  (mgt_evt_ntf_sent),
+      .mgt_evt_ntf_resent(mgt_evt_ntf_resent),
+      .mgt_evt_ntf_tmo   (mgt_evt_ntf_tmo),
       .axi_evt_decerr    (axi_evt_decerr),
       .axi_evt_slverr    (axi_evt_slverr)
   );
@@ -861,6 +875,12 @@ module dsl_top (
       .rst_n             (rst_sync_n),
       .cfg_node_id       (cfg_node_id),
       .lnk_loss          (lnk_loss),
+      .lnk_attach        (lnk_attach),
+      .lnk_detach        (lnk_detach),
+      .cfg_ntf_registrant(cfg_ntf_registrant),
+      .cfg_ntf_route     (cfg_ntf_route),
+      .cfg_ntf_interval  (cfg_ntf_interval),
+      .cfg_ntf_timeout   (cfg_ntf_timeout),
       .unpk_mgt_valid    (unpk_mgt_valid),
       .unpk_mgt_msg      (unpk_mgt_msg),
       .mgt_crd_free      (mgt_crd_free),
@@ -876,7 +896,10 @@ module dsl_top (
       .csr_mgt_rsp_valid (csr_mgt_rsp_valid),
       .csr_mgt_rsp_status(csr_mgt_rsp_status),
       .csr_mgt_rsp_rdata (csr_mgt_rsp_rdata),
-      .mgt_evt_bad       (mgt_evt_bad)
+      .mgt_evt_bad       (mgt_evt_bad),
+      .mgt_evt_ntf_sent  (mgt_evt_ntf_sent),
+      .mgt_evt_ntf_resent(mgt_evt_ntf_resent),
+      .mgt_evt_ntf_tmo   (mgt_evt_ntf_tmo)
   );
 
 endmodule

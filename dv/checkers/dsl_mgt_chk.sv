@@ -5,6 +5,7 @@
 module dsl_mgt_chk (
     input logic         clk,
     input logic         rst_n,
+    input logic         lnk_loss,
     input logic         unpk_mgt_valid,
     input logic         mgt_crd_free,
     input logic         mgt_pack_valid,
@@ -18,9 +19,12 @@ module dsl_mgt_chk (
     input logic [ 31:0] mgt_csr_req_mgr,
     input logic         csr_mgt_rsp_valid,
     input logic         mgt_evt_bad,
+    input logic         mgt_evt_ntf_sent,
+    input logic         mgt_evt_ntf_resent,
     input logic [  3:0] used,
     input logic [  1:0] write_ptr,
-    input logic         busy
+    input logic         busy,
+    input logic         out_ntf
 );
 
   // Assertions start with the first reset, so random power-up state before
@@ -38,12 +42,14 @@ module dsl_mgt_chk (
   // --------------------------------------------------------------------------
   // Handshakes
   // --------------------------------------------------------------------------
+  // A notification still offered at a loss is withdrawn with its round
   a_pack_hold :
   assert property (@(posedge clk) disable iff (!armed)
-                   mgt_pack_valid && !mgt_pack_ready |=> mgt_pack_valid && $stable(
+                   mgt_pack_valid && !mgt_pack_ready && !(lnk_loss && out_ntf) |=>
+                   mgt_pack_valid && $stable(
       mgt_pack_msg
   ))
-  else $error("dsl_mgt_chk: response withdrawn or changed before tx_pack took it");
+  else $error("dsl_mgt_chk: message withdrawn or changed before tx_pack took it");
 
   a_csr_hold :
   assert property (@(posedge clk) disable iff (!armed)
@@ -55,8 +61,12 @@ module dsl_mgt_chk (
 
   a_response_format :
   assert property (@(posedge clk) disable iff (!armed)
-                   mgt_pack_valid |-> mgt_pack_msg[11:0] == {6'd5, 6'h31})
-  else $error("dsl_mgt_chk: output is not a five-quantum MGT_RSP");
+                   mgt_pack_valid |-> mgt_pack_msg[11:0] == {6'd5, out_ntf ? 6'h32 : 6'h31})
+  else $error("dsl_mgt_chk: output is not a five-quantum MGT_RSP or MGT_NTF");
+
+  a_ntf_count_once :
+  assert property (@(posedge clk) disable iff (!armed) !(mgt_evt_ntf_sent && mgt_evt_ntf_resent))
+  else $error("dsl_mgt_chk: one notification counted as sent and resent");
 
   // --------------------------------------------------------------------------
   // Buffer and credits
@@ -95,26 +105,32 @@ module dsl_mgt_chk (
   cover property (@(posedge clk) held == 4);
   c_pack_stall :
   cover property (@(posedge clk) mgt_pack_valid && !mgt_pack_ready && held == 4);
+  c_ntf_behind_stall :
+  cover property (@(posedge clk) mgt_pack_valid && !mgt_pack_ready && out_ntf && held > 0);
 
 endmodule
 
 bind dsl_mgt dsl_mgt_chk u_dsl_mgt_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .unpk_mgt_valid   (unpk_mgt_valid),
-    .mgt_crd_free     (mgt_crd_free),
-    .mgt_pack_valid   (mgt_pack_valid),
-    .mgt_pack_ready   (mgt_pack_ready),
-    .mgt_pack_msg     (mgt_pack_msg),
-    .mgt_csr_req_valid(mgt_csr_req_valid),
-    .mgt_csr_req_ready(mgt_csr_req_ready),
-    .mgt_csr_req_op   (mgt_csr_req_op),
-    .mgt_csr_req_addr (mgt_csr_req_addr),
-    .mgt_csr_req_wdata(mgt_csr_req_wdata),
-    .mgt_csr_req_mgr  (mgt_csr_req_mgr),
-    .csr_mgt_rsp_valid(csr_mgt_rsp_valid),
-    .mgt_evt_bad      (mgt_evt_bad),
-    .used             (used_q),
-    .write_ptr        (write_ptr_q),
-    .busy             (busy_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .lnk_loss          (lnk_loss),
+    .unpk_mgt_valid    (unpk_mgt_valid),
+    .mgt_crd_free      (mgt_crd_free),
+    .mgt_pack_valid    (mgt_pack_valid),
+    .mgt_pack_ready    (mgt_pack_ready),
+    .mgt_pack_msg      (mgt_pack_msg),
+    .mgt_csr_req_valid (mgt_csr_req_valid),
+    .mgt_csr_req_ready (mgt_csr_req_ready),
+    .mgt_csr_req_op    (mgt_csr_req_op),
+    .mgt_csr_req_addr  (mgt_csr_req_addr),
+    .mgt_csr_req_wdata (mgt_csr_req_wdata),
+    .mgt_csr_req_mgr   (mgt_csr_req_mgr),
+    .csr_mgt_rsp_valid (csr_mgt_rsp_valid),
+    .mgt_evt_bad       (mgt_evt_bad),
+    .mgt_evt_ntf_sent  (mgt_evt_ntf_sent),
+    .mgt_evt_ntf_resent(mgt_evt_ntf_resent),
+    .used              (used_q),
+    .write_ptr         (write_ptr_q),
+    .busy              (busy_q),
+    .out_ntf           (out_ntf_q)
 );

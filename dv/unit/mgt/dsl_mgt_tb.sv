@@ -6,6 +6,8 @@ module dsl_mgt_tb (
     input  logic         clk,
     input  logic         rst_n,
     input  logic         lnk_loss,
+    input  logic         lnk_attach,
+    input  logic         lnk_detach,
     input  logic         unpk_mgt_valid,
     input  logic [319:0] unpk_mgt_msg,
     output logic         mgt_crd_free,
@@ -13,6 +15,10 @@ module dsl_mgt_tb (
     input  logic         mgt_pack_ready,
     output logic [319:0] mgt_pack_msg,
     output logic         mgt_evt_bad,
+    output logic         mgt_evt_ntf_sent,
+    output logic         mgt_evt_ntf_resent,
+    output logic         mgt_evt_ntf_tmo,
+    output logic         irq,
     output logic [  9:0] cfg_node_id,
     input  logic         apb_psel,
     input  logic         apb_penable,
@@ -24,21 +30,31 @@ module dsl_mgt_tb (
     output logic         apb_pslverr
 );
 
-  logic        mgt_csr_req_valid;
-  logic        mgt_csr_req_ready;
-  logic [ 2:0] mgt_csr_req_op;
-  logic [15:0] mgt_csr_req_addr;
-  logic [31:0] mgt_csr_req_wdata;
-  logic [31:0] mgt_csr_req_mgr;
-  logic        csr_mgt_rsp_valid;
-  logic [ 1:0] csr_mgt_rsp_status;
-  logic [31:0] csr_mgt_rsp_rdata;
+  logic         mgt_csr_req_valid;
+  logic         mgt_csr_req_ready;
+  logic [  2:0] mgt_csr_req_op;
+  logic [ 15:0] mgt_csr_req_addr;
+  logic [ 31:0] mgt_csr_req_wdata;
+  logic [ 31:0] mgt_csr_req_mgr;
+  logic         csr_mgt_rsp_valid;
+  logic [  1:0] csr_mgt_rsp_status;
+  logic [ 31:0] csr_mgt_rsp_rdata;
+  logic [127:0] cfg_ntf_registrant;
+  logic [511:0] cfg_ntf_route;
+  logic [ 63:0] cfg_ntf_interval;
+  logic [ 63:0] cfg_ntf_timeout;
 
   dsl_mgt u_mgt (
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_node_id       (cfg_node_id),
       .lnk_loss          (lnk_loss),
+      .lnk_attach        (lnk_attach),
+      .lnk_detach        (lnk_detach),
+      .cfg_ntf_registrant(cfg_ntf_registrant),
+      .cfg_ntf_route     (cfg_ntf_route),
+      .cfg_ntf_interval  (cfg_ntf_interval),
+      .cfg_ntf_timeout   (cfg_ntf_timeout),
       .unpk_mgt_valid    (unpk_mgt_valid),
       .unpk_mgt_msg      (unpk_mgt_msg),
       .mgt_crd_free      (mgt_crd_free),
@@ -54,7 +70,10 @@ module dsl_mgt_tb (
       .csr_mgt_rsp_valid (csr_mgt_rsp_valid),
       .csr_mgt_rsp_status(csr_mgt_rsp_status),
       .csr_mgt_rsp_rdata (csr_mgt_rsp_rdata),
-      .mgt_evt_bad       (mgt_evt_bad)
+      .mgt_evt_bad       (mgt_evt_bad),
+      .mgt_evt_ntf_sent  (mgt_evt_ntf_sent),
+      .mgt_evt_ntf_resent(mgt_evt_ntf_resent),
+      .mgt_evt_ntf_tmo   (mgt_evt_ntf_tmo)
   );
 
   dsl_csr u_csr (
@@ -65,12 +84,12 @@ module dsl_mgt_tb (
       .apb_pwrite        (apb_pwrite),
       .apb_paddr         (apb_paddr),
       .apb_pwdata        (apb_pwdata),
-      .apb_pstrb         (4'hF),
+      .apb_pstrb         (apb_pwrite ? 4'hF : 4'h0),
       .apb_pprot         (3'd0),
       .apb_pready        (apb_pready),
       .apb_prdata        (apb_prdata),
       .apb_pslverr       (apb_pslverr),
-      .irq               (),
+      .irq               (irq),
       .cfg_node_id       (cfg_node_id),
       .cfg_id_set        (),
       .cfg_link_en       (),
@@ -91,6 +110,10 @@ module dsl_mgt_tb (
       .cfg_ack_timer     (),
       .cfg_param_interval(),
       .cfg_retrain_tmo   (),
+      .cfg_ntf_registrant(cfg_ntf_registrant),
+      .cfg_ntf_route     (cfg_ntf_route),
+      .cfg_ntf_interval  (cfg_ntf_interval),
+      .cfg_ntf_timeout   (cfg_ntf_timeout),
       .csr_exe_fw_req    (),
       .csr_exe_fw_we     (),
       .csr_exe_fw_row    (),
@@ -107,8 +130,8 @@ module dsl_mgt_tb (
       .csr_mgt_rsp_status(csr_mgt_rsp_status),
       .csr_mgt_rsp_rdata (csr_mgt_rsp_rdata),
       .lnk_state         (3'd0),
-      .lnk_attach        (1'b0),
-      .lnk_detach        (1'b0),
+      .lnk_attach        (lnk_attach),
+      .lnk_detach        (lnk_detach),
       .chk_evt_crc       (1'b0),
       .chk_evt_seq       (1'b0),
       .chk_evt_dup       (1'b0),
@@ -121,7 +144,13 @@ module dsl_mgt_tb (
       .exe_evt_nowin     (1'b0),
       .exe_evt_dstmis    (1'b0),
       .exe_evt_stale     (1'b0),
+      .exe_evt_stray     (1'b0),
+      .pack_evt_rsp_flush(2'd0),
+      .trk_evt_abort     (1'b0),
       .mgt_evt_bad       (mgt_evt_bad),
+      .mgt_evt_ntf_sent  (mgt_evt_ntf_sent),
+      .mgt_evt_ntf_resent(mgt_evt_ntf_resent),
+      .mgt_evt_ntf_tmo   (mgt_evt_ntf_tmo),
       .axi_evt_decerr    (1'b0),
       .axi_evt_slverr    (1'b0)
   );

@@ -13,7 +13,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from mgt_model import OPC_MGT_REQ, RegisterModel, describe
+from mgt_model import OPC_MGT_NTF, OPC_MGT_REQ, RegisterModel, describe
 
 CLOCK_NS = 2
 CREDITS = 4
@@ -40,6 +40,10 @@ class MgtBench:
         self.sent_edges = []
         self.expected = []
         self.responses = []
+        self.notifications = []
+        self.attach_edges = []
+        self.tmo_edges = []
+        self.ntf_counts = {"sent": 0, "resent": 0}
         self.frees = 0
         self.bad = 0
         self.edge = 0
@@ -55,6 +59,8 @@ class MgtBench:
     async def start(self):
         dut = self.dut
         dut.lnk_loss.value = 0
+        dut.lnk_attach.value = 0
+        dut.lnk_detach.value = 0
         dut.unpk_mgt_valid.value = 0
         dut.unpk_mgt_msg.value = 0
         dut.mgt_pack_ready.value = 0
@@ -63,6 +69,9 @@ class MgtBench:
                 getattr(dut, name).value = 0
         else:
             dut.cfg_node_id.value = FIXED_NODE
+            for name in ("cfg_ntf_registrant", "cfg_ntf_route", "cfg_ntf_interval",
+                         "cfg_ntf_timeout"):
+                getattr(dut, name).value = 0
             dut.mgt_csr_req_ready.value = 0
             dut.csr_mgt_rsp_valid.value = 0
             dut.csr_mgt_rsp_status.value = 0
@@ -161,7 +170,17 @@ class MgtBench:
             self.edge += 1
             await ReadOnly()
             if int(dut.mgt_pack_valid.value) and int(dut.mgt_pack_ready.value):
-                self.responses.append((self.edge, int(dut.mgt_pack_msg.value)))
+                message = int(dut.mgt_pack_msg.value)
+                if message & 0x3F == OPC_MGT_NTF:
+                    self.notifications.append((self.edge, message))
+                else:
+                    self.responses.append((self.edge, message))
+            if int(dut.lnk_attach.value):
+                self.attach_edges.append(self.edge)
+            if int(dut.mgt_evt_ntf_tmo.value):
+                self.tmo_edges.append(self.edge)
+            self.ntf_counts["sent"] += int(dut.mgt_evt_ntf_sent.value)
+            self.ntf_counts["resent"] += int(dut.mgt_evt_ntf_resent.value)
             if int(dut.mgt_crd_free.value):
                 self.frees += 1
                 self.credits += 1
@@ -175,6 +194,10 @@ class MgtBench:
         self.sent = []
         self.expected = []
         self.responses = []
+        self.notifications = []
+        self.attach_edges = []
+        self.tmo_edges = []
+        self.ntf_counts = {"sent": 0, "resent": 0}
         self.frees = 0
         self.bad = 0
         self.credits = CREDITS

@@ -138,3 +138,70 @@ def describe(msg):
         f"paddr {(msg >> 96) & 0xFFFF:#x} route {(msg >> 128) & ((1 << 128) - 1):#x} "
         f"value {(msg >> 256):#x}"
     )
+
+
+# ----------------------------------------------------------------------------
+# Notifications
+# ----------------------------------------------------------------------------
+EVT_STATUS = 0x0010
+NTF_UNIT = 1024
+DETACH, ATTACH = 0, 1
+
+
+class NtfEntry:
+    """One registered notification entry as the test programs it."""
+
+    def __init__(self, index, registrant, interval, timeout, route=None, node=None):
+        self.index = index
+        self.registrant = registrant
+        self.interval = interval
+        self.timeout = timeout
+        # A path route is a list of bytes, an ID route a node ID
+        self.route = list(route or [])
+        self.node = node or 0
+
+    def route_words(self):
+        """NTF_ROUTE0..3 values: length byte, then route bytes, or with length
+        zero the node ID in bits [17:8] of NTF_ROUTE0."""
+        if self.route:
+            data = bytes([len(self.route)] + self.route).ljust(16, b"\0")
+        else:
+            data = bytes([0]) + (self.node & NODE_MASK).to_bytes(2, "little") + bytes(13)
+        return [int.from_bytes(data[4 * k:4 * k + 4], "little") for k in range(4)]
+
+    def timing(self):
+        return self.interval | (self.timeout << 16)
+
+    def first_resend_units(self):
+        """Elapsed units at which resends fall, before the timeout."""
+        limit = max(self.timeout, 1)
+        if self.interval == 0:
+            return []
+        return list(range(self.interval, limit, self.interval))
+
+    def notification(self, kind, attach_count, detach_count, node_id):
+        """The MGT_NTF for an event, from the counts after that event."""
+        attach = attach_count & 0xFF
+        detach = detach_count & 0xFF
+        tid = attach | (detach << 8)
+        path = 1 if self.route else 0
+        dst = 0 if path else self.node & NODE_MASK
+        q0 = OPC_MGT_NTF | (5 << 6) | (dst << 12) | (node_id << 22)
+        q0 |= path << 32
+        q0 |= tid << 48
+        q1 = self.registrant | (EVT_STATUS << 32)
+        q23 = (len(self.route) | (int.from_bytes(bytes(self.route), "little") << 8)) if path else 0
+        value = tid | (kind << 16)
+        return q0 | (q1 << 64) | (q23 << 128) | (value << 256)
+
+
+def ntf_tid(msg):
+    return (msg >> 48) & 0xFFFF
+
+
+def ntf_manager(msg):
+    return (msg >> 64) & 0xFFFFFFFF
+
+
+def ntf_kind(msg):
+    return (msg >> (256 + 16)) & 1

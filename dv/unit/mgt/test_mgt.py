@@ -14,6 +14,10 @@ CSR_SOURCES = sorted(
     str(path.relative_to(REPO_ROOT)) for path in (REPO_ROOT / "rtl").glob("dsl_csr*.v")
 )
 TB = "dv/unit/mgt/dsl_mgt_tb.sv"
+# The agent and its notification sender
+MGT_SOURCES = sorted(
+    str(path.relative_to(REPO_ROOT)) for path in (REPO_ROOT / "rtl").glob("dsl_mgt*.v")
+)
 
 
 @pytest.mark.parametrize(
@@ -32,7 +36,7 @@ TB = "dv/unit/mgt/dsl_mgt_tb.sv"
 def test_mgt_with_csr(testcase):
     build_and_test(
         toplevel="dsl_mgt_tb",
-        sources=["rtl/dsl_mgt.v"] + CSR_SOURCES + [TB],
+        sources=MGT_SOURCES + CSR_SOURCES + [TB],
         test_module="mgt_tests",
         test_dir=HERE,
         testcase=testcase,
@@ -44,8 +48,19 @@ def test_mgt_port_model(testcase):
     # The register port is a model with random acceptance and response delays
     build_and_test(
         toplevel="dsl_mgt",
-        sources=["rtl/dsl_mgt.v"],
+        sources=MGT_SOURCES,
         test_module="mgt_tests",
+        test_dir=HERE,
+        testcase=testcase,
+    )
+
+
+@pytest.mark.parametrize("testcase", ["notify_four", "link_flap", "notify_with_requests"])
+def test_mgt_notifications(testcase):
+    build_and_test(
+        toplevel="dsl_mgt_tb",
+        sources=MGT_SOURCES + CSR_SOURCES + [TB],
+        test_module="ntf_tests",
         test_dir=HERE,
         testcase=testcase,
     )

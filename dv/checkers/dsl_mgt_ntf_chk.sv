@@ -1,0 +1,78 @@
+// ============================================================================
+// dsl_mgt_ntf_chk.sv : slot and timer checks for dsl_mgt_ntf
+// ============================================================================
+
+module dsl_mgt_ntf_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       lnk_attach,
+    input logic       lnk_detach,
+    input logic       ntf_valid,
+    input logic       ntf_take,
+    input logic       ntf_tmo,
+    input logic [7:0] active,
+    input logic [7:0] due,
+    input logic [7:0] sent,
+    input logic       round,
+    input logic       held
+);
+
+  logic reset_seen;
+  logic armed;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  assign armed = rst_n && reset_seen;
+
+  // --------------------------------------------------------------------------
+  // Slots
+  // --------------------------------------------------------------------------
+  a_due_active :
+  assert property (@(posedge clk) disable iff (!armed) (due & ~active) == '0)
+  else $error("dsl_mgt_ntf_chk: slot due without being active");
+
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!armed) ntf_take |-> ntf_valid)
+  else $error("dsl_mgt_ntf_chk: notification taken while none was due");
+
+  a_round_only :
+  assert property (@(posedge clk) disable iff (!armed) !round |-> active == '0)
+  else $error("dsl_mgt_ntf_chk: slot active outside a round");
+
+  a_detach_ends_round :
+  assert property (@(posedge clk) disable iff (!armed) lnk_detach |=> !round && held && active == '0)
+  else $error("dsl_mgt_ntf_chk: round survived a detach");
+
+  a_attach_fresh :
+  assert property (@(posedge clk) disable iff (!armed)
+                   lnk_attach && !lnk_detach |=> round && !held && sent == '0 && due == active)
+  else $error("dsl_mgt_ntf_chk: round did not start clean at an attach");
+
+  a_tmo_in_round :
+  assert property (@(posedge clk) disable iff (!armed) ntf_tmo |-> $past(round))
+  else $error("dsl_mgt_ntf_chk: timeout outside a round");
+
+  c_all_slots :
+  cover property (@(posedge clk) active == 8'hFF);
+  c_resend_merge :
+  cover property (@(posedge clk) ntf_take && ((due & sent) != '0));
+
+endmodule
+
+bind dsl_mgt_ntf dsl_mgt_ntf_chk u_dsl_mgt_ntf_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .lnk_attach(lnk_attach),
+    .lnk_detach(lnk_detach),
+    .ntf_valid (ntf_valid),
+    .ntf_take  (ntf_take),
+    .ntf_tmo   (ntf_tmo),
+    .active    (active_q),
+    .due       (due_q),
+    .sent      (sent_q),
+    .round     (round_q),
+    .held      (held_q)
+);

@@ -54,7 +54,8 @@ every table over 4 Kbit.
 - 256 read and 256 write tags, a 64 KB reorder SRAM and per-ID order across any number of peers.
 - Inbound executor with 32 windows, a 1,024-source firewall, 128 outstanding requests and an AXI5
   manager that keeps each source's writes in arrival order.
-- Management agent for path- and ID-addressed packets with conditional writes for port ownership.
+- Management agent for path- and ID-addressed packets with conditional writes for port ownership,
+  and attach and detach notifications to four registered managers, resent until acknowledged.
 - APB4 register block with counters and interrupts, and a C register header in `sw/`.
 
 ## Repository
