@@ -371,3 +371,62 @@ async def notify_with_requests(dut):
     if not bench.responses:
         raise BenchError("no management response was interleaved")
     bench.check()
+
+
+@watchdog(200000)
+async def notify_limits(dut):
+    """INTERVAL 0 sends once with no resend, TIMEOUT 0 acts as 1, and a
+    reset in the middle of a round stops it and restarts the counts."""
+    bench = MgtBench(dut, "limits")
+    await bench.start()
+    entries = [
+        NtfEntry(1, 0x1111, interval=0, timeout=3, route=[2]),
+        NtfEntry(3, 0x3333, interval=1, timeout=0, node=0x0AB),
+    ]
+    await program(bench, entries)
+    node_id = bench.node_id()
+    log = NtfLog(bench, entries)
+
+    await link_event(dut, attach=True)
+    attach_edge = bench.attach_edges[-1]
+    for _ in range(4 * NTF_UNIT):
+        await FallingEdge(dut.clk)
+        log.poll()
+    for entry in entries:
+        check_content(entry, log.messages(entry), [ATTACH], 1, 0, node_id)
+        if len(log.messages(entry)) != 1:
+            raise BenchError(f"entry {entry.index}: {len(log.messages(entry))} notifications")
+    expected = sorted(attach_edge + 2 + NTF_UNIT * max(entry.timeout, 1) + entry.index
+                      for entry in entries)
+    if bench.tmo_edges != expected:
+        raise BenchError(f"timeouts at {bench.tmo_edges}, expected {expected}")
+
+    # A new round, then reset in the middle of its resends
+    entries[1].timeout = 20
+    await program(bench, entries[1:])
+    await link_event(dut, attach=False)
+    await link_event(dut, attach=True)
+    for _ in range(NTF_UNIT + 100):
+        await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.new_session()
+    log = NtfLog(bench, entries)
+    for _ in range(3 * NTF_UNIT):
+        await FallingEdge(dut.clk)
+    if bench.notifications:
+        raise BenchError("notification after reset before any attach")
+
+    # The register table is back at reset, so a registration is needed again
+    await program(bench, entries[:1])
+    await link_event(dut, attach=True)
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+        log.poll()
+    messages = log.messages(entries[0])
+    if messages != [entries[0].notification(ATTACH, 1, 0, bench.node_id())]:
+        raise BenchError("after reset:\n" + "\n".join(describe(m) for m in messages))
+    await bench.wait_idle()
+    bench.check()

@@ -55,7 +55,9 @@ def test_mgt_port_model(testcase):
     )
 
 
-@pytest.mark.parametrize("testcase", ["notify_four", "link_flap", "notify_with_requests"])
+@pytest.mark.parametrize(
+    "testcase", ["notify_four", "link_flap", "notify_with_requests", "notify_limits"]
+)
 def test_mgt_notifications(testcase):
     build_and_test(
         toplevel="dsl_mgt_tb",
