@@ -1488,9 +1488,11 @@ Time in a round is counted in units of 1,024 cycles from the attach, and the INT
 TIMEOUT fields of NTF_TIMING are in these units. Entry n is examined in cycle
 t_a + 1 + 1024 x u + n for u = 1, 2 and so on, and in that cycle the following applies.
 
-* If u >= max(TIMEOUT, 1), the entry times out. Its notifications that are not acknowledged
-  stop, and mgt_evt_ntf_tmo is high in cycle t_a + 2 + 1024 x max(TIMEOUT, 1) + n, once per
-  entry and round. This counts CNT_NTF_TMO and sets IRQ_STATUS.NTF_TMO.
+* If u >= max(TIMEOUT, 1) and a notification of the entry is not yet acknowledged, the entry
+  times out. Its notifications stop, and mgt_evt_ntf_tmo is high in cycle
+  t_a + 2 + 1024 x max(TIMEOUT, 1) + n, once per entry and round. This counts CNT_NTF_TMO and
+  sets IRQ_STATUS.NTF_TMO. An entry whose notifications were all acknowledged does not time
+  out.
 * Otherwise, if INTERVAL is nonzero and u is the entry's next resend unit, each notification of
   the entry that is not acknowledged becomes due again. The first resend unit is INTERVAL and
   each later one is INTERVAL units after the previous one. A due notification is loaded no
