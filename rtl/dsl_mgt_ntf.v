@@ -101,8 +101,13 @@ module dsl_mgt_ntf (
   assign sweep_expire   = sweep && !sweep_init && (units_q >= sweep_timeout);
   assign sweep_resend   = sweep && !sweep_init && !sweep_expire && ({1'b0, units_q} == sweep_next);
 
-  always @(posedge clk) begin
-    if (sweep && sweep_init) begin
+  integer i;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        next_q[i] <= {NEXT_W{1'b0}};
+      end
+    end else if (sweep && sweep_init) begin
       next_q[sweep_idx] <= {1'b0, sweep_interval};
     end else if (sweep_resend) begin
       next_q[sweep_idx] <= {1'b0, units_q} + {1'b0, sweep_interval};
