@@ -1471,15 +1471,15 @@ value                Bits [7:0] and [15:8] are the attach and detach counts of E
 
 In round A (the A-th attach since reset) after D detaches, the detach notification therefore
 carries the counts A - 1 and D, and the attach notification A and D, both modulo 256. The tid
-changes with every event and repeats only when both 8-bit counts wrap. Several detaches before
+changes with every event and repeats only after 256 attaches and 256 detaches. Several detaches before
 one attach are reported by one detach notification, whose detach count shows how many
 occurred, so a manager sees from the counts which events it missed.
 
 Order and timing
 ----------------
 
-An entry has at most two notifications in a round, detach and attach. Due notifications are loaded
-into the output register in entry order, entry 0 first, and within an entry the detach
+An entry has at most two notifications in a round, detach and attach. Due notifications are
+loaded into the output register in entry order, entry 0 first, and within an entry the detach
 notification ahead of the attach notification. The first notification of a round is loaded in
 cycle t_a + 1 at the earliest and offered to tx_pack from cycle t_a + 2. tx_pack takes it once
 DATA flits are allowed.
@@ -1526,7 +1526,7 @@ A detach ends the round. Notifications that are not acknowledged are abandoned w
 timeout, nothing is sent while the link is down, and the detach is held for the next round. A
 notification in the output register at the loss is dropped, and notifications taken by tx_pack
 but not yet sent are flushed with the other queued messages (section 4.10). A RETRAIN that
-resumes UP is no event and does not disturb a round.
+resumes UP is not an event and does not disturb a round.
 
 Sharing the MGT VC
 ------------------
