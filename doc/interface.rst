@@ -1471,9 +1471,9 @@ value                Bits [7:0] and [15:8] are the attach and detach counts of E
 
 In round A (the A-th attach since reset) after D detaches, the detach notification therefore
 carries the counts A - 1 and D, and the attach notification A and D, both modulo 256. The tid
-changes with every event and repeats only after 256 attaches and 256 detaches. Several detaches before
-one attach are reported by one detach notification, whose detach count shows how many
-occurred, so a manager sees from the counts which events it missed.
+changes with every event and repeats only after 256 attaches and 256 detaches. Several
+detaches before one attach are reported by one detach notification, whose detach count shows
+how many occurred, so a manager sees from the counts which events it missed.
 
 Order and timing
 ----------------
