@@ -99,7 +99,12 @@ module dsl_ib_exe (
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_COUNT_W = 3;
   localparam [OUT_COUNT_W-1:0] OUT_LIMIT = 3'd4;
-  localparam integer RQ_W = 9;
+  // Three address entries keep one issue per cycle, as the room check counts
+  // the entry in issue stage 1
+  localparam integer AX_DEPTH = 3;
+  localparam integer AX_COUNT_W = 2;
+  localparam [AX_COUNT_W:0] AX_LIMIT = 3'd3;
+  localparam integer RQ_W = 16;
   localparam integer WQ_W = 15;
   localparam integer AR_W = 78;
   localparam integer AW_W = 84;
@@ -139,7 +144,7 @@ module dsl_ib_exe (
   wire [         6:0] slot_free_index;
   reg  [IB_SLOTS-1:0] slot_stale_q;
 
-  dsl_free_list #(
+  dsl_ib_exe_free #(
       .COUNT(IB_SLOTS)
   ) u_slot_free (
       .clk        (clk),
@@ -162,36 +167,8 @@ module dsl_ib_exe (
     end
   end
 
-  // Arrival register, so no input port reaches a memory pin. The payload is
-  // sampled every cycle because an enable from unpk_exe_valid would fan out
-  // to every one of its flops.
-  reg                   a1_valid_q;
-  reg                   a1_has_data_q;
-  reg [  DATA_ROWS-1:0] a1_row_we_q;
-  reg [  IB_SLOT_W-1:0] a1_slot_q;
-  reg [  REQ_HDR_W-1:0] a1_hdr_q;
-  reg [LINE_MASK_W-1:0] a1_line_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a1_valid_q    <= 1'b0;
-      a1_has_data_q <= 1'b0;
-      a1_row_we_q   <= {DATA_ROWS{1'b0}};
-    end else begin
-      a1_valid_q <= unpk_exe_valid;
-      a1_has_data_q <= unpk_exe_valid & arr_has_data;
-      a1_row_we_q   <= {DATA_ROWS{unpk_exe_valid & arr_has_data}} &
-          {arr_slot[IB_SLOT_W-1], ~arr_slot[IB_SLOT_W-1]};
-    end
-  end
-
-  always @(posedge clk) begin
-    a1_slot_q <= arr_slot;
-    a1_hdr_q  <= unpk_exe_hdr;
-    a1_line_q <= {unpk_exe_mask, unpk_exe_data};
-  end
-
-  // Slot headers, written after arrival and read once at issue
+  // Slot headers, written at arrival and read once at issue. The header,
+  // line and mask come straight from the rx_unpk output register.
   wire         issue_grant;
   wire [  6:0] issue_slot;
   wire [127:0] hdr_rdata;
@@ -203,18 +180,18 @@ module dsl_ib_exe (
       .MACRO    ("fakeram7_128x64")
   ) u_hdr_ram (
       .clk   (clk),
-      .en    (a1_valid_q | issue_grant),
-      .we    (a1_valid_q),
-      .addr  (a1_valid_q ? a1_slot_q : issue_slot),
+      .en    (unpk_exe_valid | issue_grant),
+      .we    (unpk_exe_valid),
+      .addr  (unpk_exe_valid ? arr_slot : issue_slot),
       .col_we(2'b11),
-      .wdata (a1_hdr_q),
+      .wdata (unpk_exe_hdr),
       .rdata (hdr_rdata)
   );
 
-  // Write data and byte mask, one memory per row of 64 slots with its own
-  // write-enable flop, so no enable net drives more than nine macros and the
-  // address select drives none. Writes still block reads of both rows.
-  wire                             data_write = a1_has_data_q;
+  // Write data and byte mask, one memory per row of 64 slots. Arrival writes
+  // win the port and block reads of both rows.
+  wire                             data_write = unpk_exe_valid & arr_has_data;
+  wire [            DATA_ROWS-1:0] data_row_we;
   wire                             data_rd_en;
   wire [            IB_SLOT_W-1:0] data_rd_slot;
   wire [           ROW_SLOT_W-1:0] data_addr;
@@ -222,7 +199,8 @@ module dsl_ib_exe (
   reg                              data_rd_row_q;
   wire [          LINE_MASK_W-1:0] data_rdata;
 
-  assign data_addr = data_write ? a1_slot_q[ROW_SLOT_W-1:0] : data_rd_slot[ROW_SLOT_W-1:0];
+  assign data_row_we = {DATA_ROWS{data_write}} & {arr_slot[IB_SLOT_W-1], ~arr_slot[IB_SLOT_W-1]};
+  assign data_addr   = data_write ? arr_slot[ROW_SLOT_W-1:0] : data_rd_slot[ROW_SLOT_W-1:0];
 
   genvar data_row;
   generate
@@ -237,11 +215,11 @@ module dsl_ib_exe (
           .MACRO    ("fakeram7_64x256")
       ) u_data_ram (
           .clk   (clk),
-          .en    (a1_row_we_q[data_row] | row_read),
-          .we    (a1_row_we_q[data_row]),
+          .en    (data_row_we[data_row] | row_read),
+          .we    (data_row_we[data_row]),
           .addr  (data_addr),
           .col_we({9{1'b1}}),
-          .wdata (a1_line_q),
+          .wdata ({unpk_exe_mask, unpk_exe_data}),
           .rdata (data_row_rdata[data_row*LINE_MASK_W+:LINE_MASK_W])
       );
     end
@@ -301,17 +279,11 @@ module dsl_ib_exe (
   // ==========================================================================
   // Issue queues in arrival order
   // ==========================================================================
-  // Failed checks join the read queue, which has no ordering hazards. Each
-  // queue ends in a register slice, so the issue decision starts from flops.
+  // Failed checks join the read queue, which has no ordering hazards. Both
+  // queues pop from flops, so the issue decision starts from flops.
   wire            dec_ok = (dec_status == AXI_RESP_OKAY);
   wire            rq_push = dec_valid & (~dec_ok | ~dec_write);
   wire            wq_push = dec_valid & dec_ok & dec_write;
-  wire            rq_fifo_valid;
-  wire [RQ_W-1:0] rq_fifo_head;
-  wire            rq_fifo_pop;
-  wire            wq_fifo_valid;
-  wire [WQ_W-1:0] wq_fifo_head;
-  wire            wq_fifo_pop;
   wire            rq_valid;
   wire [RQ_W-1:0] rq_head;
   wire            rq_pop;
@@ -326,60 +298,36 @@ module dsl_ib_exe (
   wire [     7:0] wq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  dsl_fifo #(
+  dsl_ib_exe_rfq #(
       .WIDTH(RQ_W),
-      .DEPTH(IB_SLOTS)
+      .DEPTH(IB_SLOTS),
+      .MACRO("fakeregfile_128x64")
   ) u_read_q (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(rq_push),
       .push_ready(rq_ready),
-      .push_data ({dec_status, dec_slot}),
-      .pop_valid (rq_fifo_valid),
-      .pop_ready (rq_fifo_pop),
-      .pop_data  (rq_fifo_head),
+      .push_data ({dec_bucket, dec_status, dec_slot}),
+      .pop_valid (rq_valid),
+      .pop_ready (rq_pop),
+      .pop_data  (rq_head),
       .count     (rq_count)
   );
 
-  dsl_reg_slice #(
-      .WIDTH(RQ_W)
-  ) u_read_head (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rq_fifo_valid),
-      .in_ready (rq_fifo_pop),
-      .in_data  (rq_fifo_head),
-      .out_valid(rq_valid),
-      .out_ready(rq_pop),
-      .out_data (rq_head)
-  );
-
-  dsl_fifo #(
+  dsl_ib_exe_rfq #(
       .WIDTH(WQ_W),
-      .DEPTH(IB_SLOTS)
+      .DEPTH(IB_SLOTS),
+      .MACRO("fakeregfile_128x64")
   ) u_write_q (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(wq_push),
       .push_ready(wq_ready),
       .push_data ({dec_atomic, dec_bucket, dec_slot}),
-      .pop_valid (wq_fifo_valid),
-      .pop_ready (wq_fifo_pop),
-      .pop_data  (wq_fifo_head),
+      .pop_valid (wq_valid),
+      .pop_ready (wq_pop),
+      .pop_data  (wq_head),
       .count     (wq_count)
-  );
-
-  dsl_reg_slice #(
-      .WIDTH(WQ_W)
-  ) u_write_head (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wq_fifo_valid),
-      .in_ready (wq_fifo_pop),
-      .in_data  (wq_fifo_head),
-      .out_valid(wq_valid),
-      .out_ready(wq_pop),
-      .out_data (wq_head)
   );
 
   // ==========================================================================
@@ -387,10 +335,12 @@ module dsl_ib_exe (
   // ==========================================================================
   wire ctx_avail;
   wire [6:0] ctx_index;
+  wire ar_head_wait;
+  wire aw_head_wait;
   wire [127:0] aw_busy;
   wire [127:0] atm_pending;
-  wire [OUT_COUNT_W-1:0] ar_count;
-  wire [OUT_COUNT_W-1:0] aw_count;
+  wire [AX_COUNT_W-1:0] ar_count;
+  wire [AX_COUNT_W-1:0] aw_count;
   wire [OUT_COUNT_W-1:0] job_count;
   wire [OUT_COUNT_W-1:0] fq_count;
   wire [1:0] err_count;
@@ -403,8 +353,9 @@ module dsl_ib_exe (
   reg [6:0] i1_ctx_q;
   reg prefer_write_q;
 
-  wire [1:0] rq_status = rq_head[8:7];
   wire [6:0] rq_slot = rq_head[6:0];
+  wire [1:0] rq_status = rq_head[8:7];
+  wire [6:0] rq_bucket = rq_head[15:9];
   wire rq_error = (rq_status != AXI_RESP_OKAY);
   wire [6:0] wq_slot = wq_head[6:0];
   wire [6:0] wq_bucket = wq_head[13:7];
@@ -415,8 +366,8 @@ module dsl_ib_exe (
   wire i1_any_write = i1_valid_q & i1_write_q;
   wire i1_atm_write = i1_valid_q & i1_write_q & i1_atomic_q;
 
-  wire ar_room = ({1'b0, ar_count} + {3'b000, i1_read_ok}) < {1'b0, OUT_LIMIT};
-  wire aw_room = ({1'b0, aw_count} + {3'b000, i1_any_write}) < {1'b0, OUT_LIMIT};
+  wire ar_room = ({1'b0, ar_count} + {2'b00, i1_read_ok}) < AX_LIMIT;
+  wire aw_room = ({1'b0, aw_count} + {2'b00, i1_any_write}) < AX_LIMIT;
   wire job_room = ({1'b0, job_count} + {3'b000, i1_any_write}) < {1'b0, OUT_LIMIT};
   wire fq_room = ({1'b0, fq_count} + {3'b000, i1_slot_done}) < {1'b0, OUT_LIMIT};
 
@@ -429,15 +380,21 @@ module dsl_ib_exe (
   wire i1_error = i1_slot_done & ~i1_read_ok;
   wire err_room = ({1'b0, err_count} + {2'b00, i1_error}) < 3'd2;
 
-  wire read_eligible = rq_valid & ctx_avail & fq_room & (rq_error ? err_room : ar_room);
-  wire write_eligible = wq_valid & ctx_avail & aw_room & job_room & write_clear;
+  // An append waits while a head write of its list waits for the file port
+  wire read_eligible = rq_valid & ctx_avail & fq_room &
+      (rq_error ? err_room : (ar_room & ~ar_head_wait));
+  wire write_eligible = wq_valid & ctx_avail & aw_room & job_room & write_clear &
+      (wq_atomic | ~aw_head_wait);
   wire pick_write = write_eligible & (~read_eligible | prefer_write_q);
 
   // Arrival writes win the header memory
-  assign issue_grant = ~a1_valid_q & (read_eligible | write_eligible);
+  assign issue_grant = ~unpk_exe_valid & (read_eligible | write_eligible);
   assign issue_slot  = pick_write ? wq_slot : rq_slot;
   assign rq_pop      = issue_grant & ~pick_write;
   assign wq_pop      = issue_grant & pick_write;
+
+  wire tail_rd_valid = issue_grant & (pick_write ? ~wq_atomic : ~rq_error);
+  wire [6:0] tail_rd_bucket = pick_write ? wq_bucket : rq_bucket;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -499,6 +456,8 @@ module dsl_ib_exe (
   // Beats of size 2^size from the start container through the last byte
   wire [     7:0] h_axlen = i1_atomic_q ? 8'd0 : h_beats[7:0];
   wire [     6:0] h_bucket = h_src[6:0] ^ {4'b0000, h_src[9:7]};
+  // Address of the second R beat, where the lane enables start
+  wire [     7:0] h_second = (h_addr[7:0] & ~h_size_mask) + (8'd1 << h_size);
   wire [     7:0] h_awid = i1_atomic_q ? {1'b1, i1_ctx_q} : {1'b0, h_bucket};
 
   // Output queues toward the manager port
@@ -515,7 +474,7 @@ module dsl_ib_exe (
 
   dsl_fifo #(
       .WIDTH(AR_W),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(AX_DEPTH)
   ) u_ar_q (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -530,7 +489,7 @@ module dsl_ib_exe (
 
   dsl_fifo #(
       .WIDTH(AW_W),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(AX_DEPTH)
   ) u_aw_q (
       .clk(clk),
       .rst_n(rst_n),
@@ -663,6 +622,10 @@ module dsl_ib_exe (
       .ctx_avail       (ctx_avail),
       .ctx_alloc       (issue_grant),
       .ctx_alloc_index (ctx_index),
+      .tail_rd_valid   (tail_rd_valid),
+      .tail_rd_bucket  (tail_rd_bucket),
+      .ar_head_wait    (ar_head_wait),
+      .aw_head_wait    (aw_head_wait),
       .fill_valid      (i1_valid_q),
       .fill_ctx        (i1_ctx_q),
       .fill_src        (h_src),
@@ -673,6 +636,7 @@ module dsl_ib_exe (
       .fill_offset     (h_offset),
       .fill_len        (h_len),
       .fill_size       (h_size),
+      .fill_second     (h_second),
       .fill_stale      (slot_stale_q[i1_slot_q] | lnk_loss),
       .fill_read       (i1_read_ok),
       .fill_write      (i1_any_write & ~i1_atomic_q),
@@ -708,7 +672,8 @@ module dsl_ib_exe (
       .line_release    (line_release),
       .line0_data      (line0_data),
       .line1_data      (line1_data),
-      .stale_staged    (stale_staged)
+      .stale_staged    (stale_staged),
+      .evt_stray       (exe_evt_stray)
   );
 
   // ==========================================================================
@@ -774,8 +739,5 @@ module dsl_ib_exe (
   assign exe_pack_rsp_data  = {LINE_W{out_has_line_q}} & (out_line_q ? line1_data : line0_data);
   assign exe_evt_stale      = evt_stale_q;
   assign exe_lnk_ready      = lnk_ready_q;
-
-  // Stray responses at the manager port are not counted yet
-  assign exe_evt_stray      = 1'b0;
 
 endmodule

@@ -7,12 +7,16 @@ module dsl_ib_exe_ctx (
     input wire rst_n,
     input wire lnk_loss,
 
-    // Context allocation at issue
+    // Context allocation and tail read at issue stage 0
     output wire       ctx_avail,
     input  wire       ctx_alloc,
     output wire [6:0] ctx_alloc_index,
+    input  wire       tail_rd_valid,
+    input  wire [6:0] tail_rd_bucket,
+    output wire       ar_head_wait,
+    output wire       aw_head_wait,
 
-    // Context fill, one stage after allocation
+    // Context fill at issue stage 1
     input  wire       fill_valid,
     input  wire [6:0] fill_ctx,
     input  wire [9:0] fill_src,
@@ -23,6 +27,7 @@ module dsl_ib_exe_ctx (
     input  wire [7:0] fill_offset,
     input  wire [5:0] fill_len,
     input  wire [2:0] fill_size,
+    input  wire [7:0] fill_second,
     input  wire       fill_stale,
     input  wire       fill_read,
     input  wire       fill_write,
@@ -68,7 +73,10 @@ module dsl_ib_exe_ctx (
     input  wire [   1:0] line_release,
     output wire [2047:0] line0_data,
     output wire [2047:0] line1_data,
-    output wire          stale_staged
+    output wire          stale_staged,
+
+    // Stray B or R burst
+    output wire evt_stray
 );
 
   // Shared tables, most entries unused here
@@ -77,11 +85,27 @@ module dsl_ib_exe_ctx (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer IDS = 128;
-  localparam [1:0] KIND_WR = 2'd1;
+  localparam [1:0] KIND_RD = 2'd0;
   localparam [1:0] KIND_ATM = 2'd2;
   localparam integer HALF_W = LINE_W / 2;
   localparam integer HALF_BYTES = LINE_BYTES / 2;
-  localparam integer HQ_DEPTH = 128;
+
+  // Response record fields
+  localparam integer REC_SRC_LSB = 0;
+  localparam integer REC_TAG_LSB = 10;
+  localparam integer REC_GEN_LSB = 18;
+  localparam integer REC_KIND_LSB = 22;
+  localparam integer REC_STATUS_LSB = 24;
+  localparam integer REC_OFFSET_LSB = 26;
+  localparam integer REC_LEN_LSB = 34;
+  localparam integer REC_W = 40;
+
+  // AR list entry: context, second-beat address, beat size
+  localparam integer AR_SECOND_LSB = 7;
+  localparam integer AR_SIZE_LSB = 15;
+  localparam integer AR_ENTRY_W = 18;
+
+  localparam integer STRAY_OWED_W = 3;
 
   function automatic [1:0] worst;
     input [1:0] a;
@@ -96,44 +120,19 @@ module dsl_ib_exe_ctx (
     end
   endfunction
 
-  function automatic [6:0] bucket_of;
-    input [9:0] src;
-    begin
-      bucket_of = src[6:0] ^ {4'b0000, src[9:7]};
-    end
-  endfunction
-
   // ==========================================================================
-  // Context table
+  // Per-context flops
   // ==========================================================================
-  // Split by field, each array under 4 Kbit
-  reg  [        9:0] ctx_src_q      [0:IB_CTXS-1];
-  reg  [        7:0] ctx_tag_q      [0:IB_CTXS-1];
-  reg  [        3:0] ctx_gen_q      [0:IB_CTXS-1];
-  reg  [        1:0] ctx_kind_q     [0:IB_CTXS-1];
-  reg  [        1:0] ctx_status_q   [0:IB_CTXS-1];
-  reg  [        7:0] ctx_offset_q   [0:IB_CTXS-1];
-  reg  [        5:0] ctx_len_q      [0:IB_CTXS-1];
-  reg  [        2:0] ctx_size_q     [0:IB_CTXS-1];
-  reg  [        6:0] ctx_next_q     [0:IB_CTXS-1];
   reg  [IB_CTXS-1:0] ctx_stale_q;
   reg  [IB_CTXS-1:0] ctx_await_b_q;
   reg  [IB_CTXS-1:0] ctx_await_r_q;
-
-  // Per-ID lists, head and tail per ID, next pointer per context
-  reg  [        6:0] aw_head_q      [    0:IDS-1];
-  reg  [        6:0] aw_tail_q      [    0:IDS-1];
-  reg  [    IDS-1:0] aw_valid_q;
-  reg  [        6:0] ar_head_q      [    0:IDS-1];
-  reg  [        6:0] ar_tail_q      [    0:IDS-1];
-  reg  [    IDS-1:0] ar_valid_q;
+  reg  [        1:0] ctx_bresp_q    [0:IB_CTXS-1];
   reg  [    IDS-1:0] atm_pending_q;
 
-  // Context free list
   wire               ctx_free_valid;
   wire [        6:0] ctx_free_index;
 
-  dsl_free_list #(
+  dsl_ib_exe_free #(
       .COUNT(IB_CTXS)
   ) u_ctx_free (
       .clk        (clk),
@@ -145,177 +144,251 @@ module dsl_ib_exe_ctx (
       .free_index (ctx_free_index)
   );
 
-  assign aw_busy     = aw_valid_q;
   assign atm_pending = atm_pending_q;
 
   // ==========================================================================
-  // B return
+  // Per-ID lists
   // ==========================================================================
-  // The B beat is registered first, so the list lookup starts from flops
-  reg       b0_valid_q;
-  reg [7:0] b0_id_q;
-  reg [1:0] b0_resp_q;
+  wire                  b_fire;
+  wire                  r_fire;
+  wire                  r_first;
+  wire                  aw_pend_busy;
+  wire                  ar_pend_busy;
+  wire                  aw_s1_first;
+  wire                  aw_s1_known;
+  wire [           6:0] aw_s1_entry;
+  wire                  ar_s1_first;
+  wire                  ar_s1_known;
+  wire [AR_ENTRY_W-1:0] ar_s1_entry;
+  wire [       IDS-1:0] ar_valid;
+
+  // Tails of both lists of a bucket share one word, each half written with
+  // its own mask. Issues of one bucket in consecutive cycles read the word
+  // in the cycle it is written, so the merged word of the last append is
+  // kept and replaces the read.
+  wire [          13:0] tail_rdata;
+  wire [          13:0] tail_word;
+  wire [          13:0] tail_merged;
+  reg                   tail_last_valid_q;
+  reg  [           6:0] tail_last_bucket_q;
+  reg  [          13:0] tail_last_word_q;
+
+  assign tail_word = (tail_last_valid_q && tail_last_bucket_q == fill_bucket) ? tail_last_word_q :
+      tail_rdata;
+  assign tail_merged = fill_write ? {tail_word[13:7], fill_ctx} : {fill_ctx, tail_word[6:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b0_valid_q <= 1'b0;
+      tail_last_valid_q <= 1'b0;
     end else begin
-      b0_valid_q <= m_axi_bvalid & m_axi_bready;
+      tail_last_valid_q <= fill_valid & (fill_read | fill_write);
     end
   end
 
   always @(posedge clk) begin
-    if (m_axi_bvalid && m_axi_bready) begin
-      b0_id_q   <= m_axi_bid;
-      b0_resp_q <= m_axi_bresp;
-    end
+    tail_last_bucket_q <= fill_bucket;
+    tail_last_word_q   <= tail_merged;
   end
 
-  wire       b_fire = b0_valid_q;
-  wire       b_atomic_id = b0_id_q[7];
-  wire [6:0] b_id = b0_id_q[6:0];
-  wire [6:0] b_list_ctx = aw_head_q[b_id];
-  wire [6:0] b_ctx = b_atomic_id ? b_id : b_list_ctx;
-  wire       b_known = b_atomic_id ? ctx_await_b_q[b_id] : aw_valid_q[b_id];
-  wire       b_pop = b_fire & b_known & ~b_atomic_id;
-  reg        b1_valid_q;
-  reg        b1_atomic_q;
-  reg  [6:0] b1_ctx_q;
-  reg  [1:0] b1_resp_q;
-  wire [1:0] b1_kind = ctx_kind_q[b1_ctx_q];
+  dsl_rf_1r1w #(
+      .WIDTH(14),
+      .DEPTH(IDS),
+      .MACRO("fakeregfile_128x64")
+  ) u_tail (
+      .clk  (clk),
+      .we   (fill_valid & (fill_read | fill_write)),
+      .waddr(fill_bucket),
+      .wmask(fill_write ? 14'h007f : 14'h3f80),
+      .wdata({fill_ctx, fill_ctx}),
+      .re   (tail_rd_valid),
+      .raddr(tail_rd_bucket),
+      .rdata(tail_rdata)
+  );
 
+  dsl_ib_exe_list #(
+      .ENTRY_W(7)
+  ) u_aw_list (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .app_valid (fill_valid & fill_write),
+      .app_id    (fill_bucket),
+      .app_entry (fill_ctx),
+      .app_tail  (tail_word[6:0]),
+      .pend_busy (aw_pend_busy),
+      .list_valid(aw_busy),
+      .beat_valid(b_fire & ~m_axi_bid[7]),
+      .beat_id   (m_axi_bid[6:0]),
+      .beat_first(1'b1),
+      .beat_last (1'b1),
+      .s1_first  (aw_s1_first),
+      .s1_known  (aw_s1_known),
+      .s1_entry  (aw_s1_entry)
+  );
+
+  dsl_ib_exe_list #(
+      .ENTRY_W(AR_ENTRY_W)
+  ) u_ar_list (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .app_valid (fill_valid & fill_read),
+      .app_id    (fill_bucket),
+      .app_entry ({fill_size, fill_second, fill_ctx}),
+      .app_tail  (tail_word[13:7]),
+      .pend_busy (ar_pend_busy),
+      .list_valid(ar_valid),
+      .beat_valid(r_fire & ~m_axi_rid[7]),
+      .beat_id   (m_axi_rid[6:0]),
+      .beat_first(r_first),
+      .beat_last (m_axi_rlast),
+      .s1_first  (ar_s1_first),
+      .s1_known  (ar_s1_known),
+      .s1_entry  (ar_s1_entry)
+  );
+
+  assign ar_head_wait = ar_pend_busy;
+  assign aw_head_wait = aw_pend_busy;
+
+  // The valid bits of reads are kept for the list itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IDS-1:0] unused_ar_valid = ar_valid;
+  wire           unused_aw_first = aw_s1_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Bucket of each atomic, read back at its B
+  wire [    6:0] atm_bucket_rdata;
+
+  dsl_rf_1r1w #(
+      .WIDTH(7),
+      .DEPTH(IB_CTXS),
+      .MACRO("fakeregfile_128x64")
+  ) u_atm_bucket (
+      .clk  (clk),
+      .we   (fill_valid & fill_atomic),
+      .waddr(fill_ctx),
+      .wmask(7'h7f),
+      .wdata(fill_bucket),
+      .re   (b_fire & m_axi_bid[7]),
+      .raddr(m_axi_bid[6:0]),
+      .rdata(atm_bucket_rdata)
+  );
+
+  // ==========================================================================
+  // B return
+  // ==========================================================================
+  reg       b1_valid_q;
+  reg       b1_atomic_q;
+  reg [6:0] b1_id_q;
+  reg [1:0] b1_resp_q;
+
+  assign b_fire = m_axi_bvalid & m_axi_bready;
+
+  // BREADY drops while an AW head write waits, so the pops that fill the
+  // head file port every cycle pause and let the waiting write in
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_axi_bready <= 1'b0;
       b1_valid_q   <= 1'b0;
     end else begin
-      m_axi_bready <= 1'b1;
-      b1_valid_q   <= b_fire & b_known;
+      m_axi_bready <= ~aw_pend_busy;
+      b1_valid_q   <= b_fire;
     end
   end
 
   always @(posedge clk) begin
     if (b_fire) begin
-      b1_atomic_q <= b_atomic_id;
-      b1_ctx_q    <= b_ctx;
-      b1_resp_q   <= b0_resp_q;
+      b1_atomic_q <= m_axi_bid[7];
+      b1_id_q     <= m_axi_bid[6:0];
+      b1_resp_q   <= m_axi_bresp;
     end
   end
+
+  wire [       6:0] b1_ctx = b1_atomic_q ? b1_id_q : aw_s1_entry;
+  wire              b1_known = b1_atomic_q ? ctx_await_b_q[b1_id_q] : aw_s1_known;
+  wire              b1_ok = b1_valid_q & b1_known;
+  wire              b1_stray = b1_valid_q & ~b1_known;
 
   // ==========================================================================
   // R return
   // ==========================================================================
   reg               r_in_burst_q;
+  reg               r_burst_line_q;
   reg               r_burst_known_q;
   reg  [       6:0] r_burst_ctx_q;
-  reg               r_burst_line_q;
+  reg  [       7:0] r_addr_q;
+  reg  [       2:0] r_size_q;
   reg  [       1:0] line_alloc_q;
   reg  [       1:0] line_complete_q;
   reg  [       1:0] line_wait_b_q;
-  reg  [       1:0] line_status_q                                                    [0:1];
-  reg  [       6:0] line_ctx_q                                                       [0:1];
-  reg  [HALF_W-1:0] line_half_q                                                      [0:3];
+  reg  [       1:0] line_status_q                                                 [0:1];
+  reg  [       6:0] line_ctx_q                                                    [0:1];
+  reg  [HALF_W-1:0] line_half_q                                                   [0:3];
 
-  wire              r_fire = m_axi_rvalid & m_axi_rready;
-  wire              r_atomic_id = m_axi_rid[7];
-  wire [       6:0] r_id = m_axi_rid[6:0];
-  // The list pop of a finished burst is applied one cycle later, in the r0
-  // stage, and a burst of the same ID starting then sees it through a bypass
-  reg               r0_pop_q;
-  reg  [       6:0] r0_id_q;
-  reg  [       6:0] r0_ctx_q;
-  wire [       6:0] r0_next = ctx_next_q[r0_ctx_q];
-  wire              r0_pop_empties = r0_pop_q & (r0_ctx_q == ar_tail_q[r0_id_q]);
-  wire              r_bypass = r0_pop_q & (r0_id_q == r_id);
-  wire [       6:0] r_list_ctx = r_bypass ? r0_next : ar_head_q[r_id];
-  wire              r_list_valid = r_bypass ? ~r0_pop_empties : ar_valid_q[r_id];
-  wire              r_first = ~r_in_burst_q;
-  wire [       6:0] r_first_ctx = r_atomic_id ? r_id : r_list_ctx;
-  wire              r_first_known = r_atomic_id ? ctx_await_r_q[r_id] : r_list_valid;
-  wire [       6:0] r_ctx = r_first ? r_first_ctx : r_burst_ctx_q;
-  wire              r_known = r_first ? r_first_known : r_burst_known_q;
+  reg               r1_valid_q;
+  reg               r1_first_q;
+  reg               r1_last_q;
+  reg               r1_atomic_q;
+  reg  [       6:0] r1_id_q;
+  reg  [       1:0] r1_resp_q;
+  reg               r1_line_q;
+
   wire              r_free_line = line_alloc_q[0];
-  wire              r_line = r_first ? r_free_line : r_burst_line_q;
-  wire              r_alloc = r_fire & r_first & r_first_known;
-  wire              r_pop = r_fire & m_axi_rlast & r_known & ~r_atomic_id;
 
-  reg               r0_valid_q;
-  reg               r0_line_q;
-  reg               r0_first_q;
-  reg               r0_last_q;
-  reg  [       1:0] r0_resp_q;
-  reg  [HALF_W-1:0] r0_data_q;
+  assign r_fire  = m_axi_rvalid & m_axi_rready;
+  assign r_first = ~r_in_burst_q;
 
-  wire [       1:0] line_alloc_next;
-  wire              in_burst_next;
+  // Stage 1 of a beat: the first beat of a burst finds its context
+  wire r1_look = r1_valid_q & r1_first_q;
+  wire [6:0] r1_first_ctx = r1_atomic_q ? r1_id_q : ar_s1_entry[6:0];
+  wire r1_first_known = r1_atomic_q ? ctx_await_r_q[r1_id_q] : ar_s1_known;
+  wire [6:0] r1_ctx = r1_first_q ? r1_first_ctx : r_burst_ctx_q;
+  wire r1_known = r1_first_q ? r1_first_known : r_burst_known_q;
+  wire r1_ok = r1_valid_q & r1_known;
+  wire r1_stray = r1_look & ~r1_first_known;
+  wire r1_atm_wait = r1_atomic_q & ctx_await_b_q[r1_ctx] & ~(b1_ok & (b1_ctx == r1_ctx));
 
-  assign line_alloc_next = (line_alloc_q |
-      ({2{r_alloc}} & {r_free_line, ~r_free_line})) & ~line_release;
-  assign in_burst_next = r_fire ? ~m_axi_rlast : r_in_burst_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_axi_rready    <= 1'b0;
-      r_in_burst_q    <= 1'b0;
-      r_burst_known_q <= 1'b0;
-      r0_valid_q      <= 1'b0;
-      r0_pop_q        <= 1'b0;
-      line_alloc_q    <= 2'b00;
-    end else begin
-      // RREADY falls only while both lines are taken
-      m_axi_rready <= in_burst_next | ~&line_alloc_next;
-      r_in_burst_q <= in_burst_next;
-      if (r_fire && r_first) begin
-        r_burst_known_q <= r_first_known;
-      end
-      r0_valid_q   <= r_fire & r_known;
-      r0_pop_q     <= r_pop;
-      line_alloc_q <= line_alloc_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r_fire && r_first) begin
-      r_burst_ctx_q  <= r_first_ctx;
-      r_burst_line_q <= r_free_line;
-    end
-    if (r_fire) begin
-      r0_ctx_q   <= r_ctx;
-      r0_id_q    <= r_id;
-      r0_line_q  <= r_line;
-      r0_first_q <= r_first;
-      r0_last_q  <= m_axi_rlast;
-      r0_resp_q  <= m_axi_rresp;
-      r0_data_q  <= m_axi_rdata;
-    end
-  end
+  // The atomic list lookup is not used for atomic IDs
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ar_first = ar_s1_first;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // Beat placement into the staging line
   // --------------------------------------------------------------------------
-  reg  [           7:0] r_addr_q;
-  reg  [           2:0] r_size_q;
-  wire [           7:0] beat_addr = r0_first_q ? ctx_offset_q[r0_ctx_q] : r_addr_q;
-  wire [           2:0] beat_size = r0_first_q ? ctx_size_q[r0_ctx_q] : r_size_q;
-  wire [           7:0] size_mask = (8'd1 << beat_size) - 8'd1;
+  // The first beat is written with every lane into both halves of the free
+  // line, before its context is known. Each byte in range is written again by
+  // its own beat, so only later beats need the lane enables.
+  wire [7:0] place_addr = r1_look ? ar_s1_entry[AR_SECOND_LSB+:8] : r_addr_q;
+  wire [2:0] place_size = r1_look ? ar_s1_entry[AR_SIZE_LSB+:3] : r_size_q;
+  wire place_known = r1_look ? r1_first_known : r_burst_known_q;
+  wire [7:0] place_mask = (8'd1 << place_size) - 8'd1;
   wire [HALF_BYTES-1:0] lane_en;
+  wire place_fire = r_fire & ~r_first & place_known;
+  wire [3:0] half_all;
+  wire [3:0] half_lanes;
+
+  assign half_all[0]   = r_fire & r_first & ~r_free_line;
+  assign half_all[1]   = r_fire & r_first & ~r_free_line;
+  assign half_all[2]   = r_fire & r_first & r_free_line;
+  assign half_all[3]   = r_fire & r_first & r_free_line;
+  assign half_lanes[0] = place_fire & ~r_burst_line_q & ~place_addr[7];
+  assign half_lanes[1] = place_fire & ~r_burst_line_q & place_addr[7];
+  assign half_lanes[2] = place_fire & r_burst_line_q & ~place_addr[7];
+  assign half_lanes[3] = place_fire & r_burst_line_q & place_addr[7];
 
   genvar lane;
   genvar half;
   generate
     for (lane = 0; lane < HALF_BYTES; lane = lane + 1) begin : g_lane
       localparam [6:0] LANE = lane;
-      assign lane_en[lane] = (((LANE ^ beat_addr[6:0]) & ~size_mask[6:0]) == 7'd0);
+      assign lane_en[lane] = (((LANE ^ place_addr[6:0]) & ~place_mask[6:0]) == 7'd0);
     end
 
     // Half h of line l is line_half_q[2*l+h]
     for (half = 0; half < 4; half = half + 1) begin : g_half
-      localparam LINE_SEL = (half >= 2);
-      localparam HALF_SEL = (half % 2 == 1);
       for (lane = 0; lane < HALF_BYTES; lane = lane + 1) begin : g_byte
         always @(posedge clk) begin
-          if (r0_valid_q && (r0_line_q == LINE_SEL) && (beat_addr[7] == HALF_SEL) && lane_en[lane]) begin
-            line_half_q[half][lane*8+:8] <= r0_data_q[lane*8+:8];
+          if (half_all[half] || (half_lanes[half] && lane_en[lane])) begin
+            line_half_q[half][lane*8+:8] <= m_axi_rdata[lane*8+:8];
           end
         end
       end
@@ -323,24 +396,72 @@ module dsl_ib_exe_ctx (
   endgenerate
 
   always @(posedge clk) begin
-    if (r0_valid_q) begin
-      r_addr_q <= (beat_addr & ~size_mask) + (8'd1 << beat_size);
-      r_size_q <= beat_size;
+    if (place_fire) begin
+      r_addr_q <= (place_addr & ~place_mask) + (8'd1 << place_size);
+      r_size_q <= place_size;
+    end else if (r1_look) begin
+      r_addr_q <= place_addr;
+      r_size_q <= place_size;
     end
   end
 
   assign line0_data = {line_half_q[1], line_half_q[0]};
   assign line1_data = {line_half_q[3], line_half_q[2]};
 
+  // --------------------------------------------------------------------------
+  // Burst state and RREADY
+  // --------------------------------------------------------------------------
+  wire [1:0] line_reserve = {2{r_fire & r_first}} & {r_free_line, ~r_free_line};
+  wire [1:0] line_unknown = {2{r1_stray}} & {r1_line_q, ~r1_line_q};
+  wire [1:0] line_alloc_next = (line_alloc_q | line_reserve) & ~line_unknown & ~line_release;
+  wire       in_burst_next = r_fire ? ~m_axi_rlast : r_in_burst_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_rready    <= 1'b0;
+      r_in_burst_q    <= 1'b0;
+      r_burst_known_q <= 1'b0;
+      r1_valid_q      <= 1'b0;
+      line_alloc_q    <= 2'b00;
+    end else begin
+      // RREADY falls only while both lines are taken
+      m_axi_rready <= in_burst_next | ~&line_alloc_next;
+      r_in_burst_q <= in_burst_next;
+      if (r1_look) begin
+        r_burst_known_q <= r1_first_known;
+      end
+      r1_valid_q   <= r_fire;
+      line_alloc_q <= line_alloc_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_fire) begin
+      r1_first_q  <= r_first;
+      r1_last_q   <= m_axi_rlast;
+      r1_atomic_q <= m_axi_rid[7];
+      r1_id_q     <= m_axi_rid[6:0];
+      r1_resp_q   <= m_axi_rresp;
+      r1_line_q   <= r_first ? r_free_line : r_burst_line_q;
+    end
+    if (r_fire && r_first) begin
+      r_burst_line_q <= r_free_line;
+    end
+    if (r1_look) begin
+      r_burst_ctx_q <= r1_first_ctx;
+    end
+  end
+
   // ==========================================================================
   // Header-only completions: errors and write responses
   // ==========================================================================
   // Write responses and errors share one queue. A write response goes first,
   // an error waits in a two-entry queue, which issue fills only with room.
-  wire       b_done_push = b1_valid_q & (b1_kind == KIND_WR);
+  wire [1:0] b1_line_hit;
+  wire       b_done_push;
   wire       err_valid;
   wire [6:0] err_head;
-  wire       err_pop = err_valid & ~b_done_push;
+  wire       err_pop;
   wire       hq_valid;
   wire [6:0] hq_head;
   wire       hq_pop;
@@ -351,6 +472,13 @@ module dsl_ib_exe_ctx (
   wire       hq_ready;
   wire [7:0] hq_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign b1_line_hit[0] = b1_ok & line_alloc_q[0] & line_complete_q[0] & (line_ctx_q[0] == b1_ctx);
+  assign b1_line_hit[1] = b1_ok & line_alloc_q[1] & line_complete_q[1] & (line_ctx_q[1] == b1_ctx);
+
+  // An atomic B completes here only for AtomicStore, the others wait for R
+  assign b_done_push = b1_ok & (~b1_atomic_q | (~ctx_await_r_q[b1_ctx] & ~|b1_line_hit));
+  assign err_pop = err_valid & ~b_done_push;
 
   dsl_fifo #(
       .WIDTH(7),
@@ -367,15 +495,16 @@ module dsl_ib_exe_ctx (
       .count     (err_count)
   );
 
-  dsl_fifo #(
+  dsl_ib_exe_rfq #(
       .WIDTH(7),
-      .DEPTH(HQ_DEPTH)
+      .DEPTH(IB_CTXS),
+      .MACRO("fakeregfile_128x64")
   ) u_done_q (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(b_done_push | err_valid),
       .push_ready(hq_ready),
-      .push_data (b_done_push ? b1_ctx_q : err_head),
+      .push_data (b_done_push ? b1_ctx : err_head),
       .pop_valid (hq_valid),
       .pop_ready (hq_pop),
       .pop_data  (hq_head),
@@ -385,16 +514,16 @@ module dsl_ib_exe_ctx (
   // ==========================================================================
   // Completion arbiter and candidate register
   // ==========================================================================
-  // The pick is registered, so the context lookups of the response start
-  // from a flop rather than behind the queue and arbiter muxes.
   wire [1:0] line_ready = line_alloc_q & line_complete_q & ~line_wait_b_q;
   wire [2:0] done_req = {hq_valid, line_ready};
   wire [2:0] done_grant;
-  reg        cand_valid_q;
-  reg  [6:0] cand_ctx_q;
-  reg        cand_has_line_q;
-  reg        cand_line_q;
-  wire       cand_load = (|done_req) & (~cand_valid_q | cand_take);
+  reg cand_valid_q;
+  reg [6:0] cand_ctx_q;
+  reg cand_has_line_q;
+  reg cand_line_q;
+  wire cand_load = (|done_req) & (~cand_valid_q | cand_take);
+  wire [6:0] cand_pick = ({7{done_grant[0]}} & line_ctx_q[0]) |
+      ({7{done_grant[1]}} & line_ctx_q[1]) | ({7{done_grant[2]}} & hq_head);
 
   dsl_rr_arb #(
       .REQUESTERS(3)
@@ -420,12 +549,43 @@ module dsl_ib_exe_ctx (
 
   always @(posedge clk) begin
     if (cand_load) begin
-      cand_ctx_q <= ({7{done_grant[0]}} & line_ctx_q[0]) | ({7{done_grant[1]}} & line_ctx_q[1]) |
-          ({7{done_grant[2]}} & hq_head);
+      cand_ctx_q      <= cand_pick;
       cand_has_line_q <= done_grant[0] | done_grant[1];
-      cand_line_q <= done_grant[1];
+      cand_line_q     <= done_grant[1];
     end
   end
+
+  // The record is read again every cycle the candidate waits, because the
+  // file holds its read data for one cycle only
+  wire [REC_W-1:0] rec_rdata;
+  wire [REC_W-1:0] rec_wdata;
+
+  assign rec_wdata[REC_SRC_LSB+:10]   = fill_src;
+  assign rec_wdata[REC_TAG_LSB+:8]    = fill_tag;
+  assign rec_wdata[REC_GEN_LSB+:4]    = fill_gen;
+  assign rec_wdata[REC_KIND_LSB+:2]   = fill_kind;
+  assign rec_wdata[REC_STATUS_LSB+:2] = fill_status;
+  assign rec_wdata[REC_OFFSET_LSB+:8] = fill_offset;
+  assign rec_wdata[REC_LEN_LSB+:6]    = fill_len;
+
+  dsl_rf_1r1w #(
+      .WIDTH(REC_W),
+      .DEPTH(IB_CTXS),
+      .MACRO("fakeregfile_128x64")
+  ) u_record (
+      .clk  (clk),
+      .we   (fill_valid),
+      .waddr(fill_ctx),
+      .wmask({REC_W{1'b1}}),
+      .wdata(rec_wdata),
+      .re   (cand_load | cand_valid_q),
+      .raddr(cand_load ? cand_pick : cand_ctx_q),
+      .rdata(rec_rdata)
+  );
+
+  wire [1:0] rec_status = rec_rdata[REC_STATUS_LSB+:2];
+  wire [1:0] rec_kind = rec_rdata[REC_KIND_LSB+:2];
+  wire [1:0] cand_bresp = ctx_bresp_q[cand_ctx_q];
 
   assign cand_valid = cand_valid_q;
   assign cand_has_line = cand_has_line_q;
@@ -436,14 +596,18 @@ module dsl_ib_exe_ctx (
   assign ctx_free_valid = cand_take;
   assign ctx_free_index = cand_ctx_q;
 
-  assign rsp_src = ctx_src_q[cand_ctx_q];
-  assign rsp_tag = ctx_tag_q[cand_ctx_q];
-  assign rsp_gen = ctx_gen_q[cand_ctx_q];
-  assign rsp_kind = ctx_kind_q[cand_ctx_q];
-  assign rsp_status = ctx_status_q[cand_ctx_q];
-  assign rsp_offset = ctx_offset_q[cand_ctx_q];
-  assign rsp_len = ctx_len_q[cand_ctx_q];
+  assign rsp_src = rec_rdata[REC_SRC_LSB+:10];
+  assign rsp_tag = rec_rdata[REC_TAG_LSB+:8];
+  assign rsp_gen = rec_rdata[REC_GEN_LSB+:4];
+  assign rsp_kind = rec_kind;
+  assign rsp_offset = rec_rdata[REC_OFFSET_LSB+:8];
+  assign rsp_len = rec_rdata[REC_LEN_LSB+:6];
   assign rsp_stale = ctx_stale_q[cand_ctx_q];
+
+  // A failed check decides the status, otherwise B and R do
+  assign rsp_status = (rec_status != AXI_RESP_OKAY) ? rec_status : ((rec_kind != KIND_RD) ? worst(
+      AXI_RESP_OKAY, cand_bresp
+  ) : AXI_RESP_OKAY);
 
   assign stale_staged = (line_alloc_q[0] & line_complete_q[0] & ctx_stale_q[line_ctx_q[0]]) |
       (line_alloc_q[1] & line_complete_q[1] & ctx_stale_q[line_ctx_q[1]]) |
@@ -452,15 +616,6 @@ module dsl_ib_exe_ctx (
   // ==========================================================================
   // Line state
   // ==========================================================================
-  wire       r0_atm_wait = (ctx_kind_q[r0_ctx_q] == KIND_ATM) & ctx_await_b_q[r0_ctx_q] &
-      ~(b1_valid_q & (b1_ctx_q == r0_ctx_q));
-  wire [1:0] b1_line_hit;
-
-  assign b1_line_hit[0] = b1_valid_q & line_alloc_q[0] & line_complete_q[0] &
-      (line_ctx_q[0] == b1_ctx_q);
-  assign b1_line_hit[1] = b1_valid_q & line_alloc_q[1] & line_complete_q[1] &
-      (line_ctx_q[1] == b1_ctx_q);
-
   integer l;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,9 +626,9 @@ module dsl_ib_exe_ctx (
         if (b1_line_hit[l]) begin
           line_wait_b_q[l] <= 1'b0;
         end
-        if (r0_valid_q && r0_last_q && r0_line_q == l[0]) begin
+        if (r1_ok && r1_last_q && r1_line_q == l[0]) begin
           line_complete_q[l] <= 1'b1;
-          line_wait_b_q[l]   <= r0_atm_wait;
+          line_wait_b_q[l]   <= r1_atm_wait;
         end
         // A line leaves the arbiter when taken, and is released later
         if (cand_load && done_grant[l]) begin
@@ -488,35 +643,22 @@ module dsl_ib_exe_ctx (
   end
 
   always @(posedge clk) begin
-    if (r0_valid_q) begin
-      if (r0_first_q) begin
-        line_ctx_q[r0_line_q]    <= r0_ctx_q;
-        line_status_q[r0_line_q] <= worst(AXI_RESP_OKAY, r0_resp_q);
+    if (r1_ok) begin
+      if (r1_first_q) begin
+        line_ctx_q[r1_line_q]    <= r1_ctx;
+        line_status_q[r1_line_q] <= worst(AXI_RESP_OKAY, r1_resp_q);
       end else begin
-        line_status_q[r0_line_q] <= worst(line_status_q[r0_line_q], r0_resp_q);
+        line_status_q[r1_line_q] <= worst(line_status_q[r1_line_q], r1_resp_q);
       end
     end
   end
 
   // ==========================================================================
-  // Context updates
+  // Context state
   // ==========================================================================
   always @(posedge clk) begin
-    if (fill_valid) begin
-      ctx_src_q[fill_ctx]    <= fill_src;
-      ctx_tag_q[fill_ctx]    <= fill_tag;
-      ctx_gen_q[fill_ctx]    <= fill_gen;
-      ctx_kind_q[fill_ctx]   <= fill_kind;
-      ctx_offset_q[fill_ctx] <= fill_offset;
-      ctx_len_q[fill_ctx]    <= fill_len;
-      ctx_size_q[fill_ctx]   <= fill_size;
-    end
-    // A fill and a B never meet on one context
-    if (b1_valid_q) begin
-      ctx_status_q[b1_ctx_q] <= worst(ctx_status_q[b1_ctx_q], b1_resp_q);
-    end
-    if (fill_valid) begin
-      ctx_status_q[fill_ctx] <= fill_status;
+    if (b1_ok) begin
+      ctx_bresp_q[b1_ctx] <= b1_resp_q;
     end
   end
 
@@ -535,14 +677,14 @@ module dsl_ib_exe_ctx (
       if (lnk_loss) begin
         ctx_stale_q <= {IB_CTXS{1'b1}};
       end
-      if (b1_valid_q) begin
-        ctx_await_b_q[b1_ctx_q] <= 1'b0;
+      if (b1_ok) begin
+        ctx_await_b_q[b1_ctx] <= 1'b0;
         if (b1_atomic_q) begin
-          atm_pending_q[bucket_of(ctx_src_q[b1_ctx_q])] <= 1'b0;
+          atm_pending_q[atm_bucket_rdata] <= 1'b0;
         end
       end
-      if (r0_valid_q && r0_last_q) begin
-        ctx_await_r_q[r0_ctx_q] <= 1'b0;
+      if (r1_ok && r1_last_q) begin
+        ctx_await_r_q[r1_ctx] <= 1'b0;
       end
       if (fill_valid && fill_atomic) begin
         atm_pending_q[fill_bucket] <= 1'b1;
@@ -551,61 +693,27 @@ module dsl_ib_exe_ctx (
   end
 
   // ==========================================================================
-  // List maintenance
+  // Stray responses
   // ==========================================================================
-  wire aw_append = fill_valid & fill_write;
-  wire ar_append = fill_valid & fill_read;
-  wire aw_pop_empties = b_pop & (b_list_ctx == aw_tail_q[b_id]);
-  wire ar_pop_empties = r0_pop_empties;
-
-  always @(posedge clk) begin
-    if (aw_append && aw_valid_q[fill_bucket] && !(aw_pop_empties && b_id == fill_bucket)) begin
-      ctx_next_q[aw_tail_q[fill_bucket]] <= fill_ctx;
-    end
-    if (ar_append && ar_valid_q[fill_bucket] && !(ar_pop_empties && r0_id_q == fill_bucket)) begin
-      ctx_next_q[ar_tail_q[fill_bucket]] <= fill_ctx;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (b_pop) begin
-      aw_head_q[b_id] <= ctx_next_q[b_list_ctx];
-    end
-    if (aw_append) begin
-      aw_tail_q[fill_bucket] <= fill_ctx;
-      if (!aw_valid_q[fill_bucket] || (aw_pop_empties && b_id == fill_bucket)) begin
-        aw_head_q[fill_bucket] <= fill_ctx;
-      end
-    end
-    if (r0_pop_q) begin
-      ar_head_q[r0_id_q] <= r0_next;
-    end
-    if (ar_append) begin
-      ar_tail_q[fill_bucket] <= fill_ctx;
-      if (!ar_valid_q[fill_bucket] || (ar_pop_empties && r0_id_q == fill_bucket)) begin
-        ar_head_q[fill_bucket] <= fill_ctx;
-      end
-    end
-  end
+  // A stray B and a stray R burst can meet in one cycle, so the pulses owed
+  // are counted and sent one per cycle
+  reg [STRAY_OWED_W-1:0] stray_owed_q;
+  reg evt_stray_q;
+  wire [  STRAY_OWED_W:0] stray_total = {1'b0, stray_owed_q} +
+      {{STRAY_OWED_W{1'b0}}, b1_stray} + {{STRAY_OWED_W{1'b0}}, r1_stray};
+  wire [STRAY_OWED_W:0] stray_left = stray_total - {{STRAY_OWED_W{1'b0}}, |stray_total};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_valid_q <= {IDS{1'b0}};
-      ar_valid_q <= {IDS{1'b0}};
+      stray_owed_q <= {STRAY_OWED_W{1'b0}};
+      evt_stray_q  <= 1'b0;
     end else begin
-      if (aw_pop_empties) begin
-        aw_valid_q[b_id] <= 1'b0;
-      end
-      if (aw_append) begin
-        aw_valid_q[fill_bucket] <= 1'b1;
-      end
-      if (ar_pop_empties) begin
-        ar_valid_q[r0_id_q] <= 1'b0;
-      end
-      if (ar_append) begin
-        ar_valid_q[fill_bucket] <= 1'b1;
-      end
+      evt_stray_q <= |stray_total;
+      stray_owed_q <= stray_left[STRAY_OWED_W] ? {STRAY_OWED_W{1'b1}} :
+          stray_left[STRAY_OWED_W-1:0];
     end
   end
+
+  assign evt_stray = evt_stray_q;
 
 endmodule

@@ -53,8 +53,8 @@ module dsl_ib_exe_fw (
   // --------------------------------------------------------------------------
   // Lookup queue entry
   // --------------------------------------------------------------------------
-  localparam integer LK_DEPTH = 16;
-  localparam integer LK_COUNT_W = 5;
+  localparam integer LK_DEPTH = 64;
+  localparam integer LK_COUNT_W = 7;
   localparam integer LK_SLOT_LSB = 0;
   localparam integer LK_SRC_LSB = 7;
   localparam integer LK_ERR = 17;
@@ -66,7 +66,6 @@ module dsl_ib_exe_fw (
   localparam integer LK_WRITE = 54;
   localparam integer LK_ATOMIC = 55;
   localparam integer LK_W = 56;
-  localparam [LK_COUNT_W-1:0] LK_SW_LIMIT = 5'd14;
   localparam [9:0] LAST_ROW = 10'd1023;
 
   // --------------------------------------------------------------------------
@@ -112,11 +111,12 @@ module dsl_ib_exe_fw (
   // Lookup queue
   // --------------------------------------------------------------------------
   wire [      LK_W-1:0] lk_push_data;
+  wire                  lk_push;
   wire                  lk_valid;
   wire                  lk_pop;
   wire [      LK_W-1:0] lk_head;
   wire [LK_COUNT_W-1:0] lk_count;
-  // The software grant keeps a free entry, so the queue never refuses a push
+  // The bound checker asserts that no arrival finds the queue full
   /* verilator lint_off UNUSEDSIGNAL */
   wire                  lk_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -132,13 +132,14 @@ module dsl_ib_exe_fw (
   assign lk_push_data[LK_WRITE]               = ~arr_is_rd;
   assign lk_push_data[LK_ATOMIC]              = arr_is_atm;
 
-  dsl_fifo #(
+  dsl_ib_exe_rfq #(
       .WIDTH(LK_W),
-      .DEPTH(LK_DEPTH)
+      .DEPTH(LK_DEPTH),
+      .MACRO("fakeregfile_64x64")
   ) u_lookup_q (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(arr_valid),
+      .push_valid(lk_push),
       .push_ready(lk_push_ready),
       .push_data (lk_push_data),
       .pop_valid (lk_valid),
@@ -148,20 +149,28 @@ module dsl_ib_exe_fw (
   );
 
   // --------------------------------------------------------------------------
-  // Firewall port: sweep, then software, then lookup
+  // Firewall port: sweep, then software, then queued lookup, then arrival
   // --------------------------------------------------------------------------
+  // Software is served in the first cycle it asks, after a gap of two cycles
+  // behind its previous access. The gap bounds how fast lookups can back up.
   reg         sweep_active_q;
   reg  [ 9:0] sweep_row_q;
   reg         sw_done_q;
+  reg         sw_gap_q;
   wire        sw_grant;
+  wire        lk_idle;
+  wire        arr_direct;
   reg         fw_en;
   reg         fw_we;
   reg  [ 9:0] fw_addr;
   reg  [63:0] fw_wdata;
   wire [63:0] fw_rdata;
 
-  assign sw_grant = csr_exe_fw_req & ~sweep_active_q & ~sw_done_q & (lk_count <= LK_SW_LIMIT);
-  assign lk_pop   = lk_valid & ~sweep_active_q & ~sw_grant;
+  assign sw_grant   = csr_exe_fw_req & ~sweep_active_q & ~sw_done_q & ~sw_gap_q;
+  assign lk_idle    = (lk_count == {LK_COUNT_W{1'b0}});
+  assign lk_pop     = lk_valid & ~sweep_active_q & ~sw_grant;
+  assign arr_direct = arr_valid & lk_idle & ~sweep_active_q & ~sw_grant;
+  assign lk_push    = arr_valid & ~arr_direct;
 
   always @(*) begin
     fw_en    = 1'b0;
@@ -179,6 +188,9 @@ module dsl_ib_exe_fw (
       fw_addr = csr_exe_fw_row;
     end else if (lk_pop) begin
       fw_en = 1'b1;
+    end else if (arr_direct) begin
+      fw_en   = 1'b1;
+      fw_addr = arr_src;
     end
   end
 
@@ -188,12 +200,14 @@ module dsl_ib_exe_fw (
       sweep_active_q <= 1'b1;
       sweep_row_q    <= 10'd0;
       sw_done_q      <= 1'b0;
+      sw_gap_q       <= 1'b0;
     end else begin
       if (sweep_active_q) begin
         sweep_row_q    <= sweep_row_q + 10'd1;
         sweep_active_q <= (sweep_row_q != LAST_ROW);
       end
       sw_done_q <= sw_grant;
+      sw_gap_q  <= sw_done_q;
     end
   end
 
@@ -232,13 +246,15 @@ module dsl_ib_exe_fw (
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= lk_pop;
+      s1_valid_q <= lk_pop | arr_direct;
     end
   end
 
   always @(posedge clk) begin
     if (lk_pop) begin
       s1_q <= lk_head;
+    end else if (arr_direct) begin
+      s1_q <= lk_push_data;
     end
   end
 

@@ -22,10 +22,10 @@ module dsl_ib_exe_wr (
     input  wire [2303:0] data_rdata,
 
     // W channel
-    output reg  [1023:0] m_axi_wdata,
-    output reg  [ 127:0] m_axi_wstrb,
-    output reg           m_axi_wlast,
-    output reg           m_axi_wvalid,
+    output wire [1023:0] m_axi_wdata,
+    output wire [ 127:0] m_axi_wstrb,
+    output wire          m_axi_wlast,
+    output wire          m_axi_wvalid,
     input  wire          m_axi_wready,
 
     // Slot release
@@ -123,8 +123,10 @@ module dsl_ib_exe_wr (
   // --------------------------------------------------------------------------
   // Beat generation
   // --------------------------------------------------------------------------
-  wire                   emit_free = ~m_axi_wvalid | m_axi_wready;
-  wire                   emit_fire = line_valid_q[emit_ptr_q] & emit_free;
+  // W is driven from the staging line itself, so no third copy of the line is
+  // kept. The beat position and lane enables come from flops.
+  wire                   beat_valid = line_valid_q[emit_ptr_q];
+  wire                   emit_fire = beat_valid & m_axi_wready;
   wire [            7:0] beat_addr = line_addr_q[emit_ptr_q];
   wire [            2:0] beat_size = line_size_q[emit_ptr_q];
   wire [            7:0] beat_left = line_beats_q[emit_ptr_q];
@@ -149,18 +151,11 @@ module dsl_ib_exe_wr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_axi_wvalid  <= 1'b0;
       line_valid_q  <= 2'b00;
       line_atomic_q <= 2'b00;
       fill_ptr_q    <= 1'b0;
       emit_ptr_q    <= 1'b0;
     end else begin
-      if (emit_fire) begin
-        m_axi_wvalid <= 1'b1;
-      end else if (m_axi_wready) begin
-        m_axi_wvalid <= 1'b0;
-      end
-
       if (emit_fire && beat_left == 8'd0) begin
         line_valid_q[emit_ptr_q] <= 1'b0;
         emit_ptr_q               <= ~emit_ptr_q;
@@ -188,12 +183,9 @@ module dsl_ib_exe_wr (
   end
 
   // An atomic's strobes cover its whole container
-  always @(posedge clk) begin
-    if (emit_fire) begin
-      m_axi_wdata <= half_data;
-      m_axi_wstrb <= (line_atomic_q[emit_ptr_q] ? {HALF_BYTES{1'b1}} : half_mask) & lane_en;
-      m_axi_wlast <= (beat_left == 8'd0);
-    end
-  end
+  assign m_axi_wvalid = beat_valid;
+  assign m_axi_wdata  = half_data;
+  assign m_axi_wstrb  = (line_atomic_q[emit_ptr_q] ? {HALF_BYTES{1'b1}} : half_mask) & lane_en;
+  assign m_axi_wlast  = (beat_left == 8'd0);
 
 endmodule

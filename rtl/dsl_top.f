@@ -40,5 +40,8 @@ rtl/dsl_ib_exe.v
 rtl/dsl_ib_exe_fw.v
 rtl/dsl_ib_exe_ctx.v
 rtl/dsl_ib_exe_wr.v
+rtl/dsl_ib_exe_rfq.v
+rtl/dsl_ib_exe_free.v
+rtl/dsl_ib_exe_list.v
 rtl/dsl_mgt.v
 rtl/dsl_top.v

@@ -37,6 +37,10 @@ module dsl_ib_exe_chk (
     input logic       err_ready,
     input logic [6:0] aw_push_slot,
     input logic [1:0] line_alloc,
+    input logic       ar_head_wait,
+    input logic       aw_head_wait,
+    input logic       ar_append_start,
+    input logic       aw_append_start,
 
     // Slot memories and release
     input logic       hdr_en,
@@ -169,8 +173,15 @@ module dsl_ib_exe_chk (
                    !m_axi_rready && !r_in_burst_q |-> &line_alloc)
   else $error("ib_exe: RREADY low with a free staging line");
 
-  assert property (@(posedge clk) disable iff (!checking) m_axi_bready)
-  else $error("ib_exe: BREADY low");
+  // BREADY drops only in the cycle after an AW head write waits
+  assert property (@(posedge clk) disable iff (!checking) !m_axi_bready |-> $past(aw_head_wait))
+  else $error("ib_exe: BREADY low with no head write waiting");
+
+  // An append never starts while a head write of its list waits
+  assert property (@(posedge clk) disable iff (!checking) ar_append_start |-> !ar_head_wait)
+  else $error("ib_exe: read issued while an AR head write waits");
+  assert property (@(posedge clk) disable iff (!checking) aw_append_start |-> !aw_head_wait)
+  else $error("ib_exe: write issued while an AW head write waits");
 
   // ==========================================================================
   // Slots, credits and queues
@@ -200,19 +211,17 @@ module dsl_ib_exe_chk (
   assert property (@(posedge clk) disable iff (!checking) err_push |-> err_ready)
   else $error("ib_exe: error queue overflow");
 
-  // Software access answered within a bounded time after the sweep. It waits
-  // only while 14 lookups are queued, which an unbroken run of arrivals
-  // limited by the 128 REQ credits can cause.
+  // Software access answered within three cycles after the sweep. A request
+  // raised at once after the previous done waits two cycles for the gap.
   assert property (@(posedge clk) disable iff (!checking)
-                   csr_exe_fw_req && sweep_done && !exe_csr_fw_done |-> ##[1:160] exe_csr_fw_done)
-  else $error("ib_exe: software firewall access starved");
+                   csr_exe_fw_req && sweep_done && !exe_csr_fw_done |-> ##[1:3] exe_csr_fw_done)
+  else $error("ib_exe: software firewall access not served within its bound");
 
   // ==========================================================================
   // Slot memories read only after the arrival write
   // ==========================================================================
-  // The memories are written a cycle after arrival, so every read of a slot
-  // must still find the write of its current request. Data slot r*64+a is
-  // address a of row r.
+  // Every read of a slot must find the arrival write of its current request.
+  // Data slot r*64+a is address a of row r.
   logic [127:0] hdr_written_q;
   logic [127:0] data_written_q;
 
@@ -398,6 +407,10 @@ bind dsl_ib_exe dsl_ib_exe_chk u_dsl_ib_exe_chk (
     .err_ready         (u_ctx.err_ready),
     .aw_push_slot      (i1_slot_q),
     .line_alloc        (u_ctx.line_alloc_q),
+    .ar_head_wait      (ar_head_wait),
+    .aw_head_wait      (aw_head_wait),
+    .ar_append_start   (tail_rd_valid && !pick_write),
+    .aw_append_start   (tail_rd_valid && pick_write),
     .hdr_en            (u_hdr_ram.en),
     .hdr_we            (u_hdr_ram.we),
     .hdr_addr          (u_hdr_ram.addr),

@@ -404,9 +404,12 @@ async def firewall_under_reads(dut):
             _, waited = await bench.fw_access(row, False)
         waits.append(waited)
     dut._log.info("software access waits under reads: %s", waits)
-    assert max(waits) <= 160, f"software firewall access waited {max(waits)} cycles"
+    assert max(waits) <= 3, f"software firewall access waited {max(waits)} cycles"
 
-    # Revoke the reads mid-stream: later requests must be denied
+    # Revoke the reads mid-stream: later requests must be denied. The software
+    # accesses end before the first reads are answered, so wait for some.
+    while len(bench.response_cycles) < 32:
+        await FallingEdge(dut.clk)
     bench.begin_firewall_change(src)
     bench.model.grant(src, 1, False, False)
     await bench.fw_access(src, True, bench.model.firewall[src])
@@ -694,3 +697,4 @@ async def atomic_waits_for_b(dut):
     waits = [bench.response_cycles[req.key] - release for req in atomics]
     dut._log.info("responses %s cycles after B was released", waits)
     bench.finish()
+

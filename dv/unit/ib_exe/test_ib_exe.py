@@ -11,10 +11,12 @@ from sim import build_and_test
 HERE = Path(__file__).resolve().parent
 SOURCES = [
     "rtl/common/dsl_fifo.v",
-    "rtl/common/dsl_free_list.v",
+    "rtl/common/dsl_rf_1r1w.v",
     "rtl/common/dsl_rr_arb.v",
     "rtl/common/dsl_ram_1p.v",
-    "rtl/common/dsl_reg_slice.v",
+    "rtl/dsl_ib_exe_rfq.v",
+    "rtl/dsl_ib_exe_free.v",
+    "rtl/dsl_ib_exe_list.v",
     "rtl/dsl_ib_exe_fw.v",
     "rtl/dsl_ib_exe_wr.v",
     "rtl/dsl_ib_exe_ctx.v",
