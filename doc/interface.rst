@@ -1053,8 +1053,16 @@ Step   Check                                                                On f
 The 32 inbound windows use the enable, base and mask rule of section 5.1 without translation.
 The lowest-numbered hitting window is used. The firewall holds one 64-bit row per source node
 (1,024 rows). Bit 2w of row r allows reads by source r in inbound window w, and bit 2w + 1
-allows writes. Software reads and writes rows through the indirect firewall registers. A
-software access takes the firewall memory ahead of the next lookup and cannot be starved.
+allows writes. Software reads and writes rows through the indirect firewall registers.
+
+A software access (csr_exe_fw_req) takes the firewall memory ahead of every lookup in the first
+cycle in which it is seen, and exe_csr_fw_done is asserted in the next cycle. Two cycles must
+pass after exe_csr_fw_done before the next software access is granted, and none is granted
+during the clear sweep after reset. exe_csr_fw_done is therefore asserted no more than three
+cycles after csr_exe_fw_req rises outside the sweep, whatever the inbound traffic. A lookup that
+finds the memory taken waits in a lookup queue of 64 entries and is performed later in arrival
+order, so the receive path never stalls. The gap between software accesses, and the header
+memory cycle that every arrival and every issue needs, keep that queue below 45 entries.
 
 Every request whose header can be parsed is answered, except at a link loss (section 4.10). RD
 is answered by RD_RSP, WR, WRP, AtomicStore and an ATM whose atop[5:4] is 00 by WR_RSP, and the
@@ -1080,6 +1088,13 @@ holds the link in the middle of a message. RREADY is low only while both lines a
 Responses are sent in the order they become ready. Responses to requests that arrived in an
 earlier link session are dropped and counted, including a response that is ready to leave in the
 cycle of the loss.
+
+A B whose BID, or an R burst whose RID, has no outstanding transaction is accepted and dropped.
+exe_evt_stray is pulsed once for each such B and once for each such R burst, at its first beat.
+When a stray B and a stray R burst are found in the same cycle, the two pulses are sent in
+consecutive cycles. BREADY can be low for up to five consecutive cycles while a write's context
+waits to be entered at the head of its AWID list, and it is otherwise high. RREADY is low only
+while both line buffers are full.
 
 ===========================
 Ordering and races
@@ -1162,7 +1177,7 @@ Identifier change under traffic                An outbound piece uses the identi
                                                because the requester matches tag, gen and the
                                                responder, not dst_id.
 Software firewall access and inbound lookup    The software access is served first, and the
-in the same cycle                              lookup waits one cycle.
+in the same cycle                              lookup waits in the lookup queue.
 Response commit and timeout or abort of the    The response commits.
 same tag in the same cycle
 Requests and responses competing for the       Management first, then responses, then requests,

@@ -231,8 +231,8 @@ class Bench:
         self.responses = []
         self.errors = []
         self.credits_used = 0
-        self.events = {"denied": 0, "nowin": 0, "dstmis": 0, "stale": 0}
-        self.expected_events = {"denied": 0, "nowin": 0, "dstmis": 0}
+        self.events = {"denied": 0, "nowin": 0, "dstmis": 0, "stale": 0, "stray": 0}
+        self.expected_events = {"denied": 0, "nowin": 0, "dstmis": 0, "stray": 0}
         self.rsp_ready_p = 0.8
         self.send_p = 1.0
         self.pace = None
@@ -389,7 +389,7 @@ class Bench:
             # Credits returned
             if int(dut.exe_crd_free.value):
                 self.credits_used -= 1
-            for name in ("denied", "nowin", "dstmis", "stale"):
+            for name in ("denied", "nowin", "dstmis", "stale", "stray"):
                 if int(getattr(dut, f"exe_evt_{name}").value):
                     self.events[name] += 1
 

@@ -2,6 +2,7 @@
 # ib_exe_tests.py : cocotb tests of the inbound executor
 # ============================================================================
 
+import cocotb
 from cocotb.triggers import FallingEdge
 
 from ib_exe_bench import NODE_ID, SWEEP_CYCLES, Bench, watchdog
@@ -427,6 +428,58 @@ async def firewall_under_reads(dut):
     bench.finish(check_events=False)
 
 
+@watchdog(80000)
+async def firewall_bound_saturating(dut):
+    """Under a saturating stream of small reads from several sources, every
+    software access completes within three cycles of its request, reads
+    return the row last written, and every lookup still finds its own row."""
+    bench = Bench(dut, "fwbound")
+    configure(bench)
+    await bench.reset()
+    sources = [21, 22, 23, 24, 150]
+    await grant_all(bench, sources[:4])
+    rng = bench.rng
+    tags = Tags()
+    bench.mem.ar_ready_p = 1.0
+    bench.mem.r_valid_p = 1.0
+    bench.mem.latency = (1, 2)
+    bench.rsp_ready_p = 1.0
+    for i in range(1500):
+        src = rng.choice(sources)
+        bench.submit(read_req(tags, src, READ_BASE + rng.randrange(0, 0x1000, 8), 8, size=3))
+    for _ in range(30):
+        await FallingEdge(dut.clk)
+
+    # Rows of other sources get random contents and are read back, and the
+    # rows of the streaming sources are read as granted
+    written = {}
+    waits = []
+    lookups_waited = 0
+    for _ in range(120):
+        row = rng.choice([400, 401, 402, 403] + sources)
+        if row in (400, 401, 402, 403) and rng.random() < 0.5:
+            written[row] = rng.getrandbits(64)
+            _, waited = await bench.fw_access(row, True, written[row])
+        else:
+            data, waited = await bench.fw_access(row, False)
+            expected = written.get(row, bench.model.firewall.get(row, 0))
+            assert data == expected, f"row {row} read {data:#x}, expected {expected:#x}"
+        waits.append(waited)
+        if int(dut.u_fw.lk_count.value):
+            lookups_waited += 1
+        for _ in range(rng.randrange(0, 4)):
+            await FallingEdge(dut.clk)
+    dut._log.info(
+        "software waits %s, lookups queued behind %d accesses",
+        sorted(set(waits)),
+        lookups_waited,
+    )
+    assert max(waits) <= 3, f"software firewall access waited {max(waits)} cycles"
+    assert lookups_waited > 10, "the stream never made lookups wait behind software"
+    await bench.drain()
+    bench.finish()
+
+
 @watchdog(60000)
 async def link_loss(dut):
     """Responses of an earlier link session are dropped and counted, slots
@@ -591,6 +644,7 @@ async def orphan_responses(dut):
     beats = [(rng.getrandbits(1024), OKAY) for _ in range(3)]
     mem.pending_r.append([now, 0x44, beats, -3])
     mem.pending_r.append([now, 0x91, beats[:1], -4])
+    bench.expected_events["stray"] += 4
     for _ in range(60):
         await FallingEdge(dut.clk)
     assert not mem.pending_b and not mem.pending_r, "orphan responses were not taken"
@@ -599,6 +653,57 @@ async def orphan_responses(dut):
         bench.submit(read_req(tags, 60, READ_BASE + i * 128, 128))
         bench.submit(atomic_req(tags, rng, 60, WRITE_BASE + 0x7800 + i * 8, 3, ATOP_LOAD_ADD))
     await bench.drain()
+    bench.finish()
+
+
+@watchdog(80000)
+async def stray_responses(dut):
+    """Every B and every R burst with no outstanding transaction raises one
+    stray pulse, also when a stray B and a stray R burst meet in one cycle,
+    while the lists of the same source keep serving real traffic."""
+    bench = Bench(dut, "stray")
+    configure(bench)
+    await bench.reset()
+    src = 61
+    await grant_all(bench, [src])
+    rng = bench.rng
+    tags = Tags()
+    mem = bench.mem
+    ids = [0x12, 0x5A, 0x7F, 0x80 | 9, 0x80 | 100]
+    both = [0]
+
+    async def count_meetings():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.u_ctx.b1_stray.value) and int(dut.u_ctx.r1_stray.value):
+                both[0] += 1
+
+    cocotb.start_soon(count_meetings())
+    for round_no in range(6):
+        for i in range(24):
+            nbytes = rng.choice([8, 64, 256])
+            offset = rng.randrange(0, 256 - nbytes + 1, 8)
+            addr = READ_BASE + i * 256 + offset
+            bench.submit(read_req(tags, src, addr, nbytes, size=rng.choice([3, 7])))
+            bench.submit(write_req(tags, rng, src, WRITE_BASE + 0x6000 + i * 64, 64))
+        for _ in range(40):
+            await FallingEdge(dut.clk)
+        now = bench.cycle
+        strays = 0
+        for k in range(rng.randrange(2, 6)):
+            mem.pending_b.append([now + k, rng.choice(ids), rng.choice([OKAY, SLVERR]), -10 - k])
+            beats = [(rng.getrandbits(1024), OKAY) for _ in range(rng.randint(1, 3))]
+            mem.pending_r.append([now + k, rng.choice(ids), beats, -20 - k])
+            strays += 2
+        bench.expected_events["stray"] += strays
+        await bench.drain()
+        assert not mem.pending_b and not mem.pending_r, "stray responses were not taken"
+        assert bench.events["stray"] == bench.expected_events["stray"], (
+            f"round {round_no}: {bench.events['stray']} stray pulses, "
+            f"expected {bench.expected_events['stray']}"
+        )
+    dut._log.info("%d cycles with a stray B and a stray R burst together", both[0])
+    assert both[0] > 0, "no stray B met a stray R burst in one cycle"
     bench.finish()
 
 

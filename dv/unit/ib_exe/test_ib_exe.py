@@ -32,6 +32,7 @@ TESTS = [
     "same_source_write_order",
     "outstanding_128",
     "firewall_under_reads",
+    "firewall_bound_saturating",
     "link_loss",
     "staging_full",
     "reset_mid_traffic",
@@ -39,6 +40,7 @@ TESTS = [
     "write_stream_rate",
     "read_stream_rate",
     "atomic_waits_for_b",
+    "stray_responses",
 ]
 
 
