@@ -11,10 +11,12 @@ from sim import build_and_test
 HERE = Path(__file__).resolve().parent
 SOURCES = [
     "rtl/common/dsl_fifo.v",
-    "rtl/common/dsl_free_list.v",
+    "rtl/common/dsl_rf_1r1w.v",
     "rtl/common/dsl_rr_arb.v",
     "rtl/common/dsl_ram_1p.v",
-    "rtl/common/dsl_reg_slice.v",
+    "rtl/dsl_ib_exe_rfq.v",
+    "rtl/dsl_ib_exe_free.v",
+    "rtl/dsl_ib_exe_list.v",
     "rtl/dsl_ib_exe_fw.v",
     "rtl/dsl_ib_exe_wr.v",
     "rtl/dsl_ib_exe_ctx.v",
@@ -30,6 +32,7 @@ TESTS = [
     "same_source_write_order",
     "outstanding_128",
     "firewall_under_reads",
+    "firewall_bound_saturating",
     "link_loss",
     "staging_full",
     "reset_mid_traffic",
@@ -37,6 +40,7 @@ TESTS = [
     "write_stream_rate",
     "read_stream_rate",
     "atomic_waits_for_b",
+    "stray_responses",
 ]
 
 
