@@ -863,7 +863,14 @@ counted and can raise irq.
 A loss resets both directions to a message boundary. The transmitter drops any message whose
 start has been sent and every queued request, response and management message, each whole.
 Queued responses and management messages are flushed at once, and the tags of dropped requests
-complete with SLVERR, one per cycle (section 5.7). Replay contents are discarded. The receiver
+complete with SLVERR, one per cycle (section 5.7). A request message that was queued or
+partly sent at the loss is never sent after it, and its tag is reported for completion exactly
+once. A request whose last quantum was handed to the link layer before the loss is not dropped,
+and its tag completes by timeout or abort. Every response that the transmitter has taken from
+the inbound executor and not handed whole to the link layer is counted on CNT_EXE_STALE (at
+most four per loss, added within two cycles). The transmitter takes no response in the cycle of
+the loss, so a response offered then is dropped and counted by the inbound executor. Replay
+contents are discarded. The receiver
 discards the flits that arrived at pcs_rx in the cycle of the loss and in the two cycles before
 it, and drops any partly received message. Inbound requests whose message was incomplete free
 their slots, and responses to requests of an earlier session are dropped and counted, so a
@@ -1076,8 +1083,16 @@ Step   Check                                                                On f
 The 32 inbound windows use the enable, base and mask rule of section 5.1 without translation.
 The lowest-numbered hitting window is used. The firewall holds one 64-bit row per source node
 (1,024 rows). Bit 2w of row r allows reads by source r in inbound window w, and bit 2w + 1
-allows writes. Software reads and writes rows through the indirect firewall registers. A
-software access takes the firewall memory ahead of the next lookup and cannot be starved.
+allows writes. Software reads and writes rows through the indirect firewall registers.
+
+A software access (csr_exe_fw_req) takes the firewall memory ahead of every lookup in the first
+cycle in which it is seen, and exe_csr_fw_done is asserted in the next cycle. Two cycles must
+pass after exe_csr_fw_done before the next software access is granted, and none is granted
+during the clear sweep after reset. exe_csr_fw_done is therefore asserted no more than three
+cycles after csr_exe_fw_req rises outside the sweep, whatever the inbound traffic. A lookup that
+finds the memory taken waits in a lookup queue of 64 entries and is performed later in arrival
+order, so the receive path never stalls. The gap between software accesses, and the header
+memory cycle that every arrival and every issue needs, keep that queue below 45 entries.
 
 Every request whose header can be parsed is answered, except at a link loss (section 4.10). RD
 is answered by RD_RSP, WR, WRP, AtomicStore and an ATM whose atop[5:4] is 00 by WR_RSP, and the
@@ -1103,6 +1118,13 @@ holds the link in the middle of a message. RREADY is low only while both lines a
 Responses are sent in the order they become ready. Responses to requests that arrived in an
 earlier link session are dropped and counted, including a response that is ready to leave in the
 cycle of the loss.
+
+A B whose BID, or an R burst whose RID, has no outstanding transaction is accepted and dropped.
+exe_evt_stray is pulsed once for each such B and once for each such R burst, at its first beat.
+When a stray B and a stray R burst are found in the same cycle, the two pulses are sent in
+consecutive cycles. BREADY can be low for up to five consecutive cycles while a write's context
+waits to be entered at the head of its AWID list, and it is otherwise high. RREADY is low only
+while both line buffers are full.
 
 ===========================
 Ordering and races
@@ -1167,9 +1189,11 @@ Window reprogramming under traffic             A burst keeps the hit decided at 
                                                a window only while no burst that hits it is
                                                being split, and a window with several changed
                                                registers is changed by disabling it first.
-Reads and writes waiting together at the        Accepted in alternation. Order holds within
-subordinate port                               each direction, and between a read and a write
-                                               it is free.
+Reads and writes waiting together at the        Independent. A read waiting for a read tag
+subordinate port                               or RREADY never holds a write, and a write
+                                               waiting for W data or a write tag never holds
+                                               a read. Order holds within each direction, and
+                                               between a read and a write it is free.
 Firewall or inbound window reprogramming       A request uses the state at its inbound lookup.
 under traffic                                  A change applies to every request whose last
                                                flit arrives 16 or more cycles after the change
@@ -1185,7 +1209,7 @@ Identifier change under traffic                An outbound piece uses the identi
                                                because the requester matches tag, gen and the
                                                responder, not dst_id.
 Software firewall access and inbound lookup    The software access is served first, and the
-in the same cycle                              lookup waits one cycle.
+in the same cycle                              lookup waits in the lookup queue.
 Response commit and timeout or abort of the    The response commits.
 same tag in the same cycle
 Requests and responses competing for the       Management first, then responses, then requests,
@@ -1341,8 +1365,8 @@ Interrupt           irq low
 No port accepts a transfer while the logic behind it is in reset. AXI requires both sides of an
 interface to leave reset together. The integration therefore resets the network-on-chip interfaces
 of both AXI ports with the controller, or keeps them idle across its reset. After reset the
-manager port holds bready and rready high while it has nothing outstanding, and drops and counts a
-B or R whose ID has no outstanding transaction.
+manager port holds bready and rready high while it has nothing outstanding, and drops a B or R
+whose ID has no outstanding transaction and counts it on CNT_STRAY.
 
 Effect on the peer
 ==================
@@ -1399,9 +1423,9 @@ The management agent executes one register operation at a time, in arrival order
 every MGT_REQ with exactly one MGT_RSP. The exception is a link loss, at which the requests the
 agent holds are dropped without a response (section 4.10), and the manager retries them. The
 response's value is the register value held after the operation. An MGT_RSP or MGT_NTF received
-by the controller is dropped and counted on CNT_MGT_BAD. An MGT_NTF_ACK is accepted without
-effect (section 10.5). The operations are listed in
-the following table.
+by the controller is dropped and counted on CNT_MGT_BAD. An MGT_NTF_ACK gets no response and
+acts only on the notifications (section 10.5). The operations are listed in the following
+table.
 
 =======  ==================================================================================
 Op       Effect
@@ -1465,15 +1489,103 @@ conditional writes back to back and an APB write racing them are ordered as in s
 Notifications
 =============
 
-Notifications are not in this release, so no MGT_NTF is sent and a received MGT_NTF_ACK has no
-effect.
+The agent reports every attach and detach event to each registered entry of the notification
+table in an MGT_NTF. An entry is registered while its NTF_REG holds a nonzero manager ID.
+Notifications leave through the same output register towards tx_pack as responses, on the MGT
+VC.
 
-Every attach and detach event is reported to each registered manager in an MGT_NTF, routed by the
-entry's route (path or node ID). The notification carries the entry's registrant as manager, a
-tid that is new for every event, and the link event status as value. It is resent every resend
-interval until an MGT_NTF_ACK with the same tid and manager arrives, or until the entry's ack
-timeout expires. A detach can be reported only once the link is back, so detach events are held
-and sent after the next attach, and the event counts in every notification show what was missed.
+An attach starts a round. Let t_a be the cycle in which lnk_attach is high, which is the first
+cycle of UP after PARAM. At the end of t_a every entry registered in t_a is given an attach
+notification and, if a detach has occurred since the previous attach, a detach notification
+ahead of it. An entry registered later in the round waits for the next attach. A notification
+is resent until an MGT_NTF_ACK with its tid and manager arrives, until the entry's ack timeout
+expires, or until the round ends.
+
+The fields of an MGT_NTF are given in the following table. Fields not listed are zero.
+
+===================  ========================================================================
+Field                Value
+===================  ========================================================================
+opcode, len          MGT_NTF (0x32), 5
+path                 1 when NTF_ROUTE0.LEN is nonzero, otherwise 0
+dst_id               NTF_ROUTE0.NODE when path is 0, otherwise zero
+src_id               The node ID (DEV_ID[9:0]) when the notification is loaded
+tid                  Value bits [15:0]
+manager              The entry's NTF_REG when the notification is loaded
+paddr                0x0010, the address of EVT_STATUS
+route length, route  NTF_ROUTE0 to NTF_ROUTE3 as stored when path is 1, otherwise zero
+value                Bits [7:0] and [15:8] are the attach and detach counts of EVT_STATUS just
+                     after the reported event. Bit 16 is 1 for an attach and 0 for a detach.
+===================  ========================================================================
+
+In round A (the A-th attach since reset) after D detaches, the detach notification therefore
+carries the counts A - 1 and D, and the attach notification A and D, both modulo 256. The tid
+changes with every event and repeats only after 256 attaches and 256 detaches. Several
+detaches before one attach are reported by one detach notification, whose detach count shows
+how many occurred, so a manager sees from the counts which events it missed.
+
+Order and timing
+----------------
+
+An entry has at most two notifications in a round, detach and attach. Due notifications are
+loaded into the output register in entry order, entry 0 first, and within an entry the detach
+notification ahead of the attach notification. The first notification of a round is loaded in
+cycle t_a + 1 at the earliest and offered to tx_pack from cycle t_a + 2. tx_pack takes it once
+DATA flits are allowed.
+
+Time in a round is counted in units of 1,024 cycles from the attach, and the INTERVAL and
+TIMEOUT fields of NTF_TIMING are in these units. Entry n is examined in cycle
+t_a + 1 + 1024 x u + n for u = 1, 2 and so on, and in that cycle the following applies.
+
+* If u >= max(TIMEOUT, 1) and a notification of the entry is not yet acknowledged, the entry
+  times out. Its notifications stop, and mgt_evt_ntf_tmo is high in cycle
+  t_a + 2 + 1024 x max(TIMEOUT, 1) + n, once per entry and round. This counts CNT_NTF_TMO and
+  sets IRQ_STATUS.NTF_TMO. An entry whose notifications were all acknowledged does not time
+  out.
+* Otherwise, if INTERVAL is nonzero and u is the entry's next resend unit, each notification of
+  the entry that is not acknowledged becomes due again. The first resend unit is INTERVAL and
+  each later one is INTERVAL units after the previous one. A due notification is loaded no
+  earlier than the following cycle.
+
+The timeout cycle is exact. A resend is offered to tx_pack no earlier than two cycles after its
+examination cycle, and later only by the notifications ahead of it in entry order, the
+responses it alternates with, and tx_pack backpressure. INTERVAL = 0 disables resends, and
+TIMEOUT = 0 acts as 1. The registers are read when used, so a change during a round applies
+from the next examination. Each notification taken by tx_pack counts once, on CNT_NTF_SENT for
+its first send and on CNT_NTF_RESENT for each resend.
+
+Acknowledgement and deregistration
+----------------------------------
+
+An MGT_NTF_ACK stops every notification in progress whose tid equals the ack's tid and whose
+entry's NTF_REG equals the ack's manager, from the cycle after the ack reaches the agent. A
+resend already in the output register at that time is still sent. An ack that matches nothing
+has no effect and is not counted. An ack frees its receive slot like any packet that gets no
+response.
+
+An entry whose NTF_REG reads zero, after a RESET by its registrant or an APB write, stops its
+notifications from the next cycle without a timeout. A manager that registers in the same
+round gets no notification before the next attach. A change of NTF_REG to another nonzero
+manager during a round carries on with the new manager in later resends.
+
+Link loss
+---------
+
+A detach ends the round. Notifications that are not acknowledged are abandoned without a
+timeout, nothing is sent while the link is down, and the detach is held for the next round. A
+notification in the output register at the loss is dropped, and notifications taken by tx_pack
+but not yet sent are flushed with the other queued messages (section 4.10). A RETRAIN that
+resumes UP is not an event and does not disturb a round.
+
+Sharing the MGT VC
+------------------
+
+Responses and notifications share the output register and the peer's four MGT credits. When a
+response and a notification are both ready to be loaded, they take turns, so neither waits
+behind more than one message of the other kind. At most eight notifications are due at a time,
+and each is loaded at most once per unit of 1,024 cycles, so notifications never hold the VC
+for long. Notifications use no receive credit, and the agent still sends exactly one response
+per request.
 
 Manager obligations
 ===================

@@ -337,9 +337,9 @@ interrupts                Every interrupt class of the register map: irq stays l
                           when it is enabled, rises for an enabled event and falls within two
                           cycles of the write-one-to-clear
 firewall_under_reads      Indirect firewall reads and writes while peers stream 256-byte and
-                          8-byte reads into one node, each access no slower than an idle
-                          access plus one lookup, one peer's row toggled and every response
-                          checked against the rows in force at its lookup
+                          8-byte reads into one node, each access within three cycles of its
+                          command (seen through irq), one peer's row toggled and every
+                          response checked against the rows in force at its lookup
 resume_missed_echo        Direct mode. One side goes UP from RETRAIN while the other loses
                           every RESUME that would complete its handshake, then the lock drops
                           again. Both must resume with no detach and the writes in flight OKAY
@@ -470,8 +470,8 @@ each run by pytest through make test.
 =====================  ========================================================================
 Folder                 Units
 =====================  ========================================================================
-dv/unit/common         FIFO, register slice, single-port RAM, CRC-32, arbiter, free list, reset
-                       synchronizer, checker self-test
+dv/unit/common         FIFO, register slice, single-port RAM, register file, CRC-32, arbiter,
+                       free list, reset synchronizer, checker self-test
 dv/unit/ob_axi         dsl_ob_axi
 dv/unit/ob_trk         dsl_ob_trk
 dv/unit/tx_pack        dsl_tx_pack
@@ -500,8 +500,6 @@ run.
 
 The following are not yet tested at the top level:
 
-* notifications against the RTL, because the notification sender is not on main yet (the test
-  is an expected failure),
 * the growth term of the abort completion bound for pieces waiting for tags,
 * window and identifier reprogramming under traffic at the stated cycle distances (the
   firewall case is covered by firewall_under_reads),
@@ -568,7 +566,4 @@ Timeout at the port                             The SLVERR of a timed-out tag ap
 First cycle after reset                         The edge that samples rst_n high counts as the
                                                 first, so the first cycle after reset begins
                                                 at the next edge
-Duration of a firewall software access under    At most one cycle more than the same access on
-a read stream                                   an idle node, because the access goes ahead of
-                                                the next lookup, which can hold it one cycle
 ==============================================  ===============================================

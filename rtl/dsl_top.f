@@ -26,6 +26,7 @@ rtl/dsl_ob_trk_rgen.v
 rtl/dsl_ob_trk_bgen.v
 rtl/dsl_tx_pack.v
 rtl/dsl_tx_pack_req.v
+rtl/dsl_tx_pack_queue.v
 rtl/dsl_tx_pack_rsp.v
 rtl/dsl_tx_pack_mgt.v
 rtl/dsl_tx_pack_fill.v
@@ -40,5 +41,9 @@ rtl/dsl_ib_exe.v
 rtl/dsl_ib_exe_fw.v
 rtl/dsl_ib_exe_ctx.v
 rtl/dsl_ib_exe_wr.v
+rtl/dsl_ib_exe_rfq.v
+rtl/dsl_ib_exe_free.v
+rtl/dsl_ib_exe_list.v
 rtl/dsl_mgt.v
+rtl/dsl_mgt_ntf.v
 rtl/dsl_top.v

@@ -55,6 +55,10 @@ IRQ_NAMES = {
 IRQ_RISE_LIMIT = 6
 SETTLE = 24
 
+# exe_csr_fw_done follows csr_exe_fw_req by at most three cycles, under any
+# inbound traffic
+FW_ACCESS_LIMIT = 3
+
 
 def top_test(**kwargs):
     return cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us", **kwargs)
@@ -375,8 +379,8 @@ async def timed_firewall(env, probe, row, bits=None):
 async def firewall_under_reads(dut):
     """Software reads and writes firewall rows while two peers stream reads
     into node a, one of 256 bytes that saturates the response path and one of
-    8 bytes. Each access is timed against an idle access, and the row of the
-    second peer is toggled to check which lookups see it."""
+    8 bytes. Each access is timed against the specification's limit, and the
+    row of the second peer is toggled to check which lookups see it."""
     env = Env(dut, peer_latency=20)
     probe = IrqProbe(env)
     await env.start()
@@ -421,9 +425,9 @@ async def firewall_under_reads(dut):
 
     report(dut, f"firewall access: idle {min(idle)} to {idle_worst} cycles, under the read stream "
                 f"{min(loaded)} to {max(loaded)} cycles over {len(loaded)} accesses")
-    if max(loaded) > idle_worst + 1:
-        env.errors.append(f"a firewall access took {max(loaded)} cycles under the read stream, "
-                          f"at most {idle_worst + 1} allowed (idle {idle_worst} and one lookup)")
+    if max(idle + loaded) > FW_ACCESS_LIMIT:
+        env.errors.append(f"a firewall access took {max(idle + loaded)} cycles from its command, "
+                          f"the specification's limit is {FW_ACCESS_LIMIT}")
     received = [len(s.results) for s in streams]
     report(dut, f"reads completed during the accesses: {received[0]} of 256 bytes, {received[1]} of 8 bytes")
     if min(received) < 300:

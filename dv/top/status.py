@@ -5,7 +5,6 @@
 # passes is reported as XPASS and fails the run, so the list stays current.
 
 EXPECTED_FAIL = {
-    "notifications": "The notification sender is not built, so no MGT_NTF is sent",
     "resume_missed_echo": "Resume can end in a loss: the sides retrain in different rounds until RETRAIN_TMO",
     "abort_same_id_peers": "Abort deadlines not built: tags outstanding at a loss wait for their timeout",
     "abort_random_reattach": "Abort deadlines not built: responses after the deadline still complete OKAY",
