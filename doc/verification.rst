@@ -490,9 +490,9 @@ Target                                             Measured    Limit     Result
 =================================================  ==========  ========  =====================
 Idle latency, AR to the first flit on pcs_tx       12 cycles   14        Met
 Idle latency, last inbound flit to local AR        13 cycles   14        Met
-256-byte reads at a 1.2 us peer round trip, share  85.9%       80%       Met
+256-byte reads at a 1.2 us peer round trip, share  85.8%       80%       Met
 of the 120-byte body bandwidth
-256-byte write stream, payload share               85.7%       85%       Met
+256-byte write stream, payload share               88.0%       85%       Met
 =================================================  ==========  ========  =====================
 
 Coverage (make coverage), formal proofs (make formal) and place and route (make pnr) were not

@@ -306,6 +306,10 @@ class Env:
                      reset_active_level=False, size=2**D.ADDR_W)
         for agent in (master.write_if, master.read_if, ram.write_if, ram.read_if):
             agent.log.setLevel(logging.WARNING)
+        # The default depth of two bursts on AW and two beats on W leaves
+        # gaps in a stream of two-beat writes
+        for queue in (master.write_if.write_command_queue, master.write_if.aw_channel, master.write_if.w_channel):
+            queue.queue_occupancy_limit = 16
         side.axi.attach_master(master)
         side.mem.attach_ram(ram)
 

@@ -95,8 +95,8 @@ The figures below were measured in simulation by the targets named. Cycle counts
 |---|---|---|---|
 | Idle latency, AXI AR to first flit at the PCS | at most 14 cycles | 12 cycles | `make test` (`target_idle_latency`) |
 | Idle latency, inbound flit to local AR | at most 14 cycles | 13 cycles | `make test` (`target_idle_latency`) |
-| Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 85.7% | `make test` (`target_write_stream`) |
-| 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 85.9% | `make test` (`target_read_stream`) |
+| Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make test` (`target_write_stream`) |
+| 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 85.8% | `make test` (`target_read_stream`) |
 | Protocol models (replay, handshake, tx_rply pipeline, ownership) | no error, no deadlock | pass, 3 min 47 s | `make model` |
 | Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 2 waived | `make mutants` |
 
