@@ -2,8 +2,9 @@
 # ============================================================================
 # flop_count.py : flip-flops outside macros in a synthesis report
 # ============================================================================
-"""Count ASAP7 flip-flops in the flat Yosys `stat` report that the OpenROAD
-flow writes (synth_stat.txt), and fail above the limit. Latches fail too."""
+"""Count ASAP7 flip-flops in the Yosys `stat` report that the OpenROAD flow
+writes (synth_stat.txt), flat or hierarchical, and fail above the limit.
+Latches fail too."""
 
 import argparse
 import re
@@ -29,27 +30,31 @@ def main():
     if not args.report.is_file():
         sys.exit(f"flop count: report {args.report} is missing")
 
-    modules = []
+    lines = [line.strip() for line in args.report.read_text().splitlines()]
+    modules = [m.group(1) for m in map(MODULE_LINE.match, lines) if m]
+
+    # A hierarchical run ends with a design hierarchy section whose last block
+    # totals the whole design, so only that block is read. A flat run has one
+    # module and its own block.
+    if "=== design hierarchy ===" in lines:
+        start = lines.index("=== design hierarchy ===")
+    elif len(modules) == 1:
+        start = 0
+    else:
+        sys.exit(f"flop count: no flat module and no design hierarchy in {args.report}: {modules}")
+
     cell_total = None
     counts = {}
-    for line in args.report.read_text().splitlines():
-        stripped = line.strip()
-        match = MODULE_LINE.match(stripped)
-        if match:
-            modules.append(match.group(1))
-            continue
-        if not modules:
-            continue
+    for stripped in lines[start:]:
         match = CELLS_LINE.match(stripped)
         if match:
             cell_total = int(match.group(1))
+            counts = {}
             continue
         match = CELL_LINE.match(stripped)
-        if match and cell_total is not None:
+        if match and cell_total is not None and match.group(3) != "submodules":
             counts[match.group(3)] = counts.get(match.group(3), 0) + int(match.group(1))
 
-    if len(modules) != 1:
-        sys.exit(f"flop count: expected one flat module in {args.report}, found {modules}")
     if cell_total is None or sum(counts.values()) != cell_total:
         sys.exit(
             f"flop count: cell lines of {args.report} add up to {sum(counts.values())}, "
@@ -60,7 +65,7 @@ def main():
     latches = sum(n for cell, n in counts.items() if LATCH_CELL.match(cell))
     macros = {cell: n for cell, n in counts.items() if MACRO_CELL.match(cell)}
 
-    print(f"flop count: {modules[0]} has {flops} flip-flops outside macros (limit {args.limit})")
+    print(f"flop count: the design has {flops} flip-flops outside macros (limit {args.limit})")
     for cell, n in sorted(macros.items()):
         print(f"flop count: {n} x {cell}")
     failed = False
