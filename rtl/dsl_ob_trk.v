@@ -366,14 +366,24 @@ module dsl_ob_trk (
   wire                 r_alloc_fire = s2_fire & s2_needs_r_q;
   wire                 w_alloc_fire = s2_fire & s2_needs_w_q;
 
+  wire                 rlook_valid;
   wire [    TAG_W-1:0] rlook_tag;
   wire                 rlook_outstanding;
   wire [    GEN_W-1:0] rlook_gen;
   wire [   NODE_W-1:0] rlook_src;
+  wire                 rlook_atomic;
+  wire [    TAG_W-1:0] rlook_pair;
+  wire                 wlook_valid;
   wire [    TAG_W-1:0] wlook_tag;
   wire                 wlook_outstanding;
   wire [    GEN_W-1:0] wlook_gen;
   wire [   NODE_W-1:0] wlook_src;
+  // The write class keeps no pairing
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          8:0] wlook_extra;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 pre_valid = s1_valid & s1_ready;
+  wire [AXI_SID_W-1:0] pre_id = s1[PC_ID_LSB+:AXI_SID_W];
   wire                 rcmp_valid;
   wire [    TAG_W-1:0] rcmp_tag;
   wire                 wcmp_valid;
@@ -421,10 +431,15 @@ module dsl_ob_trk (
       .alloc_fire      (r_alloc_fire),
       .alloc_id        (s2_id_q),
       .alloc_src       (s2_dst_q),
+      .alloc_extra     ({s2_needs_w_q, w_alloc_tag}),
+      .pre_valid       (pre_valid),
+      .pre_id          (pre_id),
+      .look_valid      (rlook_valid),
       .look_tag        (rlook_tag),
       .look_outstanding(rlook_outstanding),
       .look_gen        (rlook_gen),
       .look_src        (rlook_src),
+      .look_extra      ({rlook_atomic, rlook_pair}),
       .cmp_valid       (rcmp_valid),
       .cmp_tag         (rcmp_tag),
       .cmp_status      (cmp_status),
@@ -456,10 +471,15 @@ module dsl_ob_trk (
       .alloc_fire      (w_alloc_fire),
       .alloc_id        (s2_id_q),
       .alloc_src       (s2_dst_q),
+      .alloc_extra     (9'd0),
+      .pre_valid       (pre_valid),
+      .pre_id          (pre_id),
+      .look_valid      (wlook_valid),
       .look_tag        (wlook_tag),
       .look_outstanding(wlook_outstanding),
       .look_gen        (wlook_gen),
       .look_src        (wlook_src),
+      .look_extra      (wlook_extra),
       .cmp_valid       (wcmp_valid),
       .cmp_tag         (wcmp_tag),
       .cmp_status      (cmp_status),
@@ -488,10 +508,6 @@ module dsl_ob_trk (
   dsl_ob_trk_cmp u_cmp (
       .clk              (clk),
       .rst_n            (rst_n),
-      .pair_wr_valid    (r_alloc_fire),
-      .pair_wr_rtag     (r_alloc_tag),
-      .pair_wr_atomic   (s2_needs_w_q),
-      .pair_wr_wtag     (w_alloc_tag),
       .rsp_valid        (unpk_trk_valid),
       .rsp_hdr          (unpk_trk_hdr),
       .drop_valid       (pack_trk_drop),
@@ -510,10 +526,14 @@ module dsl_ob_trk (
       .wtmo_valid       (wtmo_valid),
       .wtmo_tag         (wtmo_tag),
       .wtmo_grant       (wtmo_grant),
+      .rlook_valid      (rlook_valid),
       .rlook_tag        (rlook_tag),
       .rlook_outstanding(rlook_outstanding),
       .rlook_gen        (rlook_gen),
       .rlook_src        (rlook_src),
+      .rlook_atomic     (rlook_atomic),
+      .rlook_pair       (rlook_pair),
+      .wlook_valid      (wlook_valid),
       .wlook_tag        (wlook_tag),
       .wlook_outstanding(wlook_outstanding),
       .wlook_gen        (wlook_gen),
@@ -532,17 +552,6 @@ module dsl_ob_trk (
   );
 
   // --------------------------------------------------------------------------
-  // Response line staging
-  // --------------------------------------------------------------------------
-  // The reorder line is written one cycle after the response, in the second
-  // match stage, so the line is held in one register without an enable.
-  reg [LINE_W-1:0] rsp_line_q;
-
-  always @(posedge clk) begin
-    rsp_line_q <= unpk_trk_data;
-  end
-
-  // --------------------------------------------------------------------------
   // R and B generators
   // --------------------------------------------------------------------------
   dsl_ob_trk_rgen u_rgen (
@@ -559,7 +568,7 @@ module dsl_ob_trk (
       .info_wr_ready    (r_info_ready),
       .line_wr_valid    (line_wr_valid),
       .line_wr_tag      (line_wr_tag),
-      .line_wr_data     (rsp_line_q),
+      .line_wr_data     (unpk_trk_data),
       .line_wr_hold     (line_wr_hold),
       .dlv_valid        (rdlv_valid),
       .dlv_tag          (rdlv_tag),

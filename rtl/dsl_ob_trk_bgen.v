@@ -41,54 +41,79 @@ module dsl_ob_trk_bgen (
   localparam integer NUM_TAGS = NUM_WTAGS;
   localparam integer NUM_IDS = 1 << AXI_SID_W;
 
+  localparam integer INFO_W = AXI_SID_W + 1;
+
   // --------------------------------------------------------------------------
   // Tag information and per-ID status
   // --------------------------------------------------------------------------
-  reg     [AXI_SID_W-1:0] id_q         [0:NUM_TAGS-1];
-  reg     [ NUM_TAGS-1:0] last_q;
-  reg     [          1:0] worst_q      [ 0:NUM_IDS-1];
+  reg     [          1:0] worst_q        [0:NUM_IDS-1];
 
   reg                     w1_valid_q;
   reg     [    TAG_W-1:0] w1_tag_q;
+  reg                     w1_land_q;
+  reg     [   INFO_W-1:0] w1_info_hold_q;
   reg                     b_valid_q;
   reg     [AXI_SID_W-1:0] b_id_q;
   reg     [          1:0] b_resp_q;
 
+  wire    [   INFO_W-1:0] info_rdata;
+  wire    [   INFO_W-1:0] w1_info;
   wire    [AXI_SID_W-1:0] w1_id;
   wire                    w1_last;
   wire    [          1:0] w1_worst_old;
   wire    [          1:0] w1_worst;
   wire                    w1_fire;
+  wire                    dlv_fire;
 
   integer                 i;
 
+  // Read when the tag is taken for delivery, held while B stalls
+  dsl_rf_1r1w #(
+      .WIDTH(INFO_W),
+      .DEPTH(NUM_TAGS),
+      .MACRO("fakeregfile_128x64")
+  ) u_info_file (
+      .clk  (clk),
+      .we   (info_wr_valid),
+      .waddr(info_wr_tag),
+      .wmask({INFO_W{1'b1}}),
+      .wdata({info_wr_last, info_wr_id}),
+      .re   (dlv_fire),
+      .raddr(dlv_tag),
+      .rdata(info_rdata)
+  );
+
+  assign w1_info = w1_land_q ? info_rdata : w1_info_hold_q;
+
   always @(posedge clk) begin
-    if (info_wr_valid) begin
-      id_q[info_wr_tag]   <= info_wr_id;
-      last_q[info_wr_tag] <= info_wr_last;
-    end
+    w1_info_hold_q <= w1_info;
   end
 
   // --------------------------------------------------------------------------
   // Piece stage
   // --------------------------------------------------------------------------
   // Response codes order by severity as numbers (DECERR 3 > SLVERR 2 > OKAY 0)
-  assign w1_id        = id_q[w1_tag_q];
-  assign w1_last      = last_q[w1_tag_q];
+  assign w1_id        = w1_info[AXI_SID_W-1:0];
+  assign w1_last      = w1_info[AXI_SID_W];
   assign w1_worst_old = worst_q[w1_id];
   assign w1_worst     = (stat_status > w1_worst_old) ? stat_status : w1_worst_old;
   assign stat_tag     = w1_tag_q;
 
   assign w1_fire      = w1_valid_q & (~w1_last | ~b_valid_q | b_ready);
   assign dlv_ready    = ~w1_valid_q | w1_fire;
+  assign dlv_fire     = dlv_valid & dlv_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w1_valid_q <= 1'b0;
       w1_tag_q   <= {TAG_W{1'b0}};
-    end else if (dlv_ready) begin
-      w1_valid_q <= dlv_valid;
-      w1_tag_q   <= dlv_tag;
+      w1_land_q  <= 1'b0;
+    end else begin
+      w1_land_q <= dlv_fire;
+      if (dlv_ready) begin
+        w1_valid_q <= dlv_valid;
+        w1_tag_q   <= dlv_tag;
+      end
     end
   end
 

@@ -6,12 +6,6 @@ module dsl_ob_trk_cmp (
     input wire clk,
     input wire rst_n,
 
-    // Atomic pairing, written at read tag allocation
-    input wire       pair_wr_valid,
-    input wire [7:0] pair_wr_rtag,
-    input wire       pair_wr_atomic,
-    input wire [7:0] pair_wr_wtag,
-
     // Responses. Length, destination and offset were used by rx_unpk.
     input wire        rsp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -40,11 +34,16 @@ module dsl_ob_trk_cmp (
     input  wire [7:0] wtmo_tag,
     output wire       wtmo_grant,
 
-    // Tag lookups
+    // Tag lookups. Source and pairing come from the record files one cycle
+    // after the tag.
+    output wire       rlook_valid,
     output wire [7:0] rlook_tag,
     input  wire       rlook_outstanding,
     input  wire [3:0] rlook_gen,
     input  wire [9:0] rlook_src,
+    input  wire       rlook_atomic,
+    input  wire [7:0] rlook_pair,
+    output wire       wlook_valid,
     output wire [7:0] wlook_tag,
     input  wire       wlook_outstanding,
     input  wire [3:0] wlook_gen,
@@ -57,7 +56,7 @@ module dsl_ob_trk_cmp (
     output wire [7:0] wcmp_tag,
     output wire [1:0] cmp_status,
 
-    // Reorder line write
+    // Reorder line write, in the cycle of the response
     output wire       line_wr_valid,
     output wire [7:0] line_wr_tag,
     output wire       line_wr_hold,
@@ -73,31 +72,10 @@ module dsl_ob_trk_cmp (
   `include "dsl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NUM_TAGS = NUM_RTAGS;
   localparam integer DROP_W = 1 + TAG_W;
   localparam integer DROP_DEPTH = 16;
   localparam integer LOCAL_W = 2 * (1 + TAG_W) + 2;
   localparam integer LOCAL_DEPTH = 2;
-
-  // --------------------------------------------------------------------------
-  // Atomic pairing per read tag
-  // --------------------------------------------------------------------------
-  reg [NUM_TAGS-1:0] atomic_q;
-  reg [   TAG_W-1:0] pair_q   [0:NUM_TAGS-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      atomic_q <= {NUM_TAGS{1'b0}};
-    end else if (pair_wr_valid) begin
-      atomic_q[pair_wr_rtag] <= pair_wr_atomic;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pair_wr_valid) begin
-      pair_q[pair_wr_rtag] <= pair_wr_wtag;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Drop and local queues
@@ -178,20 +156,19 @@ module dsl_ob_trk_cmp (
   wire [MQ_OPC_W-1:0] rsp_opc = rsp_hdr[MQ_OPC_LSB+:MQ_OPC_W];
   wire [   TAG_W-1:0] rsp_tag = rsp_hdr[RS_TAG_LSB+:TAG_W];
 
-  assign rlook_tag = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : rtmo_tag);
-  assign wlook_tag = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : wtmo_tag);
-
-  wire look_atomic = atomic_q[rlook_tag];
-  wire [TAG_W-1:0] look_pair = pair_q[rlook_tag];
+  assign rlook_tag   = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : rtmo_tag);
+  assign wlook_tag   = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : wtmo_tag);
+  assign rlook_valid = sel_rsp | sel_drop | sel_rtmo;
+  assign wlook_valid = sel_rsp;
 
   // Completion tags. Where the write tag's own state matters (write response,
-  // write drop, write timeout) the write tag is the looked-up one.
+  // write drop, write timeout) the write tag is the looked-up one, otherwise
+  // it is the pair of the read tag, known in stage 2.
   wire look_rsp_atm = (rsp_opc == OPC_ATM_RSP);
   wire [TAG_W-1:0] rtag_s1 = sel_local ? lh_rtag : rlook_tag;
-  wire [TAG_W-1:0] wtag_s1 = sel_rsp ? (look_rsp_atm ? look_pair : rsp_tag) :
-      sel_drop  ? (drop_head_write ? drop_head_tag : look_pair) :
-      sel_local ? lh_wtag :
-      sel_rtmo  ? look_pair : wtmo_tag;
+  wire [TAG_W-1:0] wtag_s1 = sel_rsp ? rsp_tag : sel_drop ? drop_head_tag :
+      sel_local ? lh_wtag : wtmo_tag;
+  wire wpair_s1 = (sel_rsp & look_rsp_atm) | (sel_drop & ~drop_head_write) | sel_rtmo;
 
   // The completion in the write stage lands after this lookup, so it is
   // applied here
@@ -200,6 +177,9 @@ module dsl_ob_trk_cmp (
   reg cw_wvalid_q;
   reg [TAG_W-1:0] cw_wtag_q;
   reg [1:0] cw_status_q;
+
+  wire cmp_rvalid_s2;
+  wire cmp_wvalid_s2;
 
   wire rout_s1 = rlook_outstanding & ~(cw_rvalid_q & (cw_rtag_q == rlook_tag));
   wire wout_s1 = wlook_outstanding & ~(cw_wvalid_q & (cw_wtag_q == wlook_tag));
@@ -214,13 +194,11 @@ module dsl_ob_trk_cmp (
   reg m_local_wvalid_q;
   reg [TAG_W-1:0] m_rtag_q;
   reg [TAG_W-1:0] m_wtag_q;
+  reg m_wpair_q;
   reg m_rout_q;
   reg m_wout_q;
   reg [GEN_W-1:0] m_rgen_q;
   reg [GEN_W-1:0] m_wgen_q;
-  reg [NODE_W-1:0] m_rsrc_q;
-  reg [NODE_W-1:0] m_wsrc_q;
-  reg m_atomic_q;
   reg [GEN_W-1:0] m_rsp_gen_q;
   reg [NODE_W-1:0] m_rsp_src_q;
   reg m_rsp_rd_q;
@@ -250,13 +228,11 @@ module dsl_ob_trk_cmp (
     m_local_wvalid_q <= lh_wvalid;
     m_rtag_q <= rtag_s1;
     m_wtag_q <= wtag_s1;
+    m_wpair_q <= wpair_s1;
     m_rout_q <= rout_s1;
     m_wout_q <= wout_s1;
     m_rgen_q <= rlook_gen;
     m_wgen_q <= wlook_gen;
-    m_rsrc_q <= rlook_src;
-    m_wsrc_q <= wlook_src;
-    m_atomic_q <= look_atomic;
     m_rsp_gen_q <= rsp_hdr[RS_GEN_LSB+:GEN_W];
     m_rsp_src_q <= rsp_hdr[MQ_SRC_LSB+:NODE_W];
     m_rsp_rd_q <= (rsp_opc == OPC_RD_RSP);
@@ -274,24 +250,35 @@ module dsl_ob_trk_cmp (
   wire m_rout = m_rout_q & ~(cw_rvalid_q & (cw_rtag_q == m_rtag_q));
   wire m_wout = m_wout_q & ~(cw_wvalid_q & (cw_wtag_q == m_wtag_q));
 
-  wire rsp_rmatch = m_rout & (m_rgen_q == m_rsp_gen_q) & (m_rsrc_q == m_rsp_src_q);
-  wire rsp_wmatch = m_wout & (m_wgen_q == m_rsp_gen_q) & (m_wsrc_q == m_rsp_src_q);
-  wire rsp_rok = m_rsp_q & rsp_rmatch & ((m_rsp_rd_q & ~m_atomic_q) | (m_rsp_atm_q & m_atomic_q));
+  wire [TAG_W-1:0] m_wtag = m_wpair_q ? rlook_pair : m_wtag_q;
+
+  wire rsp_rmatch = m_rout & (m_rgen_q == m_rsp_gen_q) & (rlook_src == m_rsp_src_q);
+  wire rsp_wmatch = m_wout & (m_wgen_q == m_rsp_gen_q) & (wlook_src == m_rsp_src_q);
+  wire rsp_rok = m_rsp_q & rsp_rmatch &
+      ((m_rsp_rd_q & ~rlook_atomic) | (m_rsp_atm_q & rlook_atomic));
   wire rsp_wok = m_rsp_q & rsp_wmatch & m_rsp_wr_q;
 
   // A read-tag completion of a data atomic also completes its write tag
-  wire cmp_rvalid_s2 = rsp_rok | (m_drop_q & ~m_drop_write_q & m_rout) |
+  assign cmp_rvalid_s2 = rsp_rok | (m_drop_q & ~m_drop_write_q & m_rout) |
       (m_local_q & m_local_rvalid_q) | (m_rtmo_q & m_rout);
-  wire cmp_wvalid_s2 = rsp_wok | (rsp_rok & m_rsp_atm_q) |
-      (m_drop_q & (m_drop_write_q ? m_wout : (m_rout & m_atomic_q))) |
-      (m_local_q & m_local_wvalid_q) | (m_rtmo_q & m_rout & m_atomic_q) | (m_wtmo_q & m_wout);
+  assign cmp_wvalid_s2 = rsp_wok | (rsp_rok & m_rsp_atm_q) |
+      (m_drop_q & (m_drop_write_q ? m_wout : (m_rout & rlook_atomic))) |
+      (m_local_q & m_local_wvalid_q) | (m_rtmo_q & m_rout & rlook_atomic) | (m_wtmo_q & m_wout);
 
-  // The line is written in this stage from the staged response data. The port
-  // hold uses the opcode only, to keep the match out of the read issue path
-  // of the R generator.
-  assign line_wr_valid = rsp_rok & (m_status_q == AXI_RESP_OKAY);
-  assign line_wr_tag   = m_rtag_q;
-  assign line_wr_hold  = m_rsp_q & (m_rsp_rd_q | m_rsp_atm_q);
+  // --------------------------------------------------------------------------
+  // Reorder line write
+  // --------------------------------------------------------------------------
+  // The line is written in stage 1 straight from the rx_unpk output register,
+  // before gen and src are compared. Writing any outstanding tag is safe: a
+  // mismatching response only lands in a line whose own response has not
+  // committed, and that response writes it again. A tag completing in stage 2
+  // or in the write stage is no longer outstanding and keeps its line.
+  wire rsp_has_line = sel_rsp & ((rsp_opc == OPC_RD_RSP) | look_rsp_atm);
+
+  assign line_wr_valid = rsp_has_line & (rsp_hdr[RS_STAT_LSB+:2] == AXI_RESP_OKAY) & rout_s1 &
+      ~(cmp_rvalid_s2 & (m_rtag_q == rsp_tag));
+  assign line_wr_tag = rsp_tag;
+  assign line_wr_hold = rsp_has_line;
 
   // --------------------------------------------------------------------------
   // Tag state write stage
@@ -309,7 +296,7 @@ module dsl_ob_trk_cmp (
 
   always @(posedge clk) begin
     cw_rtag_q   <= m_rtag_q;
-    cw_wtag_q   <= m_wtag_q;
+    cw_wtag_q   <= m_wtag;
     cw_status_q <= m_status_q;
   end
 

@@ -1,24 +1,33 @@
 // ============================================================================
-// dsl_ob_trk_tags.v : tag states, per-ID issue order and tag queues
+// dsl_ob_trk_tags.v : tag states, per-ID issue order and tag rings
 // ============================================================================
 
-module dsl_ob_trk_tags (
+module dsl_ob_trk_tags #(
+    parameter EXTRA_W = 9
+) (
     input wire clk,
     input wire rst_n,
 
-    // Allocation from the free queue
-    output wire       alloc_valid,
-    output wire [7:0] alloc_tag,
-    output wire [3:0] alloc_gen,
-    input  wire       alloc_fire,
-    input  wire [7:0] alloc_id,
-    input  wire [9:0] alloc_src,
+    // Allocation
+    output wire               alloc_valid,
+    output wire [        7:0] alloc_tag,
+    output wire [        3:0] alloc_gen,
+    input  wire               alloc_fire,
+    input  wire [        7:0] alloc_id,
+    input  wire [        9:0] alloc_src,
+    input  wire [EXTRA_W-1:0] alloc_extra,
 
-    // Response match lookup
-    input  wire [7:0] look_tag,
-    output wire       look_outstanding,
-    output wire [3:0] look_gen,
-    output wire [9:0] look_src,
+    // Tail read for the piece entering the allocation stage
+    input wire       pre_valid,
+    input wire [7:0] pre_id,
+
+    // Response match lookup, record one cycle after the tag
+    input  wire               look_valid,
+    input  wire [        7:0] look_tag,
+    output wire               look_outstanding,
+    output wire [        3:0] look_gen,
+    output wire [        9:0] look_src,
+    output wire [EXTRA_W-1:0] look_extra,
 
     // Completion
     input wire       cmp_valid,
@@ -32,7 +41,7 @@ module dsl_ob_trk_tags (
     input  wire [7:0] stat_tag,
     output wire [1:0] stat_status,
 
-    // Retire from the order list, return to the free queue
+    // Retire from the order list, return to the free ring
     input wire       ret_valid,
     input wire [7:0] ret_tag,
     input wire [7:0] ret_id,
@@ -59,90 +68,159 @@ module dsl_ob_trk_tags (
   // --------------------------------------------------------------------------
   localparam integer NUM_TAGS = NUM_RTAGS;
   localparam integer NUM_IDS = 1 << AXI_SID_W;
-  localparam integer NUM_QUEUES = 3;
-  localparam integer Q_FREE = 0;
-  localparam integer Q_DONE = 1;
-  localparam integer Q_PROM = 2;
+  localparam integer REC_W = NODE_W + EXTRA_W;
   localparam [TAG_W-1:0] LAST_TAG = {TAG_W{1'b1}};
 
-  localparam integer TS_W = 2;
-  localparam [TS_W-1:0] TS_FREE = 2'd0;
-  localparam [TS_W-1:0] TS_OUT = 2'd1;
-  localparam [TS_W-1:0] TS_DONE = 2'd2;
+  // A completed tag keeps its status in the low two bits
+  localparam integer TS_W = 3;
+  localparam [TS_W-1:0] TS_FREE = 3'd0;
+  localparam [TS_W-1:0] TS_NEW = 3'd1;
+  localparam [TS_W-1:0] TS_SENT = 3'd2;
+  localparam [TS_W-1:0] TS_ABT0 = 3'd3;
+  localparam [TS_W-1:0] TS_DONE_OKAY = 3'd4;
+  localparam [TS_W-1:0] TS_ABT1 = 3'd5;
+  localparam [TS_W-1:0] TS_DONE_SLVERR = 3'd6;
+  localparam [TS_W-1:0] TS_DONE_DECERR = 3'd7;
 
   localparam integer AGE_W = 2;
   localparam [AGE_W-1:0] AGE_MAX = 2'd3;
 
+  function automatic is_out;
+    input [TS_W-1:0] state;
+    begin
+      is_out = (state == TS_NEW) | (state == TS_SENT) | (state == TS_ABT0) | (state == TS_ABT1);
+    end
+  endfunction
+
+  function automatic is_done;
+    input [TS_W-1:0] state;
+    begin
+      is_done = (state == TS_DONE_OKAY) | (state == TS_DONE_SLVERR) | (state == TS_DONE_DECERR);
+    end
+  endfunction
+
+  // EXOKAY is never returned, so it is kept as OKAY
+  function automatic [TS_W-1:0] done_state;
+    input [1:0] status;
+    begin
+      done_state = {1'b1, status[1], status[1] & status[0]};
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Per-tag state
   // --------------------------------------------------------------------------
-  // state, generation, status and the timeout age change at any time, so they
-  // stay in flops. order_next links a tag to the next tag of its AXI ID in
-  // issue order, link_q chains the tag queues (free, completed heads,
-  // promoted heads), which a tag is on at most one of.
-  reg     [      TS_W-1:0] state_q       [  0:NUM_TAGS-1];
-  reg     [     GEN_W-1:0] gen_q         [  0:NUM_TAGS-1];
-  reg     [           1:0] status_q      [  0:NUM_TAGS-1];
-  reg     [    NODE_W-1:0] src_q         [  0:NUM_TAGS-1];
-  reg     [     AGE_W-1:0] age_q         [  0:NUM_TAGS-1];
-  reg     [     TAG_W-1:0] order_next_q  [  0:NUM_TAGS-1];
-  reg     [     TAG_W-1:0] link_q        [  0:NUM_TAGS-1];
-  reg     [  NUM_TAGS-1:0] is_head_q;
-  reg     [  NUM_TAGS-1:0] tail_live_q;
-  reg     [  NUM_TAGS-1:0] sent_q;
+  // Only the bits that several ports see in one cycle are flops. tail_live
+  // marks the tail of a list that has not been popped, last the tag that the
+  // per-ID tail points at.
+  reg     [    TS_W-1:0] state_q         [0:NUM_TAGS-1];
+  reg     [   GEN_W-1:0] gen_q           [0:NUM_TAGS-1];
+  reg     [   AGE_W-1:0] age_q           [0:NUM_TAGS-1];
+  reg     [NUM_TAGS-1:0] is_head_q;
+  reg     [NUM_TAGS-1:0] tail_live_q;
+  reg     [NUM_TAGS-1:0] last_q;
+  reg     [ NUM_IDS-1:0] tail_valid_q;
 
-  // Per-ID list tails
-  reg     [     TAG_W-1:0] tail_q        [   0:NUM_IDS-1];
-  reg     [   NUM_IDS-1:0] tail_valid_q;
+  // Fresh tags after reset
+  reg                    fresh_active_q;
+  reg     [   TAG_W-1:0] fresh_tag_q;
 
-  // Tag queues
-  reg     [     TAG_W-1:0] q_head_q      [0:NUM_QUEUES-1];
-  reg     [     TAG_W-1:0] q_tail_q      [0:NUM_QUEUES-1];
-  reg     [NUM_QUEUES-1:0] q_valid_q;
-  wire    [NUM_QUEUES-1:0] q_push;
-  wire    [     TAG_W-1:0] q_push_tag    [0:NUM_QUEUES-1];
-  wire    [NUM_QUEUES-1:0] q_pop;
-  wire    [NUM_QUEUES-1:0] q_single;
-  wire    [NUM_QUEUES-1:0] q_link_we;
+  // Tail read
+  reg                    pre_land_q;
+  reg                    pre_fwd_q;
+  reg     [   TAG_W-1:0] pre_fwd_tag_q;
+  reg     [   TAG_W-1:0] tail_hold_q;
+  wire    [   TAG_W-1:0] tail_rdata;
+  wire    [   TAG_W-1:0] app_tail;
+  wire                   app_link;
+  wire                   app_move;
 
   // Promotion stage
-  reg                      prom_valid_q;
-  reg     [     TAG_W-1:0] prom_tag_q;
-  wire                     prom_has_next;
-  wire    [     TAG_W-1:0] prom_next;
-  wire                     prom_push;
+  reg                    prom_valid_q;
+  reg     [   TAG_W-1:0] prom_tag_q;
+  reg                    prom_fwd_q;
+  reg     [   TAG_W-1:0] prom_fwd_tag_q;
+  wire    [   TAG_W-1:0] next_rdata;
+  wire                   prom_has_next;
+  wire    [   TAG_W-1:0] prom_next;
+  wire                   prom_push;
 
-  // Append
-  wire    [     TAG_W-1:0] app_tail;
-  wire                     app_link;
+  // Rings
+  wire                   free_head_valid;
+  wire    [   TAG_W-1:0] free_head;
+  wire                   done_head_valid;
+  wire    [   TAG_W-1:0] done_head;
+  wire                   prom_head_valid;
+  wire    [   TAG_W-1:0] prom_head;
 
-  // Completion
-  wire                     cmp_push;
-
-  // Delivery pick
-  reg                      dlv_turn_q;
-  wire                     pick_prom;
-  wire                     dlv_fire;
+  // Completion and delivery
+  wire                   cmp_push;
+  reg                    dlv_turn_q;
+  wire                   pick_prom;
+  wire                   dlv_fire;
 
   // Timeout sweep
-  reg     [     TAG_W-1:0] sweep_q;
+  reg     [   TAG_W-1:0] sweep_q;
 
-  integer                  i;
-  integer                  q;
-  integer                  qn;
+  wire    [   REC_W-1:0] rec_rdata;
+
+  integer                i;
 
   // --------------------------------------------------------------------------
-  // Lookups
+  // Allocation
   // --------------------------------------------------------------------------
-  assign alloc_valid = q_valid_q[Q_FREE];
-  assign alloc_tag = q_head_q[Q_FREE];
-  assign alloc_gen = gen_q[q_head_q[Q_FREE]];
+  assign alloc_valid = fresh_active_q | free_head_valid;
+  assign alloc_tag   = fresh_active_q ? fresh_tag_q : free_head;
+  assign alloc_gen   = gen_q[alloc_tag];
 
-  assign look_outstanding = (state_q[look_tag] == TS_OUT);
-  assign look_gen = gen_q[look_tag];
-  assign look_src = src_q[look_tag];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_active_q <= 1'b1;
+      fresh_tag_q    <= {TAG_W{1'b0}};
+    end else if (alloc_fire && fresh_active_q) begin
+      fresh_tag_q    <= fresh_tag_q + 1'b1;
+      fresh_active_q <= (fresh_tag_q != LAST_TAG);
+    end
+  end
 
-  assign stat_status = status_q[stat_tag];
+  // --------------------------------------------------------------------------
+  // Per-ID tail
+  // --------------------------------------------------------------------------
+  // The tail is read when the piece enters the allocation stage. An
+  // allocation of the same ID in that cycle writes the file, so its tag is
+  // forwarded.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_land_q <= 1'b0;
+    end else begin
+      pre_land_q <= pre_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    pre_fwd_q     <= alloc_fire & (alloc_id == pre_id);
+    pre_fwd_tag_q <= alloc_tag;
+    if (pre_land_q) begin
+      tail_hold_q <= app_tail;
+    end
+  end
+
+  assign app_tail = !pre_land_q ? tail_hold_q : (pre_fwd_q ? pre_fwd_tag_q : tail_rdata);
+
+  dsl_rf_1r1w #(
+      .WIDTH(TAG_W),
+      .DEPTH(NUM_IDS),
+      .MACRO("fakeregfile_128x64")
+  ) u_tail_file (
+      .clk  (clk),
+      .we   (alloc_fire),
+      .waddr(alloc_id),
+      .wmask({TAG_W{1'b1}}),
+      .wdata(alloc_tag),
+      .re   (pre_valid),
+      .raddr(pre_id),
+      .rdata(tail_rdata)
+  );
 
   // --------------------------------------------------------------------------
   // Order list append and promotion
@@ -150,108 +228,120 @@ module dsl_ob_trk_tags (
   // The tail links the new tag only while it is live, that is appended and not
   // yet popped for delivery. A tail popped in the cycle before (now in the
   // promotion stage) counts as gone, so the new tag becomes the head itself.
-  assign app_tail = tail_q[alloc_id];
-  assign app_link = tail_valid_q[alloc_id] & tail_live_q[app_tail] &
-      ~(prom_valid_q & (prom_tag_q == app_tail));
+  assign app_move = tail_valid_q[alloc_id];
+  assign app_link = app_move & tail_live_q[app_tail] & ~(prom_valid_q & (prom_tag_q == app_tail));
 
-  // A popped tag hands the head to its successor. The successor is
-  // deliverable at once if it has completed before this cycle, a completion in
-  // this very cycle pushes it from the completion side instead.
+  // The successor is read in the pop cycle. An append to the popped tag in
+  // that same cycle is forwarded, since the file returns unknown data then.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prom_valid_q <= 1'b0;
+    end else begin
+      prom_valid_q <= dlv_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dlv_fire) begin
+      prom_tag_q     <= dlv_tag;
+      prom_fwd_q     <= alloc_fire & app_link & (app_tail == dlv_tag);
+      prom_fwd_tag_q <= alloc_tag;
+    end
+  end
+
   assign prom_has_next = prom_valid_q & ~tail_live_q[prom_tag_q];
-  assign prom_next = order_next_q[prom_tag_q];
-  assign prom_push = prom_has_next & (state_q[prom_next] == TS_DONE);
+  assign prom_next = prom_fwd_q ? prom_fwd_tag_q : next_rdata;
+  assign prom_push = prom_has_next & is_done(state_q[prom_next]);
 
+  // A completion in this very cycle pushes from the completion side
   assign cmp_push = cmp_valid & (is_head_q[cmp_tag] | (prom_has_next & (prom_next == cmp_tag)));
 
+  dsl_rf_1r1w #(
+      .WIDTH(TAG_W),
+      .DEPTH(NUM_TAGS),
+      .MACRO("fakeregfile_128x64")
+  ) u_next_file (
+      .clk  (clk),
+      .we   (alloc_fire & app_link),
+      .waddr(app_tail),
+      .wmask({TAG_W{1'b1}}),
+      .wdata(alloc_tag),
+      .re   (dlv_fire),
+      .raddr(dlv_tag),
+      .rdata(next_rdata)
+  );
+
   // --------------------------------------------------------------------------
-  // Delivery pick, alternating between the two deliverable queues
+  // Records
   // --------------------------------------------------------------------------
-  assign pick_prom = q_valid_q[Q_PROM] & (~q_valid_q[Q_DONE] | dlv_turn_q);
-  assign dlv_valid = q_valid_q[Q_DONE] | q_valid_q[Q_PROM];
-  assign dlv_tag = pick_prom ? q_head_q[Q_PROM] : q_head_q[Q_DONE];
-  assign dlv_fire = dlv_valid & dlv_ready;
+  dsl_rf_1r1w #(
+      .WIDTH(REC_W),
+      .DEPTH(NUM_TAGS),
+      .MACRO("fakeregfile_128x64")
+  ) u_rec_file (
+      .clk  (clk),
+      .we   (alloc_fire),
+      .waddr(alloc_tag),
+      .wmask({REC_W{1'b1}}),
+      .wdata({alloc_extra, alloc_src}),
+      .re   (look_valid),
+      .raddr(look_tag),
+      .rdata(rec_rdata)
+  );
+
+  assign look_outstanding = is_out(state_q[look_tag]);
+  assign look_gen = gen_q[look_tag];
+  assign look_src = rec_rdata[NODE_W-1:0];
+  assign look_extra = rec_rdata[REC_W-1:NODE_W];
+
+  assign stat_status = state_q[stat_tag][1:0];
+
+  // --------------------------------------------------------------------------
+  // Rings
+  // --------------------------------------------------------------------------
+  dsl_ob_trk_ring u_free_ring (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(free_valid),
+      .push_data (free_tag),
+      .pop_valid (free_head_valid),
+      .pop_ready (alloc_fire & ~fresh_active_q),
+      .pop_data  (free_head)
+  );
+
+  dsl_ob_trk_ring u_done_ring (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(cmp_push),
+      .push_data (cmp_tag),
+      .pop_valid (done_head_valid),
+      .pop_ready (dlv_fire & ~pick_prom),
+      .pop_data  (done_head)
+  );
+
+  dsl_ob_trk_ring u_prom_ring (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(prom_push),
+      .push_data (prom_next),
+      .pop_valid (prom_head_valid),
+      .pop_ready (dlv_fire & pick_prom),
+      .pop_data  (prom_head)
+  );
+
+  // --------------------------------------------------------------------------
+  // Delivery pick, alternating between the two deliverable rings
+  // --------------------------------------------------------------------------
+  assign pick_prom = prom_head_valid & (~done_head_valid | dlv_turn_q);
+  assign dlv_valid = done_head_valid | prom_head_valid;
+  assign dlv_tag   = pick_prom ? prom_head : done_head;
+  assign dlv_fire  = dlv_valid & dlv_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dlv_turn_q   <= 1'b0;
-      prom_valid_q <= 1'b0;
-      prom_tag_q   <= {TAG_W{1'b0}};
-    end else begin
-      if (dlv_fire) begin
-        dlv_turn_q <= ~pick_prom;
-      end
-      prom_valid_q <= dlv_fire;
-      if (dlv_fire) begin
-        prom_tag_q <= dlv_tag;
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Tag queues
-  // --------------------------------------------------------------------------
-  assign q_push[Q_FREE]     = free_valid;
-  assign q_push_tag[Q_FREE] = free_tag;
-  assign q_pop[Q_FREE]      = alloc_fire;
-
-  assign q_push[Q_DONE]     = cmp_push;
-  assign q_push_tag[Q_DONE] = cmp_tag;
-  assign q_pop[Q_DONE]      = dlv_fire & ~pick_prom;
-
-  assign q_push[Q_PROM]     = prom_push;
-  assign q_push_tag[Q_PROM] = prom_next;
-  assign q_pop[Q_PROM]      = dlv_fire & pick_prom;
-
-  genvar gq;
-  generate
-    for (gq = 0; gq < NUM_QUEUES; gq = gq + 1) begin : g_queue
-      assign q_single[gq]  = (q_head_q[gq] == q_tail_q[gq]);
-      assign q_link_we[gq] = q_push[gq] & q_valid_q[gq] & ~(q_pop[gq] & q_single[gq]);
-    end
-  endgenerate
-
-  // Heads and tails. The free queue leaves reset holding every tag in order.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (q = 0; q < NUM_QUEUES; q = q + 1) begin
-        q_head_q[q] <= {TAG_W{1'b0}};
-        q_tail_q[q] <= (q == Q_FREE) ? LAST_TAG : {TAG_W{1'b0}};
-      end
-      q_valid_q <= {{(NUM_QUEUES - 1) {1'b0}}, 1'b1};
-    end else begin
-      for (q = 0; q < NUM_QUEUES; q = q + 1) begin
-        if (q_pop[q] & q_single[q]) begin
-          q_valid_q[q] <= q_push[q];
-          q_head_q[q]  <= q_push_tag[q];
-          q_tail_q[q]  <= q_push_tag[q];
-        end else begin
-          if (q_pop[q]) begin
-            q_head_q[q] <= link_q[q_head_q[q]];
-          end
-          if (q_push[q]) begin
-            q_tail_q[q] <= q_push_tag[q];
-            if (!q_valid_q[q]) begin
-              q_head_q[q]  <= q_push_tag[q];
-              q_valid_q[q] <= 1'b1;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // Links
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < NUM_TAGS; i = i + 1) begin
-        link_q[i] <= i[TAG_W-1:0] + 1'b1;
-      end
-    end else begin
-      for (qn = 0; qn < NUM_QUEUES; qn = qn + 1) begin
-        if (q_link_we[qn]) begin
-          link_q[q_tail_q[qn]] <= q_push_tag[qn];
-        end
-      end
+      dlv_turn_q <= 1'b0;
+    end else if (dlv_fire) begin
+      dlv_turn_q <= ~pick_prom;
     end
   end
 
@@ -267,24 +357,24 @@ module dsl_ob_trk_tags (
       end
       is_head_q   <= {NUM_TAGS{1'b0}};
       tail_live_q <= {NUM_TAGS{1'b0}};
-      sent_q      <= {NUM_TAGS{1'b0}};
+      last_q      <= {NUM_TAGS{1'b0}};
     end else begin
       // Aging
       if (tmo_tick) begin
         for (i = 0; i < NUM_TAGS; i = i + 1) begin
-          if ((state_q[i] == TS_OUT) && sent_q[i] && (age_q[i] != AGE_MAX)) begin
+          if ((state_q[i] == TS_SENT) && (age_q[i] != AGE_MAX)) begin
             age_q[i] <= age_q[i] + 1'b1;
           end
         end
       end
-      if (start_valid && (state_q[start_tag] == TS_OUT)) begin
-        sent_q[start_tag] <= 1'b1;
-        age_q[start_tag]  <= {AGE_W{1'b0}};
+      if (start_valid && (state_q[start_tag] == TS_NEW)) begin
+        state_q[start_tag] <= TS_SENT;
+        age_q[start_tag]   <= {AGE_W{1'b0}};
       end
 
       // Completion
       if (cmp_valid) begin
-        state_q[cmp_tag] <= TS_DONE;
+        state_q[cmp_tag] <= done_state(cmp_status);
         gen_q[cmp_tag]   <= gen_q[cmp_tag] + 1'b1;
       end
 
@@ -303,39 +393,28 @@ module dsl_ob_trk_tags (
 
       // Append
       if (alloc_fire) begin
-        state_q[alloc_tag]     <= TS_OUT;
-        sent_q[alloc_tag]      <= 1'b0;
+        state_q[alloc_tag]     <= TS_NEW;
         age_q[alloc_tag]       <= {AGE_W{1'b0}};
         tail_live_q[alloc_tag] <= 1'b1;
+        last_q[alloc_tag]      <= 1'b1;
         is_head_q[alloc_tag]   <= ~app_link;
         if (app_link) begin
           tail_live_q[app_tail] <= 1'b0;
+        end
+        if (app_move) begin
+          last_q[app_tail] <= 1'b0;
         end
       end
     end
   end
 
-  // Written before they are read, so no reset
-  always @(posedge clk) begin
-    if (cmp_valid) begin
-      status_q[cmp_tag] <= cmp_status;
-    end
-    if (alloc_fire) begin
-      src_q[alloc_tag] <= alloc_src;
-      tail_q[alloc_id] <= alloc_tag;
-      if (app_link) begin
-        order_next_q[app_tail] <= alloc_tag;
-      end
-    end
-  end
-
-  // A retired tail is forgotten unless an append to the same ID in this cycle
-  // makes the list live again.
+  // A retired tail empties its list unless an append to the same ID in this
+  // cycle makes the list live again
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_valid_q <= {NUM_IDS{1'b0}};
     end else begin
-      if (ret_valid && (tail_q[ret_id] == ret_tag)) begin
+      if (ret_valid && last_q[ret_tag]) begin
         tail_valid_q[ret_id] <= 1'b0;
       end
       if (alloc_fire) begin
@@ -349,9 +428,8 @@ module dsl_ob_trk_tags (
   // --------------------------------------------------------------------------
   // One tag is inspected per cycle. A sent tag whose age has saturated asks
   // for a timeout completion, which takes the lowest completion priority.
-  assign tmo_tag = sweep_q;
-  assign tmo_valid = tmo_enable & (state_q[sweep_q] == TS_OUT) & sent_q[sweep_q] &
-      (age_q[sweep_q] == AGE_MAX);
+  assign tmo_tag   = sweep_q;
+  assign tmo_valid = tmo_enable & (state_q[sweep_q] == TS_SENT) & (age_q[sweep_q] == AGE_MAX);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -132,7 +132,8 @@ module dsl_ob_trk_cmp_chk (
     input logic       write_wvalid,
     input logic [7:0] write_wtag,
     input logic       line_wr_valid,
-    input logic [7:0] line_wr_tag
+    input logic [7:0] line_wr_tag,
+    input logic       line_tag_out
 );
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match_sources))
@@ -146,10 +147,13 @@ module dsl_ob_trk_cmp_chk (
                    match_wvalid && write_wvalid |-> match_wtag != write_wtag)
   else $error("ob_trk cmp: write tag completed in two neighbouring cycles");
 
-  // A line is written only for the read tag that completes next
+  // A line is written only for an outstanding read tag that is not
+  // completing in stage 2 or in the write stage
   assert property (@(posedge clk) disable iff (!rst_n)
-                   line_wr_valid |-> match_rvalid && match_rtag == line_wr_tag)
-  else $error("ob_trk cmp: reorder line written without its completion");
+                   line_wr_valid |-> line_tag_out &&
+                   !(match_rvalid && match_rtag == line_wr_tag) &&
+                   !(write_rvalid && write_rtag == line_wr_tag))
+  else $error("ob_trk cmp: reorder line written for a tag that is not outstanding");
 
 endmodule
 
@@ -160,89 +164,109 @@ bind dsl_ob_trk_cmp dsl_ob_trk_cmp_chk u_dsl_ob_trk_cmp_chk (
     .match_rvalid (cmp_rvalid_s2),
     .match_rtag   (m_rtag_q),
     .match_wvalid (cmp_wvalid_s2),
-    .match_wtag   (m_wtag_q),
+    .match_wtag   (m_wtag),
     .write_rvalid (cw_rvalid_q),
     .write_rtag   (cw_rtag_q),
     .write_wvalid (cw_wvalid_q),
     .write_wtag   (cw_wtag_q),
     .line_wr_valid(line_wr_valid),
-    .line_wr_tag  (line_wr_tag)
+    .line_wr_tag  (line_wr_tag),
+    .line_tag_out (rlook_outstanding)
 );
 
 // ----------------------------------------------------------------------------
-// Tag states and queues
+// Tag states and rings
 // ----------------------------------------------------------------------------
 module dsl_ob_trk_tags_chk (
     input logic       clk,
     input logic       rst_n,
     input logic       alloc_fire,
     input logic       alloc_valid,
-    input logic [1:0] alloc_state,
+    input logic [2:0] alloc_state,
     input logic       cmp_valid,
-    input logic [1:0] cmp_state,
+    input logic [2:0] cmp_state,
     input logic       free_valid,
-    input logic [1:0] free_state,
+    input logic [2:0] free_state,
     input logic       dlv_valid,
     input logic       dlv_ready,
-    input logic [1:0] dlv_state,
-    input logic [2:0] q_valid,
-    input logic [2:0] q_pop,
+    input logic [2:0] dlv_state,
+    input logic       start_valid,
+    input logic [2:0] start_state,
     input logic       prom_push,
     input logic       cmp_push,
     input logic [7:0] prom_next,
-    input logic [7:0] cmp_tag
+    input logic [7:0] cmp_tag,
+    input logic       prom_has_next,
+    input logic [2:0] prom_next_state
 );
 
-  localparam logic [1:0] TS_FREE = 2'd0;
-  localparam logic [1:0] TS_OUT = 2'd1;
-  localparam logic [1:0] TS_DONE = 2'd2;
+  localparam logic [2:0] TS_FREE = 3'd0;
+  localparam logic [2:0] TS_NEW = 3'd1;
+  localparam logic [2:0] TS_SENT = 3'd2;
+  localparam logic [2:0] TS_ABT0 = 3'd3;
+  localparam logic [2:0] TS_ABT1 = 3'd5;
 
-  // Tag life cycle FREE -> OUT -> DONE -> FREE. Completion only from OUT is
-  // what makes every generation of a tag complete at most once.
+  function automatic logic is_out(logic [2:0] state);
+    return state inside {TS_NEW, TS_SENT, TS_ABT0, TS_ABT1};
+  endfunction
+
+  function automatic logic is_done(logic [2:0] state);
+    return state inside {3'd4, 3'd6, 3'd7};
+  endfunction
+
+  // Tag life cycle FREE -> outstanding -> DONE -> FREE. Completion only of an
+  // outstanding tag is what makes every generation complete at most once.
   assert property (@(posedge clk) disable iff (!rst_n)
                    alloc_fire |-> alloc_valid && alloc_state == TS_FREE)
   else $error("ob_trk tags: allocation of a tag that is not free");
 
-  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> cmp_state == TS_OUT)
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> is_out(cmp_state))
   else $error("ob_trk tags: completion of a tag that is not outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> free_state == TS_DONE)
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> is_done(free_state))
   else $error("ob_trk tags: free of a tag that has not completed");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   dlv_valid && dlv_ready |-> dlv_state == TS_DONE)
+  assert property (@(posedge clk) disable iff (!rst_n) dlv_valid && dlv_ready |-> is_done(
+      dlv_state
+  ))
   else $error("ob_trk tags: delivery of a tag that has not completed");
 
-  // Queues
-  assert property (@(posedge clk) disable iff (!rst_n) (q_pop & ~q_valid) == 3'b000)
-  else $error("ob_trk tags: pop from an empty tag queue");
+  // A successor still in its list is outstanding or done, never free
+  assert property (@(posedge clk) disable iff (!rst_n) prom_has_next |-> is_out(
+      prom_next_state
+  ) || is_done(
+      prom_next_state
+  ))
+  else $error("ob_trk tags: promoted successor is free");
 
-  // One tag enters the deliverable queues at most once per cycle
+  // One tag enters the deliverable rings at most once per cycle
   assert property (@(posedge clk) disable iff (!rst_n)
                    prom_push && cmp_push |-> prom_next != cmp_tag)
-  else $error("ob_trk tags: tag pushed to both deliverable queues");
+  else $error("ob_trk tags: tag pushed to both deliverable rings");
 
 endmodule
 
 bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .alloc_fire (alloc_fire),
-    .alloc_valid(alloc_valid),
-    .alloc_state(state_q[alloc_tag]),
-    .cmp_valid  (cmp_valid),
-    .cmp_state  (state_q[cmp_tag]),
-    .free_valid (free_valid),
-    .free_state (state_q[free_tag]),
-    .dlv_valid  (dlv_valid),
-    .dlv_ready  (dlv_ready),
-    .dlv_state  (state_q[dlv_tag]),
-    .q_valid    (q_valid_q),
-    .q_pop      (q_pop),
-    .prom_push  (prom_push),
-    .cmp_push   (cmp_push),
-    .prom_next  (prom_next),
-    .cmp_tag    (cmp_tag)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .alloc_fire     (alloc_fire),
+    .alloc_valid    (alloc_valid),
+    .alloc_state    (state_q[alloc_tag]),
+    .cmp_valid      (cmp_valid),
+    .cmp_state      (state_q[cmp_tag]),
+    .free_valid     (free_valid),
+    .free_state     (state_q[free_tag]),
+    .dlv_valid      (dlv_valid),
+    .dlv_ready      (dlv_ready),
+    .dlv_state      (state_q[dlv_tag]),
+    .start_valid    (start_valid),
+    .start_state    (state_q[start_tag]),
+    .prom_push      (prom_push),
+    .cmp_push       (cmp_push),
+    .prom_next      (prom_next),
+    .cmp_tag        (cmp_tag),
+    .prom_has_next  (prom_has_next),
+    .prom_next_state(state_q[prom_next])
 );
 
 // ----------------------------------------------------------------------------

@@ -13,6 +13,8 @@ SOURCES = [
     "rtl/common/dsl_fifo.v",
     "rtl/common/dsl_reg_slice.v",
     "rtl/common/dsl_ram_1p.v",
+    "rtl/common/dsl_rf_1r1w.v",
+    "rtl/dsl_ob_trk_ring.v",
     "rtl/dsl_ob_trk_tags.v",
     "rtl/dsl_ob_trk_cmp.v",
     "rtl/dsl_ob_trk_rgen.v",
