@@ -948,7 +948,15 @@ tags. A read piece holds a read tag and a write piece a write tag. AtomicStore h
 and a data-returning atomic holds one read and one write tag and its message carries the read tag.
 A request's tag field is the 8-bit index and gen is the 4-bit generation of the tag, which is
 incremented at every completion. When tags or outbound write lines (64 lines of one piece each)
-run out, the port stops accepting requests until they are freed.
+run out, the port stops accepting requests of that kind until they are freed.
+
+Read pieces and write pieces (atomics included) enter the tracker on separate channels. A piece
+is taken for tag allocation only when a tag of each kind it needs is free and not yet promised
+to an earlier piece, so a piece that waits for a tag never holds a piece of the other kind. Read
+tags and write tags are held until their responses are taken at the port, so a stalled R channel
+stops only reads and a stalled B channel stops only writes. Plain reads hold at most 252 read
+tags. The other four are kept for data-returning atomics, so an atomic never waits for a read tag
+behind plain reads.
 
 Responses are returned in AXI order per ID. R beats of one ARID appear in AR acceptance order and
 B responses of one AWID in AW acceptance order, even when one ID spans several peers and when
@@ -959,10 +967,11 @@ R and B are produced from separate queues, and a stalled R channel does not hold
 A response commits in the cycle its last quantum is received, if its tag is outstanding and its
 gen and src_id match the tag's generation and destination. A response that does not match is
 dropped and counted. The tracker takes one completion per cycle, and when several are due it
-takes them in the following order: a response, a link-loss drop, a local error, a read-tag
-timeout, a write-tag timeout. A response that commits therefore wins over a timeout or abort of
-its tag in the same cycle, and the completions behind it wait. A read tag is freed when the last R beat of its piece has been accepted, and a
-write tag when its piece's response has been taken in order.
+takes them in the following order: a response, a link-loss drop, a read-tag timeout or abort, a
+write-tag timeout or abort, a local error. A response that commits therefore wins over a timeout
+or abort of its tag in the same cycle, and the completions behind it wait. A read tag
+is freed when the last R beat of its piece has been accepted, and a write tag when its piece's
+response has been taken in order.
 
 Atomics
 =======
@@ -986,6 +995,12 @@ byte lanes. R and B carry the response status, and their order is free. At the t
 needs both the read and the write permission of its window, and it is executed by the
 network-on-chip with AWATOP as received. Atomics executed by the controller itself are later work.
 
+If a read with the ID of a data-returning atomic is outstanding, which AXI5 does not allow, the
+order of the atomic's R beat against that read's beats is not specified. Because plain reads
+leave four read tags free, up to four data-returning atomics can complete and return their B
+while RREADY is held low. A fifth waits for an R beat to be accepted, and the write pieces behind
+it wait with it.
+
 Tag timeout
 ===========
 
@@ -995,7 +1010,8 @@ of the message), and every later tick advances it until it saturates at 3. A swe
 read tag and one write tag per cycle. When it reaches a saturated tag and no completion of higher
 priority takes the cycle (section 5.4), the tag completes with SLVERR and a timeout is counted.
 Section 8.2 gives the resulting window. A replay of the flit does not restart the age. A
-TMO_TICK of 0 disables the timeout.
+TMO_TICK of 0 disables the timeout. A tag that has an abort deadline (section 5.7) no longer
+times out.
 
 Until its message starts to leave, a tag cannot time out. It can then only be completed by the
 link-loss drop, which also removes its queued message. The start precedes the first presentation
@@ -1005,32 +1021,45 @@ pcs_tx_ready is low or replays are sent.
 Link-loss abort
 ===============
 
-The abort deadlines of this section are not in this release, so an outstanding tag whose request
-has left completes by its timeout (section 5.6).
+At a loss, requests that are queued or partly sent are dropped whole by the transmitter and their
+tags complete with SLVERR, one per cycle. Every tag whose request message has started (section
+5.6) no later than t_L, where t_L is the cycle in which the link leaves UP or RETRAIN, and that
+has no abort deadline yet, is given an abort deadline. The deadline lies ABORT_BOUND - 526 cycles
+after t_L, or 2 cycles after it when ABORT_BOUND is below 528. The margin lets the abort sweep
+reach every tag within ABORT_BOUND (section 8.3).
 
-At a loss, requests that are queued or partly sent are dropped whole and their tags complete with
-SLVERR, one per cycle. Every other outstanding tag that carries no abort deadline yet is given
-the deadline t_L + ABORT_BOUND, where t_L is the cycle in which the link leaves UP or RETRAIN. A
-response that commits before the deadline (after a quick re-attach) completes the tag normally.
-At the deadline every tag of that deadline still outstanding completes with SLVERR, in per-ID
-order at the port.
+A response that commits before its tag's deadline completes the tag normally. From the deadline
+on, a sweep that inspects one read tag and one write tag per cycle completes each such tag with
+SLVERR, at the priority of a timeout (section 5.4). A response that commits before the sweep has
+completed the tag still completes it normally, and a later one is dropped and counted as stale.
+Each abort completion is counted (trk_evt_abort, one count per request, so a data-returning
+atomic counts once). The responses keep the per-ID order at the port, and no message of a
+completed tag is sent afterwards.
 
-Deadlines are kept in two abort epochs, each with its own timer. A tag keeps the first deadline
-it was given, so a later loss never extends it. When both epochs are running at a new loss, the
-tags that have no deadline join the epoch with the later deadline, which is earlier than the new
-loss would give. The latest cycle at which the last aborted response appears is given in
-section 8.3.
+Deadlines are kept in two abort epochs, each with its own timer. A loss starts an idle epoch. A
+tag keeps the first deadline it was given, so a later loss never extends it. When both epochs
+are busy at a new loss, the tags that have no deadline join the epoch that was started last and
+take its deadline, which is earlier than the new loss would give, and may already have passed.
+An epoch is busy from its loss until every tag given its deadline has completed. A piece that
+reaches tag allocation while the link is not UP completes with SLVERR without link traffic
+(section 5.3). The latest cycle at which the last aborted response appears is given in section
+8.3.
 
 Quarantine
 ==========
 
-The quarantine is not in this release, so a timed-out tag is freed like any other completed tag.
-
 A tag completed by a timeout or by an abort deadline stays off its free list for at least
-QUARANTINE cycles, and returns to it within 2 x QUARANTINE + 16 cycles. A response for it that
-arrives meanwhile does not match and is dropped and counted. The quarantine is set longer than
-the fabric's message lifetime, so a late response can neither complete a reused tag nor meet a
-wrapped generation.
+QUARANTINE cycles after its completion. It returns to the free list no later than
+2 x QUARANTINE + 16 cycles after its completion or after its last R beat or its B has been
+accepted, whichever is later. A response for it that arrives meanwhile does not match and is
+dropped and counted as stale. A QUARANTINE of 0 disables the quarantine. The quarantine is set
+longer than the fabric's message lifetime, so a late response can neither complete a reused tag
+nor meet a wrapped generation.
+
+Tags leave reset free, with generation 0 and without quarantine. No response to a request sent
+before a reset can arrive afterwards, because the quiet period after reset (section 4.11) is
+longer than the 1,024 cycles in which the peer and the switch port declare the loss, and a loss
+drops every response of the old session (section 4.10).
 
 Inbound execution
 =================
@@ -1240,25 +1269,31 @@ The third tick after the start falls between s + 2T + 1 and s + 3T, and the swee
 tag within 256 cycles after its age saturates. H is the number of cycles in which a completion of
 higher priority (section 5.4) was taken meanwhile, which is 0 on an otherwise idle tracker. A
 response whose last flit arrives at pcs_rx up to 2 x TMO_TICK - 16 cycles after the start always
-commits. The SLVERR of a timed-out tag then appears at the port in per-ID order.
+commits. The SLVERR of a timed-out tag then appears at the port in per-ID order, no later than
+16 + 2 x N cycles after t, where N is the number of R beats (for a read tag) or B responses (for a
+write tag) that the port owes ahead of it, with RREADY and BREADY held high.
 
 Abort completion
 ================
 
-This bound belongs to the abort of section 5.7, which is not in this release. Let t_L be the
-cycle in which the link leaves UP or RETRAIN at the first loss at which a tag is outstanding. With RREADY and BREADY held high from t_L, the last SLVERR response of such tags
-appears at the subordinate port no later than the following cycles.
+Let t_L be the cycle in which the link leaves UP or RETRAIN at a loss that starts an abort
+epoch, and let B = max(ABORT_BOUND, 528). With RREADY and BREADY held high from t_L, the last
+SLVERR response of the tags that take this epoch's deadline appears at the subordinate port no
+later than the following cycles.
 
 .. code-block:: text
 
-    R:  t_L + ABORT_BOUND + 16 + N_R
-    B:  t_L + ABORT_BOUND + 16 + N_B
+    R:  t_L + B + 16 + H + 2 x N_R
+    B:  t_L + B + 16 + H + N_B
 
-where N_R is the number of R beats still owed at t_L for bursts accepted before t_L, and N_B is
-the number of write tags held at t_L plus the number of B responses still owed at t_L. Later
-losses, however many, do not move this bound, because they never extend a deadline. If a burst
-accepted before t_L still has pieces without a tag at t_L, and every tag of their kind is held or
-in quarantine, those pieces wait for a tag, and the bound grows by 2 x QUARANTINE + 16.
+N_R is the number of R beats still owed at t_L for bursts accepted before t_L, and N_B is the
+number of write tags held at t_L plus the number of B responses still owed at t_L. H is the
+number of cycles after the deadline in which a response or a drop took the completion slot,
+which is 0 while the link stays down. Tags that join the epoch at a later loss take the epoch's
+deadline, so the same bound counts from the t_L of the loss that started the epoch. Later losses,
+however many, do not move this bound, because they never extend a deadline. If a burst accepted
+before t_L still has pieces without a tag at t_L, and every tag of their kind is held or in
+quarantine, those pieces wait for a tag, and the bound grows by 2 x QUARANTINE + 16.
 
 Round trips for the throughput targets
 ======================================

@@ -15,27 +15,43 @@ module dsl_ob_trk (
     input wire        lnk_up,
     input wire        lnk_loss,
 
-    // Pieces from ob_axi
-    input  wire        axi_trk_pc_valid,
-    output wire        axi_trk_pc_ready,
-    input  wire        axi_trk_pc_write,
-    input  wire        axi_trk_pc_atomic,
-    input  wire [ 7:0] axi_trk_pc_id,
-    input  wire [ 9:0] axi_trk_pc_dst,
-    input  wire [47:0] axi_trk_pc_addr,
-    input  wire [ 7:0] axi_trk_pc_nbm1,
-    input  wire        axi_trk_pc_full,
-    input  wire [ 5:0] axi_trk_pc_line,
-    input  wire [ 1:0] axi_trk_pc_err,
-    input  wire        axi_trk_pc_last,
-    input  wire [ 7:0] axi_trk_pc_beat_addr,
-    input  wire [ 2:0] axi_trk_pc_size,
-    input  wire [ 7:0] axi_trk_pc_beats_m1,
-    input  wire [ 7:0] axi_trk_pc_wrap_mask,
-    input  wire [ 5:0] axi_trk_pc_atop,
-    input  wire [ 2:0] axi_trk_pc_prot,
-    input  wire [ 3:0] axi_trk_pc_cache,
-    input  wire [ 3:0] axi_trk_pc_qos,
+    // Read pieces from ob_axi
+    input  wire        axi_trk_rd_valid,
+    output wire        axi_trk_rd_ready,
+    input  wire [ 7:0] axi_trk_rd_id,
+    input  wire [ 9:0] axi_trk_rd_dst,
+    input  wire [47:0] axi_trk_rd_addr,
+    input  wire [ 7:0] axi_trk_rd_nbm1,
+    input  wire [ 1:0] axi_trk_rd_err,
+    input  wire        axi_trk_rd_last,
+    input  wire [ 7:0] axi_trk_rd_beat_addr,
+    input  wire [ 2:0] axi_trk_rd_size,
+    input  wire [ 7:0] axi_trk_rd_beats_m1,
+    input  wire [ 7:0] axi_trk_rd_wrap_mask,
+    input  wire [ 2:0] axi_trk_rd_prot,
+    input  wire [ 3:0] axi_trk_rd_cache,
+    input  wire [ 3:0] axi_trk_rd_qos,
+
+    // Write and atomic pieces from ob_axi
+    input  wire        axi_trk_wr_valid,
+    output wire        axi_trk_wr_ready,
+    input  wire        axi_trk_wr_atomic,
+    input  wire [ 7:0] axi_trk_wr_id,
+    input  wire [ 9:0] axi_trk_wr_dst,
+    input  wire [47:0] axi_trk_wr_addr,
+    input  wire [ 7:0] axi_trk_wr_nbm1,
+    input  wire        axi_trk_wr_full,
+    input  wire [ 5:0] axi_trk_wr_line,
+    input  wire [ 1:0] axi_trk_wr_err,
+    input  wire        axi_trk_wr_last,
+    input  wire [ 7:0] axi_trk_wr_beat_addr,
+    input  wire [ 2:0] axi_trk_wr_size,
+    input  wire [ 7:0] axi_trk_wr_beats_m1,
+    input  wire [ 7:0] axi_trk_wr_wrap_mask,
+    input  wire [ 5:0] axi_trk_wr_atop,
+    input  wire [ 2:0] axi_trk_wr_prot,
+    input  wire [ 3:0] axi_trk_wr_cache,
+    input  wire [ 3:0] axi_trk_wr_qos,
 
     // Write line release
     output wire       trk_axi_line_free,
@@ -83,17 +99,6 @@ module dsl_ob_trk (
   /* verilator lint_on UNUSEDPARAM */
 
   // --------------------------------------------------------------------------
-  // Later work
-  // --------------------------------------------------------------------------
-  // Link-loss abort (deadline from cfg_abort_bound, marked at lnk_loss) and the
-  // quarantine of timed-out tags (cfg_quarantine) are not built yet. Their
-  // per-tag state goes next to the age in dsl_ob_trk_tags, and the abort
-  // completions enter dsl_ob_trk_cmp as one more source below the timeout.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_later = &{1'b0, cfg_abort_bound, cfg_quarantine, lnk_loss};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // --------------------------------------------------------------------------
   // Piece fields
   // --------------------------------------------------------------------------
   localparam integer PC_QOS_LSB = 0;
@@ -122,47 +127,144 @@ module dsl_ob_trk (
   localparam [QLEN_W-1:0] HDR_LEN = REQ_HDR_QUANTA[QLEN_W-1:0];
   localparam [QLEN_W-1:0] WRP_EXTRA = HDR_LEN + REQ_MASK_QUANTA[QLEN_W-1:0];
 
-  // --------------------------------------------------------------------------
-  // Stage 1: input slice
-  // --------------------------------------------------------------------------
-  wire [PC_W-1:0] pc_in;
-  wire            s1_valid;
-  wire            s1_ready;
-  wire [PC_W-1:0] s1;
+  localparam integer RD_W = PC_W - 2 - 1 - OWL_IDX_W - AXI_ATOP_W;
+  localparam integer RD_LOW_W = PC_ATOP_LSB;
+  localparam integer RD_MID_W = PC_LINE_LSB - PC_WRAP_LSB;
+  localparam integer WR_W = PC_W - 1;
+  localparam [TAG_W:0] ALL_TAGS = NUM_RTAGS[TAG_W:0];
+  localparam [TAG_W:0] ATOMIC_RTAGS = 9'd4;
 
-  assign pc_in = {
-    axi_trk_pc_write,
-    axi_trk_pc_atomic,
-    axi_trk_pc_id,
-    axi_trk_pc_dst,
-    axi_trk_pc_addr,
-    axi_trk_pc_nbm1,
-    axi_trk_pc_full,
-    axi_trk_pc_line,
-    axi_trk_pc_err,
-    axi_trk_pc_last,
-    axi_trk_pc_beat_addr,
-    axi_trk_pc_size,
-    axi_trk_pc_beats_m1,
-    axi_trk_pc_wrap_mask,
-    axi_trk_pc_atop,
-    axi_trk_pc_prot,
-    axi_trk_pc_cache,
-    axi_trk_pc_qos
+  // --------------------------------------------------------------------------
+  // Stage 1: input slices
+  // --------------------------------------------------------------------------
+  wire [RD_W-1:0] rd_in;
+  wire            rd_valid;
+  wire            rd_ready;
+  wire [RD_W-1:0] rd;
+  wire [WR_W-1:0] wr_in;
+  wire            wr_valid;
+  wire            wr_ready;
+  wire [WR_W-1:0] wr;
+
+  assign rd_in = {
+    axi_trk_rd_id,
+    axi_trk_rd_dst,
+    axi_trk_rd_addr,
+    axi_trk_rd_nbm1,
+    axi_trk_rd_err,
+    axi_trk_rd_last,
+    axi_trk_rd_beat_addr,
+    axi_trk_rd_size,
+    axi_trk_rd_beats_m1,
+    axi_trk_rd_wrap_mask,
+    axi_trk_rd_prot,
+    axi_trk_rd_cache,
+    axi_trk_rd_qos
+  };
+
+  assign wr_in = {
+    axi_trk_wr_atomic,
+    axi_trk_wr_id,
+    axi_trk_wr_dst,
+    axi_trk_wr_addr,
+    axi_trk_wr_nbm1,
+    axi_trk_wr_full,
+    axi_trk_wr_line,
+    axi_trk_wr_err,
+    axi_trk_wr_last,
+    axi_trk_wr_beat_addr,
+    axi_trk_wr_size,
+    axi_trk_wr_beats_m1,
+    axi_trk_wr_wrap_mask,
+    axi_trk_wr_atop,
+    axi_trk_wr_prot,
+    axi_trk_wr_cache,
+    axi_trk_wr_qos
   };
 
   dsl_reg_slice #(
-      .WIDTH(PC_W)
-  ) u_in_slice (
+      .WIDTH(RD_W)
+  ) u_rd_slice (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (axi_trk_pc_valid),
-      .in_ready (axi_trk_pc_ready),
-      .in_data  (pc_in),
-      .out_valid(s1_valid),
-      .out_ready(s1_ready),
-      .out_data (s1)
+      .in_valid (axi_trk_rd_valid),
+      .in_ready (axi_trk_rd_ready),
+      .in_data  (rd_in),
+      .out_valid(rd_valid),
+      .out_ready(rd_ready),
+      .out_data (rd)
   );
+
+  dsl_reg_slice #(
+      .WIDTH(WR_W)
+  ) u_wr_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (axi_trk_wr_valid),
+      .in_ready (axi_trk_wr_ready),
+      .in_data  (wr_in),
+      .out_valid(wr_valid),
+      .out_ready(wr_ready),
+      .out_data (wr)
+  );
+
+  // --------------------------------------------------------------------------
+  // Admission by tag credits
+  // --------------------------------------------------------------------------
+  // A piece enters allocation only when a tag of each kind it needs is free
+  // and not promised to a piece ahead of it, so a stalled R or B channel,
+  // which holds its own tags, never parks a piece of the other kind in the
+  // allocation stage. Plain reads leave the last four read tags to data
+  // atomics, so an atomic never waits behind reads either.
+  reg  [ TAG_W:0] rcredit_q;
+  reg  [ TAG_W:0] wcredit_q;
+  reg             prefer_write_q;
+  wire            r_avail_free;
+  wire            r_avail_quar;
+  wire            w_avail_free;
+  wire            w_avail_quar;
+
+  wire            wr_atomic = wr[WR_W-1];
+  wire            wr_needs_r = wr_atomic & wr[PC_ATOP_LSB+5];
+  wire            rd_ok = rd_valid & (rcredit_q > ATOMIC_RTAGS);
+  wire            wr_ok = wr_valid & (wcredit_q != 0) & (~wr_needs_r | (rcredit_q != 0));
+  wire            pick_write = wr_ok & (~rd_ok | prefer_write_q);
+  wire            s1_valid;
+  wire            s1_ready;
+  wire [PC_W-1:0] s1;
+  wire            s1_take;
+
+  assign s1_valid = rd_ok | wr_ok;
+  assign s1_take = s1_valid & s1_ready;
+  assign rd_ready = s1_ready & rd_ok & ~pick_write;
+  assign wr_ready = s1_ready & pick_write;
+
+  // Reads carry no write-only fields, which are zero in the merged piece
+  assign s1 = pick_write ? {1'b1, wr} : {
+    2'b00,
+    rd[RD_W-1:RD_LOW_W+RD_MID_W],
+    1'b0,
+    {OWL_IDX_W{1'b0}},
+    rd[RD_LOW_W+RD_MID_W-1:RD_LOW_W],
+    {AXI_ATOP_W{1'b0}},
+    rd[RD_LOW_W-1:0]
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcredit_q      <= ALL_TAGS;
+      wcredit_q      <= ALL_TAGS;
+      prefer_write_q <= 1'b0;
+    end else begin
+      rcredit_q <= rcredit_q - {{TAG_W{1'b0}}, s1_take & (~pick_write | wr_needs_r)} +
+          {{TAG_W{1'b0}}, r_avail_free} + {{TAG_W{1'b0}}, r_avail_quar};
+      wcredit_q <= wcredit_q - {{TAG_W{1'b0}}, s1_take & pick_write} +
+          {{TAG_W{1'b0}}, w_avail_free} + {{TAG_W{1'b0}}, w_avail_quar};
+      if (s1_take) begin
+        prefer_write_q <= ~pick_write;
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Header build
@@ -361,6 +463,53 @@ module dsl_ob_trk (
   end
 
   // --------------------------------------------------------------------------
+  // Quarantine tick
+  // --------------------------------------------------------------------------
+  reg [15:0] quar_limit_q;
+  reg [15:0] quar_cnt_q;
+  reg        quar_tick_q;
+  reg        quar_enable_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quar_limit_q  <= 16'd0;
+      quar_cnt_q    <= 16'd0;
+      quar_tick_q   <= 1'b0;
+      quar_enable_q <= 1'b0;
+    end else begin
+      quar_limit_q  <= cfg_quarantine - 16'd1;
+      quar_enable_q <= (cfg_quarantine != 16'd0);
+      if (!quar_enable_q || (quar_cnt_q >= quar_limit_q)) begin
+        quar_cnt_q <= 16'd0;
+      end else begin
+        quar_cnt_q <= quar_cnt_q + 16'd1;
+      end
+      quar_tick_q <= quar_enable_q & (quar_cnt_q >= quar_limit_q);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Abort epochs
+  // --------------------------------------------------------------------------
+  wire       abort_mark_valid;
+  wire       abort_mark_epoch;
+  wire [1:0] abort_flush;
+  wire [1:0] rtags_marked;
+  wire [1:0] wtags_marked;
+
+  dsl_ob_trk_abort u_abort (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_abort_bound(cfg_abort_bound),
+      .lnk_loss       (lnk_loss),
+      .rtags_marked   (rtags_marked),
+      .wtags_marked   (wtags_marked),
+      .mark_valid     (abort_mark_valid),
+      .mark_epoch     (abort_mark_epoch),
+      .flush          (abort_flush)
+  );
+
+  // --------------------------------------------------------------------------
   // Tag tables
   // --------------------------------------------------------------------------
   wire                 r_alloc_fire = s2_fire & s2_needs_r_q;
@@ -389,6 +538,9 @@ module dsl_ob_trk (
   wire                 wcmp_valid;
   wire [    TAG_W-1:0] wcmp_tag;
   wire [          1:0] cmp_status;
+  wire                 cmp_quar;
+  wire                 rtmo_abort;
+  wire                 wtmo_abort;
 
   wire                 rdlv_valid;
   wire [    TAG_W-1:0] rdlv_tag;
@@ -443,6 +595,7 @@ module dsl_ob_trk (
       .cmp_valid       (rcmp_valid),
       .cmp_tag         (rcmp_tag),
       .cmp_status      (cmp_status),
+      .cmp_quar        (cmp_quar),
       .dlv_valid       (rdlv_valid),
       .dlv_tag         (rdlv_tag),
       .dlv_ready       (rdlv_ready),
@@ -453,13 +606,22 @@ module dsl_ob_trk (
       .ret_id          (rret_id),
       .free_valid      (rfree_valid),
       .free_tag        (rfree_tag),
+      .avail_free      (r_avail_free),
+      .avail_quar      (r_avail_quar),
       .start_valid     (pack_trk_start & ~pack_trk_start_write),
       .start_tag       (pack_trk_start_tag),
       .tmo_enable      (tmo_enable_q),
       .tmo_tick        (tick_q),
       .tmo_valid       (rtmo_valid),
       .tmo_tag         (rtmo_tag),
-      .tmo_grant       (rtmo_grant)
+      .tmo_abort       (rtmo_abort),
+      .tmo_grant       (rtmo_grant),
+      .quar_enable     (quar_enable_q),
+      .quar_tick       (quar_tick_q),
+      .mark_valid      (abort_mark_valid),
+      .mark_epoch      (abort_mark_epoch),
+      .flush           (abort_flush),
+      .marked          (rtags_marked)
   );
 
   dsl_ob_trk_tags u_wtags (
@@ -483,6 +645,7 @@ module dsl_ob_trk (
       .cmp_valid       (wcmp_valid),
       .cmp_tag         (wcmp_tag),
       .cmp_status      (cmp_status),
+      .cmp_quar        (cmp_quar),
       .dlv_valid       (wdlv_valid),
       .dlv_tag         (wdlv_tag),
       .dlv_ready       (wdlv_ready),
@@ -493,13 +656,22 @@ module dsl_ob_trk (
       .ret_id          (wret_id),
       .free_valid      (wfree_valid),
       .free_tag        (wfree_tag),
+      .avail_free      (w_avail_free),
+      .avail_quar      (w_avail_quar),
       .start_valid     (pack_trk_start & pack_trk_start_write),
       .start_tag       (pack_trk_start_tag),
       .tmo_enable      (tmo_enable_q),
       .tmo_tick        (tick_q),
       .tmo_valid       (wtmo_valid),
       .tmo_tag         (wtmo_tag),
-      .tmo_grant       (wtmo_grant)
+      .tmo_abort       (wtmo_abort),
+      .tmo_grant       (wtmo_grant),
+      .quar_enable     (quar_enable_q),
+      .quar_tick       (quar_tick_q),
+      .mark_valid      (abort_mark_valid),
+      .mark_epoch      (abort_mark_epoch),
+      .flush           (abort_flush),
+      .marked          (wtags_marked)
   );
 
   // --------------------------------------------------------------------------
@@ -522,9 +694,11 @@ module dsl_ob_trk (
       .local_status     (s2_local_status),
       .rtmo_valid       (rtmo_valid),
       .rtmo_tag         (rtmo_tag),
+      .rtmo_abort       (rtmo_abort),
       .rtmo_grant       (rtmo_grant),
       .wtmo_valid       (wtmo_valid),
       .wtmo_tag         (wtmo_tag),
+      .wtmo_abort       (wtmo_abort),
       .wtmo_grant       (wtmo_grant),
       .rlook_valid      (rlook_valid),
       .rlook_tag        (rlook_tag),
@@ -543,12 +717,14 @@ module dsl_ob_trk (
       .wcmp_valid       (wcmp_valid),
       .wcmp_tag         (wcmp_tag),
       .cmp_status       (cmp_status),
+      .cmp_quar         (cmp_quar),
       .line_wr_valid    (line_wr_valid),
       .line_wr_tag      (line_wr_tag),
       .line_wr_hold     (line_wr_hold),
       .crd_free         (trk_crd_free),
       .evt_stale        (trk_evt_stale),
-      .evt_timeout      (trk_evt_timeout)
+      .evt_timeout      (trk_evt_timeout),
+      .evt_abort        (trk_evt_abort)
   );
 
   // --------------------------------------------------------------------------
@@ -610,8 +786,5 @@ module dsl_ob_trk (
       .b_id         (trk_axi_b_id),
       .b_resp       (trk_axi_b_resp)
   );
-
-  // Abort deadlines are not built yet
-  assign trk_evt_abort = 1'b0;
 
 endmodule

@@ -29,9 +29,11 @@ module dsl_ob_trk_cmp (
     // Timeouts
     input  wire       rtmo_valid,
     input  wire [7:0] rtmo_tag,
+    input  wire       rtmo_abort,
     output wire       rtmo_grant,
     input  wire       wtmo_valid,
     input  wire [7:0] wtmo_tag,
+    input  wire       wtmo_abort,
     output wire       wtmo_grant,
 
     // Tag lookups. Source and pairing come from the record files one cycle
@@ -55,6 +57,7 @@ module dsl_ob_trk_cmp (
     output wire       wcmp_valid,
     output wire [7:0] wcmp_tag,
     output wire [1:0] cmp_status,
+    output wire       cmp_quar,
 
     // Reorder line write, in the cycle of the response
     output wire       line_wr_valid,
@@ -64,7 +67,8 @@ module dsl_ob_trk_cmp (
     // Events
     output wire crd_free,
     output wire evt_stale,
-    output wire evt_timeout
+    output wire evt_timeout,
+    output wire evt_abort
 );
 
   // Shared definitions, most of them used elsewhere
@@ -177,6 +181,7 @@ module dsl_ob_trk_cmp (
   reg cw_wvalid_q;
   reg [TAG_W-1:0] cw_wtag_q;
   reg [1:0] cw_status_q;
+  reg cw_quar_q;
 
   wire cmp_rvalid_s2;
   wire cmp_wvalid_s2;
@@ -189,6 +194,7 @@ module dsl_ob_trk_cmp (
   reg m_local_q;
   reg m_rtmo_q;
   reg m_wtmo_q;
+  reg m_abort_q;
   reg m_drop_write_q;
   reg m_local_rvalid_q;
   reg m_local_wvalid_q;
@@ -223,6 +229,7 @@ module dsl_ob_trk_cmp (
   end
 
   always @(posedge clk) begin
+    m_abort_q <= sel_rtmo ? rtmo_abort : wtmo_abort;
     m_drop_write_q <= drop_head_write;
     m_local_rvalid_q <= lh_rvalid;
     m_local_wvalid_q <= lh_wvalid;
@@ -298,6 +305,7 @@ module dsl_ob_trk_cmp (
     cw_rtag_q   <= m_rtag_q;
     cw_wtag_q   <= m_wtag;
     cw_status_q <= m_status_q;
+    cw_quar_q   <= m_rtmo_q | m_wtmo_q;
   end
 
   assign rcmp_valid = cw_rvalid_q;
@@ -305,28 +313,34 @@ module dsl_ob_trk_cmp (
   assign wcmp_valid = cw_wvalid_q;
   assign wcmp_tag   = cw_wtag_q;
   assign cmp_status = cw_status_q;
+  assign cmp_quar   = cw_quar_q;
 
   // --------------------------------------------------------------------------
   // Events
   // --------------------------------------------------------------------------
-  reg crd_free_q;
-  reg stale_q;
-  reg timeout_q;
+  reg  crd_free_q;
+  reg  stale_q;
+  reg  timeout_q;
+  reg  abort_q;
+  wire sweep_cmp = (m_rtmo_q & m_rout) | (m_wtmo_q & m_wout);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crd_free_q <= 1'b0;
       stale_q    <= 1'b0;
       timeout_q  <= 1'b0;
+      abort_q    <= 1'b0;
     end else begin
       crd_free_q <= rsp_valid;
       stale_q    <= m_rsp_q & ~(rsp_rok | rsp_wok);
-      timeout_q  <= (m_rtmo_q & m_rout) | (m_wtmo_q & m_wout);
+      timeout_q  <= sweep_cmp & ~m_abort_q;
+      abort_q    <= sweep_cmp & m_abort_q;
     end
   end
 
   assign crd_free    = crd_free_q;
   assign evt_stale   = stale_q;
   assign evt_timeout = timeout_q;
+  assign evt_abort   = abort_q;
 
 endmodule

@@ -33,6 +33,7 @@ module dsl_ob_trk_tags #(
     input wire       cmp_valid,
     input wire [7:0] cmp_tag,
     input wire [1:0] cmp_status,
+    input wire       cmp_quar,
 
     // Delivery
     output wire       dlv_valid,
@@ -42,11 +43,13 @@ module dsl_ob_trk_tags #(
     output wire [1:0] stat_status,
 
     // Retire from the order list, return to the free ring
-    input wire       ret_valid,
-    input wire [7:0] ret_tag,
-    input wire [7:0] ret_id,
-    input wire       free_valid,
-    input wire [7:0] free_tag,
+    input  wire       ret_valid,
+    input  wire [7:0] ret_tag,
+    input  wire [7:0] ret_id,
+    input  wire       free_valid,
+    input  wire [7:0] free_tag,
+    output wire       avail_free,
+    output wire       avail_quar,
 
     // Timeout
     input  wire       start_valid,
@@ -55,7 +58,18 @@ module dsl_ob_trk_tags #(
     input  wire       tmo_tick,
     output wire       tmo_valid,
     output wire [7:0] tmo_tag,
-    input  wire       tmo_grant
+    output wire       tmo_abort,
+    input  wire       tmo_grant,
+
+    // Quarantine
+    input wire quar_enable,
+    input wire quar_tick,
+
+    // Abort epochs
+    input  wire       mark_valid,
+    input  wire       mark_epoch,
+    input  wire [1:0] flush,
+    output wire [1:0] marked
 );
 
   // Shared definitions, most of them used elsewhere
@@ -84,6 +98,7 @@ module dsl_ob_trk_tags #(
 
   localparam integer AGE_W = 2;
   localparam [AGE_W-1:0] AGE_MAX = 2'd3;
+  localparam [AGE_W-1:0] AGE_QUAR_DONE = 2'd2;
 
   function automatic is_out;
     input [TS_W-1:0] state;
@@ -148,6 +163,13 @@ module dsl_ob_trk_tags #(
   // Rings
   wire                   free_head_valid;
   wire    [   TAG_W-1:0] free_head;
+  wire                   quar_head_valid;
+  wire    [   TAG_W-1:0] quar_head;
+  reg                    quar_ready_q;
+  wire                   quar_expired;
+  wire                   free_to_quar;
+  wire                   take_fresh;
+  wire                   take_quar;
   wire                   done_head_valid;
   wire    [   TAG_W-1:0] done_head;
   wire                   prom_head_valid;
@@ -161,16 +183,25 @@ module dsl_ob_trk_tags #(
 
   // Timeout sweep
   reg     [   TAG_W-1:0] sweep_q;
+  wire                   sweep_abort;
+  wire                   sweep_timeout;
+  reg     [         1:0] marked_q;
+  reg     [         1:0] marked_any;
 
   wire    [   REC_W-1:0] rec_rdata;
 
   integer                i;
+  integer                k;
 
   // --------------------------------------------------------------------------
   // Allocation
   // --------------------------------------------------------------------------
-  assign alloc_valid = fresh_active_q | free_head_valid;
-  assign alloc_tag   = fresh_active_q ? fresh_tag_q : free_head;
+  // Fresh tags first, then a quarantined tag that has served its time, then
+  // the free ring
+  assign take_fresh  = fresh_active_q;
+  assign take_quar   = ~fresh_active_q & quar_ready_q;
+  assign alloc_valid = fresh_active_q | quar_ready_q | free_head_valid;
+  assign alloc_tag   = take_fresh ? fresh_tag_q : (take_quar ? quar_head : free_head);
   assign alloc_gen   = gen_q[alloc_tag];
 
   always @(posedge clk or negedge rst_n) begin
@@ -299,14 +330,41 @@ module dsl_ob_trk_tags #(
   // --------------------------------------------------------------------------
   // Rings
   // --------------------------------------------------------------------------
+  // A tag completed by a timeout or an abort goes to the quarantine ring
+  // until its age has advanced twice more
+  assign free_to_quar = free_valid & ~age_q[free_tag][1];
+  assign quar_expired = quar_head_valid & (age_q[quar_head] >= AGE_QUAR_DONE);
+  assign avail_free = free_valid & ~free_to_quar;
+  assign avail_quar = quar_expired & ~quar_ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quar_ready_q <= 1'b0;
+    end else if (alloc_fire && take_quar) begin
+      quar_ready_q <= 1'b0;
+    end else if (quar_expired) begin
+      quar_ready_q <= 1'b1;
+    end
+  end
+
   dsl_ob_trk_ring u_free_ring (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(free_valid),
+      .push_valid(free_valid & ~free_to_quar),
       .push_data (free_tag),
       .pop_valid (free_head_valid),
-      .pop_ready (alloc_fire & ~fresh_active_q),
+      .pop_ready (alloc_fire & ~take_fresh & ~take_quar),
       .pop_data  (free_head)
+  );
+
+  dsl_ob_trk_ring u_quar_ring (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(free_to_quar),
+      .push_data (free_tag),
+      .pop_valid (quar_head_valid),
+      .pop_ready (alloc_fire & take_quar),
+      .pop_data  (quar_head)
   );
 
   dsl_ob_trk_ring u_done_ring (
@@ -359,12 +417,14 @@ module dsl_ob_trk_tags #(
       tail_live_q <= {NUM_TAGS{1'b0}};
       last_q      <= {NUM_TAGS{1'b0}};
     end else begin
-      // Aging
-      if (tmo_tick) begin
-        for (i = 0; i < NUM_TAGS; i = i + 1) begin
-          if ((state_q[i] == TS_SENT) && (age_q[i] != AGE_MAX)) begin
-            age_q[i] <= age_q[i] + 1'b1;
-          end
+      // Aging, for the timeout while sent, for the quarantine once completed
+      for (i = 0; i < NUM_TAGS; i = i + 1) begin
+        if ((age_q[i] != AGE_MAX) &&
+            ((tmo_tick && (state_q[i] == TS_SENT)) ||
+             (quar_tick && ((state_q[i] == TS_FREE) || is_done(
+                state_q[i]
+            ))))) begin
+          age_q[i] <= age_q[i] + 1'b1;
         end
       end
       if (start_valid && (state_q[start_tag] == TS_NEW)) begin
@@ -372,10 +432,22 @@ module dsl_ob_trk_tags #(
         age_q[start_tag]   <= {AGE_W{1'b0}};
       end
 
+      // Abort deadline for every sent tag, including one that starts now.
+      // Unsent requests are dropped by the packer instead.
+      if (mark_valid) begin
+        for (i = 0; i < NUM_TAGS; i = i + 1) begin
+          if ((state_q[i] == TS_SENT) ||
+              (start_valid && (start_tag == i[TAG_W-1:0]) && (state_q[i] == TS_NEW))) begin
+            state_q[i] <= mark_epoch ? TS_ABT1 : TS_ABT0;
+          end
+        end
+      end
+
       // Completion
       if (cmp_valid) begin
         state_q[cmp_tag] <= done_state(cmp_status);
         gen_q[cmp_tag]   <= gen_q[cmp_tag] + 1'b1;
+        age_q[cmp_tag]   <= (cmp_quar && quar_enable) ? {AGE_W{1'b0}} : AGE_MAX;
       end
 
       // Promotion
@@ -424,12 +496,17 @@ module dsl_ob_trk_tags #(
   end
 
   // --------------------------------------------------------------------------
-  // Timeout sweep
+  // Timeout and abort sweep
   // --------------------------------------------------------------------------
-  // One tag is inspected per cycle. A sent tag whose age has saturated asks
-  // for a timeout completion, which takes the lowest completion priority.
-  assign tmo_tag   = sweep_q;
-  assign tmo_valid = tmo_enable & (state_q[sweep_q] == TS_SENT) & (age_q[sweep_q] == AGE_MAX);
+  // One tag is inspected per cycle. A sent tag whose age has saturated, or a
+  // tag of an epoch past its deadline, asks for a completion, which takes the
+  // lowest completion priority.
+  assign sweep_timeout = tmo_enable & (state_q[sweep_q] == TS_SENT) & (age_q[sweep_q] == AGE_MAX);
+  assign sweep_abort = ((state_q[sweep_q] == TS_ABT0) & flush[0]) |
+      ((state_q[sweep_q] == TS_ABT1) & flush[1]);
+  assign tmo_tag = sweep_q;
+  assign tmo_valid = sweep_timeout | sweep_abort;
+  assign tmo_abort = sweep_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -438,5 +515,24 @@ module dsl_ob_trk_tags #(
       sweep_q <= sweep_q + 1'b1;
     end
   end
+
+  // Epochs that still hold tags
+  always @(*) begin
+    marked_any = 2'b00;
+    for (k = 0; k < NUM_TAGS; k = k + 1) begin
+      marked_any[0] = marked_any[0] | (state_q[k] == TS_ABT0);
+      marked_any[1] = marked_any[1] | (state_q[k] == TS_ABT1);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked_q <= 2'b00;
+    end else begin
+      marked_q <= marked_any;
+    end
+  end
+
+  assign marked = marked_q;
 
 endmodule

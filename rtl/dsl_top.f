@@ -21,6 +21,7 @@ rtl/dsl_ob_axi_dec.v
 rtl/dsl_ob_axi_wbuf.v
 rtl/dsl_ob_trk.v
 rtl/dsl_ob_trk_ring.v
+rtl/dsl_ob_trk_abort.v
 rtl/dsl_ob_trk_tags.v
 rtl/dsl_ob_trk_cmp.v
 rtl/dsl_ob_trk_rgen.v

@@ -259,27 +259,6 @@ module dsl_top (
   wire [                  3:0] axi_trk_wr_cache;
   wire [                  3:0] axi_trk_wr_qos;
 
-  wire                         axi_trk_pc_valid;
-  wire                         axi_trk_pc_ready;
-  wire                         axi_trk_pc_write;
-  wire                         axi_trk_pc_atomic;
-  wire [        AXI_SID_W-1:0] axi_trk_pc_id;
-  wire [           NODE_W-1:0] axi_trk_pc_dst;
-  wire [           ADDR_W-1:0] axi_trk_pc_addr;
-  wire [                  7:0] axi_trk_pc_nbm1;
-  wire                         axi_trk_pc_full;
-  wire [        OWL_IDX_W-1:0] axi_trk_pc_line;
-  wire [                  1:0] axi_trk_pc_err;
-  wire                         axi_trk_pc_last;
-  wire [                  7:0] axi_trk_pc_beat_addr;
-  wire [                  2:0] axi_trk_pc_size;
-  wire [                  7:0] axi_trk_pc_beats_m1;
-  wire [                  7:0] axi_trk_pc_wrap_mask;
-  wire [       AXI_ATOP_W-1:0] axi_trk_pc_atop;
-  wire [                  2:0] axi_trk_pc_prot;
-  wire [                  3:0] axi_trk_pc_cache;
-  wire [                  3:0] axi_trk_pc_qos;
-
   wire                         trk_axi_line_free;
   wire [        OWL_IDX_W-1:0] trk_axi_line_idx;
   wire                         pack_axi_line_free;
@@ -692,57 +671,6 @@ module dsl_top (
   );
 
   // ==========================================================================
-  // Interim piece merge
-  // ==========================================================================
-  // Temporary until dsl_ob_trk takes the read and write piece channels on
-  // ports of its own. Round robin between the two, and the grant is held
-  // while the tracker stalls so that the merged payload stays stable.
-  reg  piece_merge_hold_q;
-  reg  piece_merge_hold_write_q;
-  reg  piece_merge_prefer_write_q;
-  wire piece_merge_write;
-
-  assign piece_merge_write = piece_merge_hold_q ? piece_merge_hold_write_q :
-                             axi_trk_wr_valid & (~axi_trk_rd_valid | piece_merge_prefer_write_q);
-
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      piece_merge_hold_q         <= 1'b0;
-      piece_merge_hold_write_q   <= 1'b0;
-      piece_merge_prefer_write_q <= 1'b0;
-    end else begin
-      piece_merge_hold_q       <= axi_trk_pc_valid & ~axi_trk_pc_ready;
-      piece_merge_hold_write_q <= piece_merge_write;
-      if (axi_trk_pc_valid & axi_trk_pc_ready) begin
-        piece_merge_prefer_write_q <= ~piece_merge_write;
-      end
-    end
-  end
-
-  assign axi_trk_pc_valid     = axi_trk_rd_valid | axi_trk_wr_valid;
-  assign axi_trk_rd_ready     = axi_trk_pc_ready & ~piece_merge_write;
-  assign axi_trk_wr_ready     = axi_trk_pc_ready & piece_merge_write;
-  assign axi_trk_pc_write     = piece_merge_write;
-  assign axi_trk_pc_atomic    = piece_merge_write & axi_trk_wr_atomic;
-  assign axi_trk_pc_id        = piece_merge_write ? axi_trk_wr_id : axi_trk_rd_id;
-  assign axi_trk_pc_dst       = piece_merge_write ? axi_trk_wr_dst : axi_trk_rd_dst;
-  assign axi_trk_pc_addr      = piece_merge_write ? axi_trk_wr_addr : axi_trk_rd_addr;
-  assign axi_trk_pc_nbm1      = piece_merge_write ? axi_trk_wr_nbm1 : axi_trk_rd_nbm1;
-  assign axi_trk_pc_full      = piece_merge_write & axi_trk_wr_full;
-  assign axi_trk_pc_line      = piece_merge_write ? axi_trk_wr_line : {OWL_IDX_W{1'b0}};
-  assign axi_trk_pc_err       = piece_merge_write ? axi_trk_wr_err : axi_trk_rd_err;
-  assign axi_trk_pc_last      = piece_merge_write ? axi_trk_wr_last : axi_trk_rd_last;
-  assign axi_trk_pc_beat_addr = piece_merge_write ? axi_trk_wr_beat_addr : axi_trk_rd_beat_addr;
-  assign axi_trk_pc_size      = piece_merge_write ? axi_trk_wr_size : axi_trk_rd_size;
-  assign axi_trk_pc_beats_m1  = piece_merge_write ? axi_trk_wr_beats_m1 : axi_trk_rd_beats_m1;
-  assign axi_trk_pc_wrap_mask = piece_merge_write ? axi_trk_wr_wrap_mask : axi_trk_rd_wrap_mask;
-  assign axi_trk_pc_atop      = piece_merge_write ? axi_trk_wr_atop : {AXI_ATOP_W{1'b0}};
-  assign axi_trk_pc_prot      = piece_merge_write ? axi_trk_wr_prot : axi_trk_rd_prot;
-  assign axi_trk_pc_cache     = piece_merge_write ? axi_trk_wr_cache : axi_trk_rd_cache;
-  assign axi_trk_pc_qos       = piece_merge_write ? axi_trk_wr_qos : axi_trk_rd_qos;
-  // End of interim piece merge
-
-  // ==========================================================================
   // Outbound tracker
   // ==========================================================================
   dsl_ob_trk u_ob_trk (
@@ -755,26 +683,40 @@ module dsl_top (
       .cfg_quarantine      (cfg_quarantine),
       .lnk_up              (lnk_up),
       .lnk_loss            (lnk_loss),
-      .axi_trk_pc_valid    (axi_trk_pc_valid),
-      .axi_trk_pc_ready    (axi_trk_pc_ready),
-      .axi_trk_pc_write    (axi_trk_pc_write),
-      .axi_trk_pc_atomic   (axi_trk_pc_atomic),
-      .axi_trk_pc_id       (axi_trk_pc_id),
-      .axi_trk_pc_dst      (axi_trk_pc_dst),
-      .axi_trk_pc_addr     (axi_trk_pc_addr),
-      .axi_trk_pc_nbm1     (axi_trk_pc_nbm1),
-      .axi_trk_pc_full     (axi_trk_pc_full),
-      .axi_trk_pc_line     (axi_trk_pc_line),
-      .axi_trk_pc_err      (axi_trk_pc_err),
-      .axi_trk_pc_last     (axi_trk_pc_last),
-      .axi_trk_pc_beat_addr(axi_trk_pc_beat_addr),
-      .axi_trk_pc_size     (axi_trk_pc_size),
-      .axi_trk_pc_beats_m1 (axi_trk_pc_beats_m1),
-      .axi_trk_pc_wrap_mask(axi_trk_pc_wrap_mask),
-      .axi_trk_pc_atop     (axi_trk_pc_atop),
-      .axi_trk_pc_prot     (axi_trk_pc_prot),
-      .axi_trk_pc_cache    (axi_trk_pc_cache),
-      .axi_trk_pc_qos      (axi_trk_pc_qos),
+      .axi_trk_rd_valid    (axi_trk_rd_valid),
+      .axi_trk_rd_ready    (axi_trk_rd_ready),
+      .axi_trk_rd_id       (axi_trk_rd_id),
+      .axi_trk_rd_dst      (axi_trk_rd_dst),
+      .axi_trk_rd_addr     (axi_trk_rd_addr),
+      .axi_trk_rd_nbm1     (axi_trk_rd_nbm1),
+      .axi_trk_rd_err      (axi_trk_rd_err),
+      .axi_trk_rd_last     (axi_trk_rd_last),
+      .axi_trk_rd_beat_addr(axi_trk_rd_beat_addr),
+      .axi_trk_rd_size     (axi_trk_rd_size),
+      .axi_trk_rd_beats_m1 (axi_trk_rd_beats_m1),
+      .axi_trk_rd_wrap_mask(axi_trk_rd_wrap_mask),
+      .axi_trk_rd_prot     (axi_trk_rd_prot),
+      .axi_trk_rd_cache    (axi_trk_rd_cache),
+      .axi_trk_rd_qos      (axi_trk_rd_qos),
+      .axi_trk_wr_valid    (axi_trk_wr_valid),
+      .axi_trk_wr_ready    (axi_trk_wr_ready),
+      .axi_trk_wr_atomic   (axi_trk_wr_atomic),
+      .axi_trk_wr_id       (axi_trk_wr_id),
+      .axi_trk_wr_dst      (axi_trk_wr_dst),
+      .axi_trk_wr_addr     (axi_trk_wr_addr),
+      .axi_trk_wr_nbm1     (axi_trk_wr_nbm1),
+      .axi_trk_wr_full     (axi_trk_wr_full),
+      .axi_trk_wr_line     (axi_trk_wr_line),
+      .axi_trk_wr_err      (axi_trk_wr_err),
+      .axi_trk_wr_last     (axi_trk_wr_last),
+      .axi_trk_wr_beat_addr(axi_trk_wr_beat_addr),
+      .axi_trk_wr_size     (axi_trk_wr_size),
+      .axi_trk_wr_beats_m1 (axi_trk_wr_beats_m1),
+      .axi_trk_wr_wrap_mask(axi_trk_wr_wrap_mask),
+      .axi_trk_wr_atop     (axi_trk_wr_atop),
+      .axi_trk_wr_prot     (axi_trk_wr_prot),
+      .axi_trk_wr_cache    (axi_trk_wr_cache),
+      .axi_trk_wr_qos      (axi_trk_wr_qos),
       .trk_axi_line_free   (trk_axi_line_free),
       .trk_axi_line_idx    (trk_axi_line_idx),
       .trk_axi_r_valid     (trk_axi_r_valid),

@@ -8,9 +8,16 @@
 module dsl_ob_trk_chk (
     input logic          clk,
     input logic          rst_n,
-    input logic          axi_trk_pc_valid,
-    input logic          axi_trk_pc_ready,
-    input logic [   7:0] axi_trk_pc_wrap_mask,
+    input logic          axi_trk_rd_valid,
+    input logic          axi_trk_rd_ready,
+    input logic [   7:0] axi_trk_rd_wrap_mask,
+    input logic          axi_trk_wr_valid,
+    input logic          axi_trk_wr_ready,
+    input logic [   7:0] axi_trk_wr_wrap_mask,
+    input logic [   8:0] rcredit,
+    input logic [   8:0] wcredit,
+    input logic          s1_take,
+    input logic          pick_write,
     input logic          trk_pack_req_valid,
     input logic          trk_pack_req_ready,
     input logic [ 127:0] trk_pack_req_hdr,
@@ -82,18 +89,38 @@ module dsl_ob_trk_chk (
 
   // Wrap masks are 2^k - 1
   assert property (@(posedge clk) disable iff (!rst_n)
-                   axi_trk_pc_valid && axi_trk_pc_ready |->
-                   ((axi_trk_pc_wrap_mask + 8'd1) & axi_trk_pc_wrap_mask) == 8'd0)
-  else $error("ob_trk: piece wrap mask is not one less than a power of two");
+                   axi_trk_rd_valid && axi_trk_rd_ready |->
+                   ((axi_trk_rd_wrap_mask + 8'd1) & axi_trk_rd_wrap_mask) == 8'd0)
+  else $error("ob_trk: read piece wrap mask is not one less than a power of two");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   axi_trk_wr_valid && axi_trk_wr_ready |->
+                   ((axi_trk_wr_wrap_mask + 8'd1) & axi_trk_wr_wrap_mask) == 8'd0)
+  else $error("ob_trk: write piece wrap mask is not one less than a power of two");
+
+  // Tag credits stay within the tag count, and a piece is admitted only
+  // against a credit of each kind it needs
+  assert property (@(posedge clk) disable iff (!rst_n) rcredit <= 9'd256 && wcredit <= 9'd256)
+  else $error("ob_trk: tag credit above the tag count");
+  assert property (@(posedge clk) disable iff (!rst_n) s1_take && pick_write |-> wcredit != 9'd0)
+  else $error("ob_trk: write piece admitted without a write tag credit");
+  assert property (@(posedge clk) disable iff (!rst_n) s1_take && !pick_write |-> rcredit > 9'd4)
+  else $error("ob_trk: read piece admitted into the tags kept for atomics");
 
 endmodule
 
 bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .axi_trk_pc_valid    (axi_trk_pc_valid),
-    .axi_trk_pc_ready    (axi_trk_pc_ready),
-    .axi_trk_pc_wrap_mask(axi_trk_pc_wrap_mask),
+    .axi_trk_rd_valid    (axi_trk_rd_valid),
+    .axi_trk_rd_ready    (axi_trk_rd_ready),
+    .axi_trk_rd_wrap_mask(axi_trk_rd_wrap_mask),
+    .axi_trk_wr_valid    (axi_trk_wr_valid),
+    .axi_trk_wr_ready    (axi_trk_wr_ready),
+    .axi_trk_wr_wrap_mask(axi_trk_wr_wrap_mask),
+    .rcredit             (rcredit_q),
+    .wcredit             (wcredit_q),
+    .s1_take             (s1_take),
+    .pick_write          (pick_write),
     .trk_pack_req_valid  (trk_pack_req_valid),
     .trk_pack_req_ready  (trk_pack_req_ready),
     .trk_pack_req_hdr    (trk_pack_req_hdr),
@@ -133,8 +160,13 @@ module dsl_ob_trk_cmp_chk (
     input logic [7:0] write_wtag,
     input logic       line_wr_valid,
     input logic [7:0] line_wr_tag,
-    input logic       line_tag_out
+    input logic       line_tag_out,
+    input logic       evt_abort,
+    input logic       evt_timeout
 );
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(evt_abort && evt_timeout))
+  else $error("ob_trk cmp: one completion counted as timeout and abort");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match_sources))
   else $error("ob_trk cmp: more than one completion source in the match stage");
@@ -171,7 +203,9 @@ bind dsl_ob_trk_cmp dsl_ob_trk_cmp_chk u_dsl_ob_trk_cmp_chk (
     .write_wtag   (cw_wtag_q),
     .line_wr_valid(line_wr_valid),
     .line_wr_tag  (line_wr_tag),
-    .line_tag_out (rlook_outstanding)
+    .line_tag_out (rlook_outstanding),
+    .evt_abort    (evt_abort),
+    .evt_timeout  (evt_timeout)
 );
 
 // ----------------------------------------------------------------------------

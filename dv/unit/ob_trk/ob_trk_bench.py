@@ -36,6 +36,9 @@ CLOCK_NS = 2
 NODE_ID = 0x155
 NUM_LINES = 64
 NUM_TAGS = 256
+READ_FIELDS = ("id", "dst", "addr", "nbm1", "err", "last", "beat_addr", "size", "beats_m1",
+               "wrap_mask", "prot", "cache", "qos")
+WRITE_FIELDS = READ_FIELDS + ("atomic", "full", "line", "atop")
 
 
 def watchdog(cycles):
@@ -83,12 +86,13 @@ class Bench:
         self.lost = []
         self.allow_local = False
         self.r_ready_force = None
+        self.b_ready_force = None
         self.lnk_up = 1
         self.id_set = 1
 
-        # Piece source
+        # Piece source, one driver per channel (True for writes)
         self.pending_pieces = deque()
-        self.driving = None
+        self.channel = {False: None, True: None}
         self.pieces_accepted = 0
         self.by_addr = {}
         self.accepted = []
@@ -102,6 +106,7 @@ class Bench:
         self.start_queue = deque()
         self.drop_queue = deque()
         self.answered = []
+        self.taken = []
         self.requests = 0
         self.drops = 0
 
@@ -114,21 +119,24 @@ class Bench:
         self.timeout_cycles = []
         self.b_cycles = []
         self.pc_ready_low = 0
+        self.loss_cycles = []
+        self.abort_seen = 0
+        self.abort_cycles = []
 
     # ------------------------------------------------------------------------
     # Setup
     # ------------------------------------------------------------------------
-    async def start(self, tmo_tick=0):
+    async def start(self, tmo_tick=0, abort_bound=0, quarantine=0):
         dut = self.dut
         dut.cfg_node_id.value = NODE_ID
         dut.cfg_id_set.value = self.id_set
         dut.cfg_tmo_tick.value = tmo_tick
-        dut.cfg_abort_bound.value = 0
-        dut.cfg_quarantine.value = 0
+        dut.cfg_abort_bound.value = abort_bound
+        dut.cfg_quarantine.value = quarantine
         dut.lnk_up.value = self.lnk_up
         dut.lnk_loss.value = 0
-        self.drive_piece(None)
-        dut.axi_trk_pc_valid.value = 0
+        self.drive_piece(False, None)
+        self.drive_piece(True, None)
         dut.trk_axi_r_ready.value = 0
         dut.trk_axi_b_ready.value = 0
         dut.trk_pack_req_ready.value = 0
@@ -147,6 +155,20 @@ class Bench:
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
+
+    def loss(self):
+        """Pulse lnk_loss for one cycle and take the link down. Like tx_pack,
+        the packer model drops every request whose message has not left."""
+        self.dut.lnk_loss.value = 1
+        self.set_link(0, self.id_set)
+        self.loss_cycles.append(self.cycle)
+        for request in list(self.start_queue):
+            live = self.outstanding[request.read_tag].get(request.tag) is request
+            if live or request in self.lost:
+                self.drop_queue.append(request)
+                if request in self.responses:
+                    self.responses.remove(request)
+        self.start_queue.clear()
 
     def set_link(self, up, id_set=1):
         self.lnk_up = up
@@ -204,13 +226,25 @@ class Bench:
         return self.maker.burst(write, axi_id, dst, size, length, wrap=wrap, unaligned=unaligned,
                                 err=err, full=rng.random() < 0.5, line_source=self.take_line)
 
-    def drive_piece(self, piece):
+    @property
+    def driving(self):
+        """The piece offered on either channel, None when both are idle."""
+        return self.channel[False] or self.channel[True]
+
+    def drive_piece(self, write, piece):
         dut = self.dut
+        prefix = "axi_trk_wr" if write else "axi_trk_rd"
         fields = piece.fields() if piece else None
-        for name in ("write", "atomic", "id", "dst", "addr", "nbm1", "full", "line", "err",
-                     "last", "beat_addr", "size", "beats_m1", "wrap_mask", "atop", "prot",
-                     "cache", "qos"):
-            getattr(dut, f"axi_trk_pc_{name}").value = fields[name] if fields else 0
+        for name in WRITE_FIELDS if write else READ_FIELDS:
+            getattr(dut, f"{prefix}_{name}").value = fields[name] if fields else 0
+        getattr(dut, f"{prefix}_valid").value = int(piece is not None)
+
+    def next_pending(self, write):
+        for index, entry in enumerate(self.pending_pieces):
+            if bool(entry[0].write) == write:
+                del self.pending_pieces[index]
+                return entry
+        return None
 
     # ------------------------------------------------------------------------
     # One cycle
@@ -229,6 +263,10 @@ class Bench:
         if int(dut.trk_evt_timeout.value):
             self.timeout_seen += 1
             self.timeout_cycles.append(self.cycle)
+        if int(dut.trk_evt_abort.value):
+            self.abort_seen += 1
+            self.abort_cycles.append(self.cycle)
+        dut.lnk_loss.value = 0
         if int(dut.trk_axi_line_free.value):
             line = int(dut.trk_axi_line_idx.value)
             self.local_lines.append(line)
@@ -242,22 +280,26 @@ class Bench:
 
     def step_pieces(self):
         dut = self.dut
-        ready = int(dut.axi_trk_pc_ready.value)
-        if self.driving is None and self.pending_pieces and self.rng.random() < self.piece_prob:
-            self.driving = self.pending_pieces.popleft()
-            self.drive_piece(self.driving[0])
-        dut.axi_trk_pc_valid.value = int(self.driving is not None)
-        if self.driving is not None and not ready:
-            self.pc_ready_low += 1
-        if self.driving is not None and ready:
-            piece, transaction = self.driving
-            self.by_addr[piece.addr] = piece
-            self.accepted.append(piece)
-            self.model.accept(piece, transaction)
-            if piece.err:
-                piece.outcome = piece.err
-            self.pieces_accepted += 1
-            self.driving = None
+        for write in (False, True):
+            prefix = "axi_trk_wr" if write else "axi_trk_rd"
+            ready = int(getattr(dut, f"{prefix}_ready").value)
+            driving = self.channel[write]
+            if driving is None:
+                if self.rng.random() < self.piece_prob:
+                    driving = self.next_pending(write)
+                    self.channel[write] = driving
+                self.drive_piece(write, driving[0] if driving else None)
+            if driving is not None and not ready:
+                self.pc_ready_low += 1
+            if driving is not None and ready:
+                piece, transaction = driving
+                self.by_addr[piece.addr] = piece
+                self.accepted.append(piece)
+                self.model.accept(piece, transaction)
+                if piece.err:
+                    piece.outcome = piece.err
+                self.pieces_accepted += 1
+                self.channel[write] = None
 
     def step_requests(self):
         dut = self.dut
@@ -289,6 +331,7 @@ class Bench:
             f"{'read' if request.read_tag else 'write'} tag {request.tag} reused while outstanding"
         )
         table[request.tag] = request
+        self.taken.append(request)
         self.requests += 1
         if self.rng.random() < self.start_prob:
             self.start_queue.append(request)
@@ -322,7 +365,10 @@ class Bench:
 
     def step_b(self):
         dut = self.dut
-        ready = self.rng.random() < self.b_ready_prob
+        if self.b_ready_force is None:
+            ready = self.rng.random() < self.b_ready_prob
+        else:
+            ready = self.b_ready_force
         dut.trk_axi_b_ready.value = int(ready)
         if ready and int(dut.trk_axi_b_valid.value):
             self.model.b_resp(int(dut.trk_axi_b_id.value), int(dut.trk_axi_b_resp.value),
@@ -361,7 +407,8 @@ class Bench:
             dut.pack_trk_drop.value = 1
             dut.pack_trk_drop_write.value = int(not request.read_tag)
             dut.pack_trk_drop_tag.value = request.tag
-            self.complete(request, SLVERR)
+            if self.outstanding[request.read_tag].get(request.tag) is request:
+                self.complete(request, SLVERR)
             self.drops += 1
 
         # Responses

@@ -246,6 +246,11 @@ class OrderModel:
 # ----------------------------------------------------------------------------
 # AXI transactions to pieces, as ob_axi splits them
 # ----------------------------------------------------------------------------
+# IDs 0xE8 to 0xEB, none of which the tests use for reads
+ATOMIC_ID_BASE = 0xE8
+ATOMIC_IDS = 4
+
+
 class PieceMaker:
     def __init__(self, rng):
         self.rng = rng
@@ -330,6 +335,10 @@ class PieceMaker:
         return transaction
 
     def atomic(self, axi_id, dst, atop, size, err=0, line_source=None):
+        """AXI5 requires the ID of an atomic to be unique among outstanding
+        transactions, and the order of its R beat against reads of its ID is
+        not specified, so atomics are moved to IDs that no read uses."""
+        axi_id = ATOMIC_ID_BASE | (axi_id % ATOMIC_IDS)
         rng = self.rng
         step = 1 << size
         base = self.page * PAGE

@@ -9,6 +9,7 @@ from ob_trk_bench import NODE_ID, Bench, watchdog
 from ob_trk_model import SLVERR, decode_request
 
 IDS_MANY = list(range(0, 256, 7))
+PLAIN_READ_TAGS = 252
 DSTS = [0x001, 0x0A2, 0x1F3, 0x3FF]
 
 
@@ -170,8 +171,9 @@ async def b_flows_while_rready_low(dut):
 # ----------------------------------------------------------------------------
 @watchdog(30000)
 async def tag_exhaustion(dut):
-    """300 one-piece reads with every response held: exactly 256 requests go
-    out, intake stalls, and after the release every read completes."""
+    """300 one-piece reads with every response held: exactly 252 requests go
+    out, because plain reads leave four read tags to data atomics, intake
+    stalls, and after the release every read completes."""
     bench = Bench(dut, "exhaust")
     bench.hold_responses = True
     bench.req_ready_prob = 1.0
@@ -181,13 +183,13 @@ async def tag_exhaustion(dut):
         bench.add(bench.maker.burst(False, IDS_MANY[k % 5], DSTS[k % 4], 7, 1))
     for _ in range(1500):
         await bench.step()
-    assert bench.requests == 256, f"{bench.requests} read requests with every tag taken"
+    assert bench.requests == PLAIN_READ_TAGS, f"{bench.requests} read requests with every tag taken"
     assert bench.pieces_accepted < 300, "intake did not stall on tag exhaustion"
     stalled = bench.pc_ready_low
     for _ in range(200):
         await bench.step()
     assert bench.pc_ready_low > stalled, "intake ready returned without a free tag"
-    assert bench.requests == 256
+    assert bench.requests == PLAIN_READ_TAGS
     await bench.drain()
     assert bench.requests == 300
 
@@ -273,7 +275,7 @@ async def idle_latency(dut):
     offered = bench.cycle
     while not int(dut.trk_pack_req_valid.value):
         await FallingEdge(dut.clk)
-        dut.axi_trk_pc_valid.value = 0
+        dut.axi_trk_rd_valid.value = 0
         bench.cycle += 1
         assert bench.cycle - offered < 10, "request did not appear"
     latency = bench.cycle - offered
@@ -375,3 +377,268 @@ async def completion_race(dut):
     assert bench.timeout_seen == len(bench.lost) - commits, (
         f"{bench.timeout_seen} timeouts for {len(bench.lost) - commits} timed-out tags"
     )
+
+
+# ----------------------------------------------------------------------------
+# Link-loss abort
+# ----------------------------------------------------------------------------
+async def send_lost(bench, count, salt):
+    """Queue `count` requests that the peer never answers, then let them
+    start. Reads, writes and data atomics take turns."""
+    rng = bench.rng
+    for k in range(count):
+        bench.lose_next = True
+        kind = (k + salt) % 5
+        if kind == 4:
+            transaction = bench.maker.atomic(0x60 + k % 4, DSTS[k % 4], 0x20, 3,
+                                             line_source=bench.take_line)
+        else:
+            transaction = bench.maker.burst(kind < 2, 0x40 + k % 8, DSTS[k % 4], 7, 1,
+                                            line_source=bench.take_line)
+        bench.add(transaction)
+        for _ in range(200):
+            await bench.step()
+            if not bench.pending_pieces and bench.driving is None and not bench.lose_next:
+                break
+        await bench.run(rng.randrange(1, 6))
+    await bench.run(20)
+
+
+@watchdog(60000)
+async def abort_epochs(dut):
+    """Two losses inside one bound and a third while both epochs run. Tags
+    sent before the first loss complete at its deadline, which the later
+    losses do not extend. Tags sent between the losses join the second
+    epoch, and the third loss adds its tags to the second epoch."""
+    bound = 3000
+    bench = Bench(dut, "abort")
+    bench.start_prob = 1.0
+    bench.allow_local = True
+    await bench.start(abort_bound=bound)
+
+    epochs = []
+    for loss_index in range(3):
+        await send_lost(bench, 12, loss_index)
+        assert all(r.start_cycle is not None for r in bench.lost), "a lost request never started"
+        fresh = [r for r in bench.lost if not any(r in e for _, e in epochs)]
+        bench.loss()
+        epochs.append((bench.cycle, fresh))
+        await bench.run(60)
+        bench.set_link(1)
+        if loss_index == 0:
+            await bench.run(bound // 2 - 400)
+        else:
+            await bench.run(200)
+
+    first_loss, first = epochs[0]
+    second_loss, second = epochs[1]
+    _, third = epochs[2]
+    await bench.run(first_loss + bound + 400 - bench.cycle)
+    early = [c for c in bench.abort_cycles if c < first_loss + bound]
+    assert not early, f"aborts before the first deadline at cycles {early}"
+    in_first = [c for c in bench.abort_cycles if c <= first_loss + bound + 300]
+    assert len(in_first) == len(first), (
+        f"{len(in_first)} aborts at the first deadline for {len(first)} tags"
+    )
+    await bench.run(second_loss + bound + 400 - bench.cycle)
+    late = [c for c in bench.abort_cycles if first_loss + bound + 300 < c < second_loss + bound]
+    assert not late, f"second-epoch tags aborted before their deadline at {late}"
+    assert bench.abort_seen == len(first) + len(second) + len(third), (
+        f"{bench.abort_seen} aborts for {len(first) + len(second) + len(third)} sent tags"
+    )
+    assert max(bench.abort_cycles) <= second_loss + bound + 300, "third-loss tags not in epoch 2"
+    await bench.drain()
+    assert bench.timeout_seen == 0
+
+
+@watchdog(60000)
+async def abort_commit_race(dut):
+    """Responses meet the abort of the same tag in the same cycle: the
+    response commits and no abort is counted for it. Other marked tags
+    complete with SLVERR at the deadline."""
+    bound = 400
+    bench = Bench(dut, "abort-race")
+    bench.start_prob = 1.0
+    bench.error_status_prob = 0.0
+    bench.allow_local = True
+    await bench.start(abort_bound=bound)
+    rng = bench.rng
+    await send_lost(bench, 60, 0)
+    marked = list(bench.lost)
+    bench.loss()
+    await bench.run(40)
+    bench.set_link(1)
+
+    rtags = dut.u_rtags
+    wtags = dut.u_wtags
+    decided = set()
+    commits = 0
+    for _ in range(3000):
+        await bench.step()
+        request = None
+        if int(rtags.tmo_valid.value) and int(rtags.tmo_abort.value):
+            request = (True, int(rtags.tmo_tag.value))
+        elif int(wtags.tmo_valid.value) and int(wtags.tmo_abort.value):
+            request = (False, int(wtags.tmo_tag.value))
+        granted = not int(dut.u_cmp.drop_head_valid.value) and \
+            not int(dut.u_cmp.local_head_valid.value) and not int(dut.unpk_trk_valid.value)
+        if request is not None and granted:
+            for candidate in marked:
+                key = (candidate.read_tag, candidate.tag)
+                if key == request and id(candidate) not in decided:
+                    decided.add(id(candidate))
+                    if rng.random() < 0.5:
+                        data = rng.getrandbits(2048) if candidate.piece.returns_data else 0
+                        bench.send_response(candidate, data=data)
+                        candidate.piece.outcome = 0
+                        candidate.piece.data = data
+                        commits += 1
+                    break
+        if len(decided) == len(marked):
+            break
+    assert len(decided) == len(marked), f"{len(decided)} of {len(marked)} aborts were seen"
+    assert commits > 5, f"only {commits} commits raced an abort"
+    await bench.drain()
+    assert bench.abort_seen == len(marked) - commits, (
+        f"{bench.abort_seen} aborts for {len(marked) - commits} aborted tags"
+    )
+
+
+# ----------------------------------------------------------------------------
+# Quarantine
+# ----------------------------------------------------------------------------
+@watchdog(120000)
+async def quarantine(dut):
+    """Timed-out tags stay off the free lists for QUARANTINE cycles. Their
+    late responses are stale, and traffic keeps reusing every other tag."""
+    tick = 40
+    quarantine_cycles = 1500
+    bench = Bench(dut, "quarantine")
+    bench.start_prob = 1.0
+    bench.rsp_delay = (1, 20)
+    bench.rsp_prob = 1.0
+    bench.r_ready_prob = 1.0
+    bench.b_ready_prob = 1.0
+    bench.req_ready_prob = 1.0
+    await bench.start(tmo_tick=tick, quarantine=quarantine_cycles)
+    rng = bench.rng
+
+    completed = {}
+    reuse_checked = [0]
+    seen_requests = [0]
+
+    def watch():
+        for read_tag, tags in ((True, dut.u_rtags), (False, dut.u_wtags)):
+            if int(tags.cmp_valid.value) and int(tags.cmp_quar.value):
+                completed[(read_tag, int(tags.cmp_tag.value))] = bench.cycle
+        # Requests taken since the last look
+        for request in bench.taken[seen_requests[0]:]:
+            key = (request.read_tag, request.tag)
+            if key in completed:
+                gap = request.cycle - completed.pop(key)
+                assert gap >= quarantine_cycles, f"tag {key} reused {gap} cycles after its timeout"
+                reuse_checked[0] += 1
+        seen_requests[0] = len(bench.taken)
+
+    made = 0
+    for _ in range(40000):
+        if made < 4000 and len(bench.pending_pieces) < 4 and bench.lines_needed(3):
+            bench.lose_next = rng.random() < 0.05
+            bench.add(bench.maker.burst(rng.random() < 0.5, rng.choice(IDS_MANY), DSTS[made % 4],
+                                        7, 1, line_source=bench.take_line))
+            made += 1
+        await bench.step()
+        watch()
+        if made >= 4000 and not bench.pending_pieces and bench.driving is None:
+            break
+    # Every lost request has timed out before its late response is sent
+    for _ in range(3 * tick + 600):
+        await bench.step()
+        watch()
+    for request in bench.lost:
+        bench.answered.append((request, 0, 0))
+    bench.stale_prob = 1.0
+    await bench.run(400)
+    bench.stale_prob = 0.0
+    await bench.drain()
+    assert bench.timeout_seen == len(bench.lost), f"{bench.timeout_seen} timeouts"
+    assert bench.stale_seen >= len(bench.lost)
+    assert reuse_checked[0] > 20, f"only {reuse_checked[0]} quarantined tags were reused"
+
+
+# ----------------------------------------------------------------------------
+# Independent read and write progress
+# ----------------------------------------------------------------------------
+@watchdog(60000)
+async def writes_while_rready_low(dut):
+    """RREADY is held low while 400 reads and 300 writes are offered. The
+    reads take every plain read tag and stall, and every write still gets
+    its B. Data atomics use the read tags kept for them."""
+    bench = Bench(dut, "rlow")
+    bench.r_ready_force = 0
+    bench.b_ready_prob = 1.0
+    bench.rsp_delay = (1, 30)
+    bench.rsp_prob = 1.0
+    await bench.start()
+    rng = bench.rng
+    for k in range(400):
+        bench.add(bench.maker.burst(False, IDS_MANY[k % 9], DSTS[k % 4], 7, 1))
+    writes = 0
+    for _ in range(12000):
+        if writes < 300 and len(bench.pending_pieces) < 420 and bench.lines_needed(3):
+            if writes % 50 == 7:
+                transaction = bench.maker.atomic(0x70 + writes % 3, DSTS[writes % 4], 0x30, 3,
+                                                 line_source=bench.take_line)
+            else:
+                transaction = bench.maker.burst(True, rng.choice(IDS_MANY), DSTS[writes % 4], 7,
+                                                rng.randrange(1, 3), line_source=bench.take_line)
+            bench.add(transaction)
+            writes += 1
+        await bench.step()
+        if writes >= 300 and not any(p.write for p, _ in bench.pending_pieces) and \
+                bench.channel[True] is None:
+            break
+    for _ in range(600):
+        await bench.step()
+    reads, pending_writes = bench.model.pending()
+    assert pending_writes == 0, f"{pending_writes} writes without B while RREADY was low"
+    assert reads > 100, f"only {reads} reads wait, RREADY low did not stall them"
+    bench.r_ready_force = None
+    await bench.drain()
+
+
+@watchdog(60000)
+async def reads_while_bready_low(dut):
+    """BREADY is held low while 300 writes and 400 reads are offered. The
+    writes take every write tag and stall, and every read is delivered."""
+    bench = Bench(dut, "blow")
+    bench.b_ready_force = 0
+    bench.r_ready_prob = 1.0
+    bench.rsp_delay = (1, 30)
+    bench.rsp_prob = 1.0
+    bench.req_ready_prob = 1.0
+    await bench.start()
+    rng = bench.rng
+    writes = 0
+    reads = 0
+    for _ in range(12000):
+        if len(bench.pending_pieces) < 8:
+            if writes < 300 and bench.lines_needed(3):
+                bench.add(bench.maker.burst(True, rng.choice(IDS_MANY), DSTS[writes % 4], 7, 1,
+                                            line_source=bench.take_line))
+                writes += 1
+            if reads < 400:
+                bench.add(bench.maker.burst(False, rng.choice(IDS_MANY), DSTS[reads % 4], 7,
+                                            rng.randrange(1, 3)))
+                reads += 1
+        await bench.step()
+        if reads >= 400 and not any(not p.write for p, _ in bench.pending_pieces) and \
+                bench.channel[False] is None:
+            break
+    for _ in range(600):
+        await bench.step()
+    pending_reads, pending_writes = bench.model.pending()
+    assert pending_reads == 0, f"{pending_reads} reads not delivered while BREADY was low"
+    assert pending_writes > 50, f"only {pending_writes} writes wait, BREADY low did not stall them"
+    bench.b_ready_force = None
+    await bench.drain()

@@ -15,6 +15,7 @@ SOURCES = [
     "rtl/common/dsl_ram_1p.v",
     "rtl/common/dsl_rf_1r1w.v",
     "rtl/dsl_ob_trk_ring.v",
+    "rtl/dsl_ob_trk_abort.v",
     "rtl/dsl_ob_trk_tags.v",
     "rtl/dsl_ob_trk_cmp.v",
     "rtl/dsl_ob_trk_rgen.v",
@@ -34,6 +35,9 @@ TESTS = [
     "tag_exhaustion",
     "link_down_local",
     "timeout",
+    "abort_epochs",
+    "writes_while_rready_low",
+    "reads_while_bready_low",
 ]
 
 
@@ -48,13 +52,15 @@ def test_ob_trk(testcase):
     )
 
 
-# Timeout requests are watched inside the tag tables to place races exactly
-def test_ob_trk_completion_race():
+# Sweep requests and completions are watched inside the tag tables to place
+# races exactly
+@pytest.mark.parametrize("testcase", ["completion_race", "abort_commit_race", "quarantine"])
+def test_ob_trk_internal(testcase):
     build_and_test(
         toplevel="dsl_ob_trk",
         sources=SOURCES,
         test_module="ob_trk_tests",
         test_dir=HERE,
         extra_args=["--public-flat-rw"],
-        testcase="completion_race",
+        testcase=testcase,
     )

@@ -1,0 +1,56 @@
+// ============================================================================
+// dsl_ob_trk_abort_chk.sv : assertions for the abort epochs
+// ============================================================================
+
+module dsl_ob_trk_abort_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] state0,
+    input logic [ 1:0] state1,
+    input logic [23:0] timer0,
+    input logic [23:0] timer1,
+    input logic        mark_valid,
+    input logic        mark_epoch,
+    input logic [ 1:0] marked
+);
+
+  localparam logic [1:0] ES_IDLE = 2'd0;
+  localparam logic [1:0] ES_RUN = 2'd1;
+  localparam logic [1:0] ES_FLUSH = 2'd2;
+
+  // A running deadline only counts down, so no loss extends it
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state0 == ES_RUN && timer0 != 0 |=> state0 == ES_RUN && timer0 == $past(
+      timer0
+  ) - 24'd1)
+  else $error("ob_trk abort: epoch 0 deadline moved");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state1 == ES_RUN && timer1 != 0 |=> state1 == ES_RUN && timer1 == $past(
+      timer1
+  ) - 24'd1)
+  else $error("ob_trk abort: epoch 1 deadline moved");
+
+  // Tags are marked only into a started epoch
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mark_valid |-> (mark_epoch ? state1 : state0) != ES_IDLE)
+  else $error("ob_trk abort: tags marked into an idle epoch");
+
+  // An epoch that still holds tags stays busy
+  assert property (@(posedge clk) disable iff (!rst_n) marked[0] |-> state0 != ES_IDLE)
+  else $error("ob_trk abort: epoch 0 idle while tags hold its deadline");
+  assert property (@(posedge clk) disable iff (!rst_n) marked[1] |-> state1 != ES_IDLE)
+  else $error("ob_trk abort: epoch 1 idle while tags hold its deadline");
+
+endmodule
+
+bind dsl_ob_trk_abort dsl_ob_trk_abort_chk u_dsl_ob_trk_abort_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .state0    (epoch_state_q[0]),
+    .state1    (epoch_state_q[1]),
+    .timer0    (timer_q[0]),
+    .timer1    (timer_q[1]),
+    .mark_valid(mark_valid_q),
+    .mark_epoch(mark_epoch_q),
+    .marked    (rtags_marked | wtags_marked)
+);
