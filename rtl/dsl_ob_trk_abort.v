@@ -20,6 +20,9 @@ module dsl_ob_trk_abort (
 );
 
   localparam integer NUM_EPOCHS = 2;
+  // Two sweeps of 256 tags and the completion pipeline fit between the flush
+  // and the programmed bound
+  localparam [23:0] SWEEP_ALLOW = 24'd528;
   localparam integer ES_W = 2;
   localparam [ES_W-1:0] ES_IDLE = 2'd0;
   localparam [ES_W-1:0] ES_RUN = 2'd1;
@@ -29,6 +32,7 @@ module dsl_ob_trk_abort (
   // cycles behind a mark, so an epoch stays busy for that long after one
   reg     [      ES_W-1:0] epoch_state_q  [0:NUM_EPOCHS-1];
   reg     [          23:0] timer_q        [0:NUM_EPOCHS-1];
+  reg     [          23:0] timer_load_q;
   reg     [NUM_EPOCHS-1:0] mark_recent_q;
   reg     [NUM_EPOCHS-1:0] mark_recent2_q;
   reg                      later_q;
@@ -61,12 +65,14 @@ module dsl_ob_trk_abort (
         epoch_state_q[e] <= ES_IDLE;
         timer_q[e]       <= 24'd0;
       end
+      timer_load_q   <= 24'd0;
       mark_recent_q  <= {NUM_EPOCHS{1'b0}};
       mark_recent2_q <= {NUM_EPOCHS{1'b0}};
       later_q        <= 1'b0;
       mark_valid_q   <= 1'b0;
       mark_epoch_q   <= 1'b0;
     end else begin
+      timer_load_q   <= (cfg_abort_bound > SWEEP_ALLOW) ? cfg_abort_bound - SWEEP_ALLOW : 24'd0;
       mark_valid_q   <= lnk_loss;
       mark_epoch_q   <= join_epoch;
       mark_recent2_q <= mark_recent_q;
@@ -92,7 +98,7 @@ module dsl_ob_trk_abort (
           default: begin
             if (lnk_loss && start_any && (start_epoch == e[0])) begin
               epoch_state_q[e] <= ES_RUN;
-              timer_q[e]       <= cfg_abort_bound;
+              timer_q[e]       <= timer_load_q;
             end
           end
         endcase

@@ -142,12 +142,13 @@ module dsl_ob_trk_cmp (
   // --------------------------------------------------------------------------
   // The receive side cannot stall and always wins, so a timeout never meets a
   // commit of the same tag in one cycle: the commit goes first and the later
-  // timeout finds the tag no longer outstanding.
+  // timeout finds the tag no longer outstanding. Local errors go last, so that
+  // pieces failing while the link is down cannot hold back an abort sweep.
   wire sel_rsp = rsp_valid;
   wire sel_drop = ~rsp_valid & drop_head_valid;
-  wire sel_local = ~rsp_valid & ~drop_head_valid & local_head_valid;
-  wire sel_rtmo = ~rsp_valid & ~drop_head_valid & ~local_head_valid & rtmo_valid;
-  wire sel_wtmo = ~rsp_valid & ~drop_head_valid & ~local_head_valid & ~rtmo_valid & wtmo_valid;
+  wire sel_rtmo = ~rsp_valid & ~drop_head_valid & rtmo_valid;
+  wire sel_wtmo = ~rsp_valid & ~drop_head_valid & ~rtmo_valid & wtmo_valid;
+  wire sel_local = ~rsp_valid & ~drop_head_valid & ~rtmo_valid & ~wtmo_valid & local_head_valid;
 
   assign drop_pop   = sel_drop;
   assign local_pop  = sel_local;

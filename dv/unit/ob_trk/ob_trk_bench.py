@@ -84,6 +84,7 @@ class Bench:
         self.hold_responses = False
         self.lose_next = False
         self.lost = []
+        self.lost_dropped = []
         self.allow_local = False
         self.r_ready_force = None
         self.b_ready_force = None
@@ -166,6 +167,8 @@ class Bench:
             live = self.outstanding[request.read_tag].get(request.tag) is request
             if live or request in self.lost:
                 self.drop_queue.append(request)
+                if not live:
+                    self.lost_dropped.append(request)
                 if request in self.responses:
                     self.responses.remove(request)
         self.start_queue.clear()

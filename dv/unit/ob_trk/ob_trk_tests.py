@@ -10,6 +10,7 @@ from ob_trk_model import SLVERR, decode_request
 
 IDS_MANY = list(range(0, 256, 7))
 PLAIN_READ_TAGS = 252
+SWEEP_ALLOW = 528
 DSTS = [0x001, 0x0A2, 0x1F3, 0x3FF]
 
 
@@ -332,9 +333,8 @@ async def completion_race(dut):
             request = (True, int(rtags.tmo_tag.value))
         elif int(wtags.tmo_valid.value):
             request = (False, int(wtags.tmo_tag.value))
-        # A queued drop or local completion would take the edge first
-        granted = not int(dut.u_cmp.drop_head_valid.value) and \
-            not int(dut.u_cmp.local_head_valid.value)
+        # A queued drop would take the edge first
+        granted = not int(dut.u_cmp.drop_head_valid.value)
         lost = None
         if request is not None and granted:
             for candidate in bench.lost:
@@ -382,6 +382,16 @@ async def completion_race(dut):
 # ----------------------------------------------------------------------------
 # Link-loss abort
 # ----------------------------------------------------------------------------
+def abort_deadline(loss_cycle, bound):
+    """First cycle in which a tag given a deadline at this loss can abort."""
+    return loss_cycle + max(bound - SWEEP_ALLOW, 0) + 2
+
+
+def abort_limit(loss_cycle, bound):
+    """Latest abort count of such a tag, with no competing completions."""
+    return loss_cycle + max(bound, SWEEP_ALLOW) + 16
+
+
 async def send_lost(bench, count, salt):
     """Queue `count` requests that the peer never answers, then let them
     start. Reads, writes and data atomics take turns."""
@@ -410,7 +420,7 @@ async def abort_epochs(dut):
     sent before the first loss complete at its deadline, which the later
     losses do not extend. Tags sent between the losses join the second
     epoch, and the third loss adds its tags to the second epoch."""
-    bound = 3000
+    bound = 4000
     bench = Bench(dut, "abort")
     bench.start_prob = 1.0
     bench.allow_local = True
@@ -426,27 +436,30 @@ async def abort_epochs(dut):
         await bench.run(60)
         bench.set_link(1)
         if loss_index == 0:
-            await bench.run(bound // 2 - 400)
+            await bench.run(1000)
         else:
             await bench.run(200)
 
     first_loss, first = epochs[0]
     second_loss, second = epochs[1]
     _, third = epochs[2]
-    await bench.run(first_loss + bound + 400 - bench.cycle)
-    early = [c for c in bench.abort_cycles if c < first_loss + bound]
+    await bench.run(abort_limit(first_loss, bound) + 100 - bench.cycle)
+    early = [c for c in bench.abort_cycles if c < abort_deadline(first_loss, bound)]
     assert not early, f"aborts before the first deadline at cycles {early}"
-    in_first = [c for c in bench.abort_cycles if c <= first_loss + bound + 300]
+    in_first = [c for c in bench.abort_cycles if c <= abort_limit(first_loss, bound)]
     assert len(in_first) == len(first), (
         f"{len(in_first)} aborts at the first deadline for {len(first)} tags"
     )
-    await bench.run(second_loss + bound + 400 - bench.cycle)
-    late = [c for c in bench.abort_cycles if first_loss + bound + 300 < c < second_loss + bound]
+    await bench.run(abort_limit(second_loss, bound) + 100 - bench.cycle)
+    late = [c for c in bench.abort_cycles
+            if abort_limit(first_loss, bound) < c < abort_deadline(second_loss, bound)]
     assert not late, f"second-epoch tags aborted before their deadline at {late}"
     assert bench.abort_seen == len(first) + len(second) + len(third), (
         f"{bench.abort_seen} aborts for {len(first) + len(second) + len(third)} sent tags"
     )
-    assert max(bench.abort_cycles) <= second_loss + bound + 300, "third-loss tags not in epoch 2"
+    assert max(bench.abort_cycles) <= abort_limit(second_loss, bound), (
+        "third-loss tags missed the deadline of the epoch they joined"
+    )
     await bench.drain()
     assert bench.timeout_seen == 0
 
@@ -481,7 +494,7 @@ async def abort_commit_race(dut):
         elif int(wtags.tmo_valid.value) and int(wtags.tmo_abort.value):
             request = (False, int(wtags.tmo_tag.value))
         granted = not int(dut.u_cmp.drop_head_valid.value) and \
-            not int(dut.u_cmp.local_head_valid.value) and not int(dut.unpk_trk_valid.value)
+            not int(dut.unpk_trk_valid.value)
         if request is not None and granted:
             for candidate in marked:
                 key = (candidate.read_tag, candidate.tag)
@@ -642,3 +655,28 @@ async def reads_while_bready_low(dut):
     assert pending_writes > 50, f"only {pending_writes} writes wait, BREADY low did not stall them"
     bench.b_ready_force = None
     await bench.drain()
+
+
+@watchdog(120000)
+async def abort_flapping(dut):
+    """A link that is lost again and again at random intervals, with requests
+    sent between the losses. Losses find epochs idle, counting and flushing,
+    and every sent tag still completes exactly once, with one abort count
+    each."""
+    bound = 700
+    bench = Bench(dut, "flap")
+    bench.start_prob = 1.0
+    bench.allow_local = True
+    await bench.start(abort_bound=bound)
+    rng = bench.rng
+    for round_index in range(16):
+        await send_lost(bench, rng.randrange(2, 7), round_index)
+        bench.loss()
+        await bench.run(rng.randrange(10, 40))
+        bench.set_link(1)
+        await bench.run(rng.randrange(20, 500))
+    await bench.run(bound + 800)
+    marked = [r for r in bench.lost if r not in bench.lost_dropped]
+    assert len(bench.lost_dropped) < len(bench.lost)
+    await bench.drain()
+    assert bench.abort_seen == len(marked), f"{bench.abort_seen} aborts for {len(marked)} tags"

@@ -36,6 +36,7 @@ TESTS = [
     "link_down_local",
     "timeout",
     "abort_epochs",
+    "abort_flapping",
     "writes_while_rready_low",
     "reads_while_bready_low",
 ]
