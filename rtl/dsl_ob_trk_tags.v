@@ -196,19 +196,20 @@ module dsl_ob_trk_tags #(
   // --------------------------------------------------------------------------
   // Allocation
   // --------------------------------------------------------------------------
-  // Fresh tags first, then a quarantined tag that has served its time, then
-  // the free ring
-  assign take_fresh  = fresh_active_q;
-  assign take_quar   = ~fresh_active_q & quar_ready_q;
-  assign alloc_valid = fresh_active_q | quar_ready_q | free_head_valid;
-  assign alloc_tag   = take_fresh ? fresh_tag_q : (take_quar ? quar_head : free_head);
+  // A quarantined tag that has served its time goes first. Its credit was
+  // given when it became ready, and the next head of the quarantine ring is
+  // credited only after it has been taken.
+  assign take_quar   = quar_ready_q;
+  assign take_fresh  = ~quar_ready_q & fresh_active_q;
+  assign alloc_valid = quar_ready_q | fresh_active_q | free_head_valid;
+  assign alloc_tag   = take_quar ? quar_head : (take_fresh ? fresh_tag_q : free_head);
   assign alloc_gen   = gen_q[alloc_tag];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_active_q <= 1'b1;
       fresh_tag_q    <= {TAG_W{1'b0}};
-    end else if (alloc_fire && fresh_active_q) begin
+    end else if (alloc_fire && take_fresh) begin
       fresh_tag_q    <= fresh_tag_q + 1'b1;
       fresh_active_q <= (fresh_tag_q != LAST_TAG);
     end

@@ -680,3 +680,34 @@ async def abort_flapping(dut):
     assert len(bench.lost_dropped) < len(bench.lost)
     await bench.drain()
     assert bench.abort_seen == len(marked), f"{bench.abort_seen} aborts for {len(marked)} tags"
+
+
+@watchdog(60000)
+async def quarantine_exhaustion(dut):
+    """Every read times out against a silent peer. The reads behind the
+    first 252 wait for tags to leave quarantine, which takes at least
+    QUARANTINE cycles, and then time out in turn, so each returning tag is
+    taken by exactly one waiting read."""
+    tick = 40
+    quarantine_cycles = 800
+    extra = 8
+    bench = Bench(dut, "qexhaust")
+    bench.start_prob = 1.0
+    bench.req_ready_prob = 1.0
+    bench.r_ready_prob = 1.0
+    await bench.start(tmo_tick=tick, quarantine=quarantine_cycles)
+    for k in range(PLAIN_READ_TAGS + extra):
+        bench.add(bench.maker.burst(False, IDS_MANY[k % 6], DSTS[k % 4], 7, 1))
+    for _ in range(30000):
+        bench.lose_next = True
+        await bench.step()
+        if bench.timeout_seen == PLAIN_READ_TAGS + extra:
+            break
+    assert bench.requests == PLAIN_READ_TAGS + extra, f"only {bench.requests} requests went out"
+    assert bench.timeout_seen == PLAIN_READ_TAGS + extra, f"{bench.timeout_seen} timeouts"
+    first_timeout = min(bench.timeout_cycles)
+    later = bench.taken[PLAIN_READ_TAGS:]
+    early = [r.cycle for r in later if r.cycle < first_timeout + quarantine_cycles]
+    assert not early, f"reads sent in {early}, inside the quarantine after {first_timeout}"
+    bench.lose_next = False
+    await bench.drain()

@@ -39,6 +39,7 @@ TESTS = [
     "abort_flapping",
     "writes_while_rready_low",
     "reads_while_bready_low",
+    "quarantine_exhaustion",
 ]
 
 
