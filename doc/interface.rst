@@ -1030,8 +1030,8 @@ Link-loss abort
 
 At a loss, requests that are queued or partly sent are dropped whole by the transmitter and their
 tags complete with SLVERR, one per cycle. Every tag whose request message has started (section
-5.6) no later than t_L, where t_L is the cycle in which the link leaves UP or RETRAIN, and that
-has no abort deadline yet, is given an abort deadline. The deadline lies ABORT_BOUND - 526 cycles
+5.6) no later than t_L + 1, where t_L is the cycle in which the link leaves UP or RETRAIN, and
+that has no abort deadline yet, is given an abort deadline. The deadline lies ABORT_BOUND - 526 cycles
 after t_L, or 2 cycles after it when ABORT_BOUND is below 528. The margin lets the abort sweep
 reach every tag within ABORT_BOUND (section 8.3).
 
