@@ -90,8 +90,10 @@ module dsl_ob_trk_abort (
             end
           end
           ES_FLUSH: begin
+            // A loss joining this epoch now marks into it next cycle
             if (!marked[e] && !mark_recent_q[e] && !mark_recent2_q[e] &&
-                !(mark_valid_q && (mark_epoch_q == e[0]))) begin
+                !(mark_valid_q && (mark_epoch_q == e[0])) &&
+                !(lnk_loss && (join_epoch == e[0]))) begin
               epoch_state_q[e] <= ES_IDLE;
             end
           end
