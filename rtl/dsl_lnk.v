@@ -120,6 +120,7 @@ module dsl_lnk (
   reg enter_retrain;
   reg retrain_own;
   reg resume_up;
+  reg follow_round;
   reg lose;
   reg param_lost;
   reg take_params;
@@ -137,6 +138,7 @@ module dsl_lnk (
     enter_retrain = 1'b0;
     retrain_own   = 1'b0;
     resume_up     = 1'b0;
+    follow_round  = 1'b0;
     lose          = 1'b0;
     param_lost    = 1'b0;
     take_params   = 1'b0;
@@ -207,7 +209,9 @@ module dsl_lnk (
         end else if (loss_hit | (is_param & f_new_epoch)) begin
           state_n = LST_WAIT_PCS;
           lose    = 1'b1;
-        end else if (!pcs_locked | rply_lnk_retrain_req) begin
+        end else if ((!pcs_locked & (peer_up_q | resuming_q)) | rply_lnk_retrain_req) begin
+          // Before DATA is allowed a lock drop has nothing to resume, and a
+          // peer still in PARAM would never answer a RESUME flit.
           state_n       = LST_RETRAIN;
           enter_retrain = 1'b1;
           retrain_own   = 1'b1;
@@ -244,6 +248,11 @@ module dsl_lnk (
         end else if (rtt_expire_q | loss_hit | (is_param & f_new_epoch)) begin
           state_n = LST_WAIT_PCS;
           lose    = 1'b1;
+        end else if (is_resume & f_current & (f_round != round_q) & (f_state == LST_RETRAIN) &
+                     have_resume_q) begin
+          // The peer went UP on the echo and retrained again, take its round
+          follow_round = 1'b1;
+          send_now     = 1'b1;
         end else if (is_resume & f_current & (f_round == round_q)) begin
           have_resume_n = 1'b1;
           send_now      = ~have_resume_q;
@@ -324,6 +333,10 @@ module dsl_lnk (
         up_q <= up_q | peer_up_n;
       end
 
+      if (follow_round) begin
+        round_q <= f_round;
+      end
+
       if (enter_retrain) begin
         round_q       <= retrain_own ? ~round_q : f_round;
         resuming_q    <= 1'b1;
@@ -379,12 +392,12 @@ module dsl_lnk (
         loss_cnt_q <= loss_cnt_q + 1'b1;
       end
 
-      if ((state_q != LST_RETRAIN) | (state_n != LST_RETRAIN)) begin
+      if ((state_q != LST_RETRAIN) | (state_n != LST_RETRAIN) | follow_round) begin
         rtt_q <= {RTT_W{1'b0}};
       end else if (rtt_q != {RTT_W{1'b1}}) begin
         rtt_q <= rtt_q + 1'b1;
       end
-      rtt_expire_q <= (state_q == LST_RETRAIN) & (state_n == LST_RETRAIN) &
+      rtt_expire_q <= (state_q == LST_RETRAIN) & (state_n == LST_RETRAIN) & ~follow_round &
                       (rtt_q >= cfg_retrain_tmo);
     end
   end

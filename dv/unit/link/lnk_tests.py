@@ -2,12 +2,17 @@
 # lnk_tests.py : two dsl_lnk ends with their transmitters and receivers
 # ============================================================================
 
+import cocotb
+
 from link_bench import (
     CTRL_PARAM,
     CTRL_RESUME,
     LST_PARAM,
+    LST_RETRAIN,
     LST_UP,
     LinkBench,
+    ctrl_body,
+    make_flit,
     watchdog,
 )
 
@@ -201,3 +206,147 @@ async def retrain_lost_resume(dut):
     await tb.drain(limit=20000)
     assert b.delivered == 600 and a.delivered == 600
     assert not a.lnk.get("lnk_loss") and not b.lnk.get("lnk_loss")
+
+
+async def lock_cut(tb, ends, cycles):
+    """pcs_locked is low at the given ends for a while, and every flit in
+    flight or sent towards an unlocked end is lost."""
+    down = {"on": True}
+    for end in ends:
+        tb.ch[end.peer.p].queue.clear()
+        tb.ch[end.peer.p].hooks.insert(0, lambda f, i: "drop" if down["on"] else "pass")
+        end.set("pcs_locked", 0)
+    await tb.cycles(cycles)
+    down["on"] = False
+    for end in ends:
+        end.set("pcs_locked", 1)
+
+
+def resumes_after(end, cycle):
+    return [f for c, f in end.wire if c > cycle and not f.is_data and f.ctype == CTRL_RESUME]
+
+
+@watchdog(120000)
+async def retrain_behind_round(dut):
+    """The PCS retrains under traffic. A goes UP on B's echo, but every
+    RESUME of A that B could go UP on is lost, so B stays in RETRAIN. The
+    lock then drops again at both ends, so A starts the next round while B
+    is still in the old one. B takes A's round and both resume without a
+    loss, long before RETRAIN_TMO."""
+    tb = await start(dut, "behind", retrain_tmo=20000)
+    a, b = tb.a, tb.b
+    await tb.wait_for(lambda: both_up(tb), QUIET + 3000, "both ends UP")
+    for end in (a, b):
+        end.queue_bodies(600)
+    await tb.wait_for(lambda: b.delivered > 150, 3000, "traffic")
+
+    hide = {"on": True}
+    tb.ch["a"].hooks.append(
+        lambda f, i: "drop" if (hide["on"] and not f.is_data and f.ctype == CTRL_RESUME
+                                and (f.r_echo or f.state == LST_UP)) else "pass")
+    await lock_cut(tb, (a, b), 40)
+    await tb.wait_for(lambda: a.lnk.get("lnk_resume", 0) == 1, 3000, "A resumed")
+    await tb.cycles(300)
+    assert b.get("lnk_state") == LST_RETRAIN, "B left RETRAIN without A's RESUME"
+    old_round = [f.r_round for c, f in b.wire if not f.is_data and f.ctype == CTRL_RESUME][-1]
+
+    cut = tb.cycle
+    hide["on"] = False
+    await lock_cut(tb, (a, b), 40)
+    await tb.wait_for(lambda: a.lnk.get("lnk_resume", 0) == 2 and b.lnk.get("lnk_resume", 0) == 1,
+                      4000, "both ends resumed")
+    assert not a.lnk.get("lnk_loss") and not b.lnk.get("lnk_loss"), "resume ended in a loss"
+    a_rounds = {f.r_round for f in resumes_after(a, cut)}
+    b_rounds = {f.r_round for f in resumes_after(b, cut)}
+    assert a_rounds == {1 - old_round}, f"A sent rounds {a_rounds}"
+    assert (1 - old_round) in b_rounds, "B never answered in A's round"
+    await tb.wait_for(lambda: both_up(tb), 2000, "DATA allowed at both ends")
+    await tb.drain(limit=30000)
+    assert not a.lnk.get("lnk_loss") and not b.lnk.get("lnk_loss")
+
+
+def hide_echo(tb, end):
+    """Drops every PARAM flit of one end that echoes the peer's epoch or is
+    marked UP while armed, so the peer stays in PARAM."""
+    hide = {"on": True}
+    tb.ch[end.p].hooks.append(
+        lambda f, i: "drop" if (hide["on"] and not f.is_data and f.ctype == CTRL_PARAM
+                                and (f.state == LST_UP or f.pepoch != 0)) else "pass")
+    return hide
+
+
+@watchdog(80000)
+async def lock_drop_before_data(dut):
+    """A goes UP from PARAM while its UP-marked PARAM flits are lost, so B
+    stays in PARAM. The lock then drops at A. A has nothing to resume, so it
+    stays in UP and both ends come up without RETRAIN or a loss once the
+    lock returns."""
+    tb = await start(dut, "beforedata", param_interval=128)
+    a, b = tb.a, tb.b
+    hide = hide_echo(tb, a)
+    await tb.wait_for(lambda: a.get("lnk_state") == LST_UP, QUIET + 3000, "A in UP")
+    await tb.cycles(200)
+    assert b.get("lnk_state") == LST_PARAM
+
+    seen = set()
+
+    async def watch():
+        while True:
+            seen.add(a.get("lnk_state"))
+            await tb.cycles(1)
+
+    watcher = cocotb.start_soon(watch())
+    await lock_cut(tb, (a,), 60)
+    hide["on"] = False
+    await tb.wait_for(lambda: both_up(tb), 1000, "both ends UP")
+    watcher.kill()
+    assert LST_RETRAIN not in seen, "A entered RETRAIN with nothing to resume"
+    assert not a.lnk.get("lnk_loss") and not b.lnk.get("lnk_loss")
+    assert agreed(tb)
+    await traffic(tb, 100)
+
+
+@watchdog(80000)
+async def stray_resume_in_up(dut):
+    """A is UP from PARAM and does not yet know B UP. A peer sends it a
+    RESUME of the current round and epochs marked RETRAIN. A has no resume in
+    progress, so it only keeps its PARAM flits at the interval and answers
+    nothing at once."""
+    interval = 256
+    tb = await start(dut, "stray", param_interval=interval)
+    a, b = tb.a, tb.b
+    hide = hide_echo(tb, a)
+    await tb.wait_for(lambda: a.get("lnk_state") == LST_UP, QUIET + 3000, "A in UP")
+
+    # Silence B towards A, then wait for a fresh PARAM of A
+    mute = {"on": True}
+    tb.ch["b"].hooks.insert(0, lambda f, i: "drop" if mute["on"] else "pass")
+    tb.ch["b"].queue.clear()
+    await tb.cycles(20)
+    count = len(a.wire)
+    await tb.wait_for(lambda: len(a.wire) > count, interval + 100, "PARAM of A")
+    last = a.wire[-1]
+    assert last[1].ctype == CTRL_PARAM and last[1].state == LST_UP
+    await tb.cycles(10)
+
+    assert b.get("lnk_state") == LST_PARAM and not a.get("lnk_up"), "A knows B UP"
+
+    # RESUME of round 0 with the current epochs, ack 1023 acknowledges nothing
+    epoch, peer_epoch = a.get("lnk_peer_epoch"), a.get("lnk_epoch")
+    body = ctrl_body(CTRL_RESUME, LST_RETRAIN, epoch, peer_epoch, q1=1023)
+    sent_at = tb.cycle
+    tb.ch["b"].queue.append((tb.cycle + 1, make_flit(1, 0, 1023, 0, 0, 0, body), 0))
+    await tb.wait_for(lambda: a.get("chk_ctrl_valid") == 1, 20, "RESUME at A")
+    await tb.cycles(200)
+    early = [(c, f) for c, f in a.wire if c > sent_at and not f.is_data]
+    assert not early, f"A answered the stray RESUME at cycle {early[0][0]} (type {early[0][1].ctype})"
+    assert a.get("lnk_state") == LST_UP and not a.lnk.get("lnk_loss")
+
+    # The next PARAM keeps the interval, and the handshake still completes
+    await tb.wait_for(lambda: len(a.wire) > count + 1, interval, "next PARAM of A")
+    assert a.wire[-1][0] - last[0] >= interval
+    mute["on"] = False
+    hide["on"] = False
+    await tb.wait_for(lambda: both_up(tb), 2 * interval + 200, "both ends UP")
+    assert agreed(tb)
+    await traffic(tb, 50)
