@@ -46,6 +46,8 @@ module dsl_tx_rply (
   localparam integer OUT_DEPTH = 5;
   localparam integer OCC_W = 3;
   localparam [OCC_W-1:0] OCC_LIMIT = OUT_DEPTH[OCC_W-1:0];
+  localparam integer OUT_IDX_W = 3;
+  localparam [OUT_IDX_W-1:0] OUT_LAST = OUT_DEPTH[OUT_IDX_W-1:0] - 1'b1;
 
   localparam integer TMR_W = 16;
   localparam integer KEEP_W = 9;
@@ -209,51 +211,77 @@ module dsl_tx_rply (
 
   wire crc_valid;
   wire [CRC_W-1:0] crc_value;
-  wire [CRC_DATA_W-1:0] crc_flit;
+  wire crc_side;
 
   dsl_crc32 #(
       .DATA_WIDTH(CRC_DATA_W),
-      .SIDE_WIDTH(CRC_DATA_W)
+      .SIDE_WIDTH(1)
   ) u_crc (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (s0_valid_q),
       .in_data  ({ins_body, ins_hdr}),
-      .in_side  ({ins_body, ins_hdr}),
+      .in_side  (1'b0),
       .out_valid(crc_valid),
       .out_crc  (crc_value),
-      .out_side (crc_flit)
+      .out_side (crc_side)
   );
 
   // ==========================================================================
   // Output FIFO
   // ==========================================================================
-  wire fifo_push_ready;
-  wire fifo_pop_valid;
-  wire [FLIT_W-1:0] fifo_pop_data;
-  wire [$clog2(OUT_DEPTH+1)-1:0] fifo_count;
+  // The flit is written at insertion and its CRC two cycles later into an
+  // array of its own, so the flit is not carried through the CRC stages. The
+  // credit count keeps the insertion slot clear of every unsent entry.
+  reg [CRC_DATA_W-1:0] out_flit_q[0:OUT_DEPTH-1];
+  reg [CRC_W-1:0] out_crc_q[0:OUT_DEPTH-1];
+  reg [OUT_IDX_W-1:0] out_flit_ptr_q;
+  reg [OUT_IDX_W-1:0] out_crc_ptr_q;
+  reg [OUT_IDX_W-1:0] out_read_ptr_q;
+  reg [OCC_W-1:0] out_count_q;
+  reg out_valid_q;
   wire tx_take;
+
+  wire [OCC_W-1:0] out_count_next = out_count_q + {{(OCC_W - 1) {1'b0}}, crc_valid} -
+                                    {{(OCC_W - 1) {1'b0}}, tx_take};
 
   // A flit already presented stays presented when the lock drops, but no
   // new one is started without lock.
-  assign pcs_tx_valid = fifo_pop_valid & (locked_q | tx_hold_q);
-  assign pcs_tx_flit  = fifo_pop_data;
+  assign pcs_tx_valid = out_valid_q & (locked_q | tx_hold_q);
+  assign pcs_tx_flit  = {out_crc_q[out_read_ptr_q], out_flit_q[out_read_ptr_q]};
   assign tx_take      = pcs_tx_valid & pcs_tx_ready;
 
-  dsl_fifo #(
-      .WIDTH(FLIT_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(crc_valid),
-      .push_ready(fifo_push_ready),
-      .push_data ({crc_value, crc_flit}),
-      .pop_valid (fifo_pop_valid),
-      .pop_ready (tx_take),
-      .pop_data  (fifo_pop_data),
-      .count     (fifo_count)
-  );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_flit_ptr_q <= {OUT_IDX_W{1'b0}};
+      out_crc_ptr_q  <= {OUT_IDX_W{1'b0}};
+      out_read_ptr_q <= {OUT_IDX_W{1'b0}};
+      out_count_q    <= {OCC_W{1'b0}};
+      out_valid_q    <= 1'b0;
+    end else begin
+      if (s0_valid_q) begin
+        out_flit_ptr_q <= (out_flit_ptr_q == OUT_LAST) ? {OUT_IDX_W{1'b0}} : out_flit_ptr_q + 1'b1;
+      end
+      if (crc_valid) begin
+        out_crc_ptr_q <= (out_crc_ptr_q == OUT_LAST) ? {OUT_IDX_W{1'b0}} : out_crc_ptr_q + 1'b1;
+      end
+      if (tx_take) begin
+        out_read_ptr_q <= (out_read_ptr_q == OUT_LAST) ? {OUT_IDX_W{1'b0}} : out_read_ptr_q + 1'b1;
+      end
+      out_count_q <= out_count_next;
+      out_valid_q <= (out_count_next != {OCC_W{1'b0}});
+    end
+  end
+
+  // Storage
+  always @(posedge clk) begin
+    if (s0_valid_q) begin
+      out_flit_q[out_flit_ptr_q] <= {ins_body, ins_hdr};
+    end
+    if (crc_valid) begin
+      out_crc_q[out_crc_ptr_q] <= crc_value;
+    end
+  end
 
   // ==========================================================================
   // Apply stage
@@ -439,6 +467,6 @@ module dsl_tx_rply (
   end
 
   // Only the checker reads these
-  wire unused_ok = &{1'b0, lnk_ctrl_q0[CQ_TYPE_LSB+:4], fifo_push_ready, fifo_count, ram_rdata[FLIT_W-1:RW_SEQ_LSB]};
+  wire unused_ok = &{1'b0, lnk_ctrl_q0[CQ_TYPE_LSB+:4], crc_side, ram_rdata[FLIT_W-1:RW_SEQ_LSB]};
 
 endmodule

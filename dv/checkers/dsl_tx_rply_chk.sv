@@ -32,8 +32,11 @@ module dsl_tx_rply_chk (
     input logic          crc_s1,
     input logic          crc_s2,
     input logic          crc_valid,
-    input logic          fifo_push_ready,
-    input logic [   2:0] fifo_count,
+    input logic [   2:0] out_flit_ptr,
+    input logic [   2:0] out_crc_ptr,
+    input logic [   2:0] out_read_ptr,
+    input logic [   2:0] out_count,
+    input logic          out_valid,
     input logic [   2:0] occ
 );
 
@@ -132,14 +135,42 @@ module dsl_tx_rply_chk (
   // Credit-gated pipeline and output FIFO
   // --------------------------------------------------------------------------
   assert property (@(posedge clk) disable iff (!checking)
-                   occ == 3'(s0_valid) + 3'(crc_s1) + 3'(crc_s2) + fifo_count)
+                   occ == 3'(s0_valid) + 3'(crc_s1) + 3'(crc_s2) + out_count)
   else $error("dsl_tx_rply: credit count %0d differs from the flits in flight", occ);
 
   assert property (@(posedge clk) disable iff (!checking) occ <= DEPTH)
   else $error("dsl_tx_rply: more flits in flight than FIFO entries");
 
-  assert property (@(posedge clk) disable iff (!checking) crc_valid |-> fifo_push_ready)
+  assert property (@(posedge clk) disable iff (!checking) crc_valid |-> out_count < DEPTH)
   else $error("dsl_tx_rply: output FIFO overflow");
+
+  assert property (@(posedge clk) disable iff (!checking) out_valid == (out_count != 3'd0))
+  else $error("dsl_tx_rply: output FIFO valid flag differs from its count");
+
+  // Flits written and CRCs written, each counted from the read pointer
+  logic [2:0] flit_span;
+  logic [2:0] crc_span;
+
+  assign flit_span = (out_flit_ptr >= out_read_ptr) ? out_flit_ptr - out_read_ptr :
+                                                      out_flit_ptr + DEPTH - out_read_ptr;
+  assign crc_span  = (out_crc_ptr >= out_read_ptr) ? out_crc_ptr - out_read_ptr :
+                                                     out_crc_ptr + DEPTH - out_read_ptr;
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   out_flit_ptr < DEPTH && out_crc_ptr < DEPTH && out_read_ptr < DEPTH)
+  else $error("dsl_tx_rply: output FIFO pointer beyond its depth");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   flit_span == (3'(crc_s1) + 3'(crc_s2) + out_count) % DEPTH)
+  else
+    $error(
+        "dsl_tx_rply: flit written for %0d entries, %0d in the CRC stages and FIFO",
+        flit_span,
+        3'(crc_s1) + 3'(crc_s2) + out_count
+    );
+
+  assert property (@(posedge clk) disable iff (!checking) crc_span == out_count % DEPTH)
+  else $error("dsl_tx_rply: CRC written for %0d entries, %0d in the FIFO", crc_span, out_count);
 
   assert property (@(posedge clk) disable iff (!checking) sel_any |-> occ < DEPTH)
   else $error("dsl_tx_rply: flit selected without a FIFO credit");
@@ -179,7 +210,10 @@ bind dsl_tx_rply dsl_tx_rply_chk u_dsl_tx_rply_chk (
     .crc_s1             (u_crc.valid_s1),
     .crc_s2             (u_crc.valid_s2),
     .crc_valid          (crc_valid),
-    .fifo_push_ready    (fifo_push_ready),
-    .fifo_count         (fifo_count),
+    .out_flit_ptr       (out_flit_ptr_q),
+    .out_crc_ptr        (out_crc_ptr_q),
+    .out_read_ptr       (out_read_ptr_q),
+    .out_count          (out_count_q),
+    .out_valid          (out_valid_q),
     .occ                (occ_q)
 );

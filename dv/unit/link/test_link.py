@@ -10,7 +10,6 @@ from sim import build_and_test
 
 HERE = Path(__file__).resolve().parent
 SOURCES = [
-    "rtl/common/dsl_fifo.v",
     "rtl/common/dsl_ram_1p.v",
     "rtl/common/dsl_crc32.v",
     "rtl/dsl_tx_rply.v",
@@ -19,7 +18,7 @@ SOURCES = [
     "dv/unit/link/dsl_link_tb_end.sv",
     "dv/unit/link/dsl_link_tb.sv",
 ]
-CHECKERS = ["dsl_fifo", "dsl_ram_1p", "dsl_tx_rply", "dsl_rx_chk", "dsl_lnk"]
+CHECKERS = ["dsl_ram_1p", "dsl_tx_rply", "dsl_rx_chk", "dsl_lnk"]
 
 REPLAY_TESTS = [
     "stream_one_way",
@@ -43,6 +42,9 @@ LNK_TESTS = [
     "late_peer_answer",
     "one_way_corruption",
     "retrain_lost_resume",
+    "retrain_behind_round",
+    "lock_drop_before_data",
+    "stray_resume_in_up",
 ]
 
 
