@@ -18,9 +18,10 @@ counterexample and each corner that the models reached.
 ``cc -O2 -mcx16 -lpthread`` and runs it with two threads and a time limit of
 300 s. A model passes only when the verifier exits with status 0 and reports
 no error. A missing rumur, a compile failure, an error, an uncovered ``cover``
-property or a run past the time limit fails the target. The target runs
-outside CI. ``make -C model variants`` builds the variants of section 8 and
-passes only when every one of them reports a counterexample.
+property or a run past the time limit fails the target. The target then builds
+the variants of section 8, which pass only when every one of them reports a
+counterexample (``make -C model variants`` runs them alone). The target runs
+outside CI.
 
 Every model checks its invariants and assertions in every reachable state.
 Its liveness property requires that the good end state stays reachable from
@@ -34,13 +35,16 @@ The results of one run on the build machine are given in the following table.
 Model        States       Rules fired     Run time
 ===========  ===========  ==============  ========
 replay.m      2,311,272    12,055,593       55 s
-handshake.m   2,351,193     9,613,771       27 s
+handshake.m   3,571,734    15,440,751      132 s
 tx_rply.m     2,170,751    17,111,918      124 s
 owner.m         564,379     4,458,464        7 s
 ===========  ===========  ==============  ========
 
 The whole target took 3 min 47 s. Run times depend on the load of the
-machine. tx_rply.m was also run once with
+machine. The handshake.m row is from a later run with the PCS lock drops, on a
+machine loaded about twice over. In that run replay.m took 169 s and owner.m
+44 s, and tx_rply.m reached the 300 s limit in its liveness phase after the
+same state count as above, so the table needs a run on an idle machine. tx_rply.m was also run once with
 a three-entry output FIFO, which gave 4,610,797 states and no error in 514 s
 on one thread. That size is not part of ``make model``.
 
@@ -97,9 +101,17 @@ RETRAIN), their epoch generators and both wires. Flits are PARAM, CTRL
 of its sender, so the checker can tell a flit of an old session from a current
 one even when the epoch values are equal. Faults are lost flits, a loss
 declared while the peer's flits are still arriving (one-way corruption longer
-than the loss limit), one retrain request and one controller reset of side 0
-while it is UP. The reset also resets the epoch generator, so the restarted
-side reuses its first epoch.
+than the loss limit), a RETRAIN_TMO expiry, PCS lock drops at either side in
+UP or RETRAIN, and one controller reset of side 0 while it is UP. The reset
+also resets the epoch generator, so the restarted side reuses its first epoch.
+
+A lock drop empties both wires and applies the state rule of the
+specification: a side in UP that knows the peer UP or has a resume in progress
+enters RETRAIN and toggles its round, a side in UP before that stays in UP,
+and a side in RETRAIN keeps its round and echo bit. A retrain request after
+the replay run limit is modelled by the lock drop it causes. A RETRAIN_TMO
+expiry counts against ``FAULT_LIMIT``, because a resume that works never needs
+it, so a resume that only a loss can end shows up as a liveness failure.
 
 The silent period after a controller reset is modelled by its effect. The
 restarted side leaves the silence only when the peer, if it was in PARAM, UP
@@ -115,10 +127,12 @@ Constant            Value  Meaning
 ``EPOCHS``          4      Epoch generator range
 ``SESSIONS``        4      PARAM entries per side that are explored
 ``CHANNEL_CAP``     2      Flits in flight per direction
-``FAULT_LIMIT``     2      Lost flits plus early loss declarations
+``FAULT_LIMIT``     2      Lost flits, early loss declarations and
+                           RETRAIN_TMO expiries
 ``RESET_LIMIT``     1      Controller resets of side 0
-``RETRAIN_LIMIT``   1      Retrain requests
+``DROP_LIMIT``      2      PCS lock drops
 ``SILENT``          true   Silent period after a controller reset
+``FOLLOW_ROUND``    true   A side left in RETRAIN takes the new round
 ==================  =====  ==========================================
 
 The properties are:
@@ -132,9 +146,12 @@ The properties are:
 - both sides UP and agreed stays reachable from every reachable state, up to
   the explored number of sessions.
 
-The model leaves out the PCS lock, the parameter values, credits, epoch
-wrap-around (four values are never exhausted at these bounds), and the timing
-of the PARAM repeat interval and the retrain timeout.
+The model leaves out the time during which the lock is low (the drop and the
+return are one step, and flits that the peer sends meanwhile are lost only
+as counted faults), a lock drop in PARAM (it returns to WAIT_PCS like the
+loss limit), the parameter values, credits, epoch wrap-around (four values
+are never exhausted at these bounds), and the timing of the PARAM repeat
+interval and the retrain timeout.
 
 4 Transmit replay unit model (tx_rply.m)
 ========================================
@@ -337,14 +354,16 @@ The following rules are part of the specification. N is the sequence modulus
     UP and in RETRAIN.
 14. Acks are taken from CTRL and RESUME flits only when both epoch fields
     match the current pair.
-15. Every entry to RETRAIN toggles a round bit. RESUME flits carry both
+15. Every entry to RETRAIN from UP toggles a round bit. RESUME flits carry both
     epochs, the round bit, an echo bit (the sender holds the peer's RESUME of
     this round), the sender's state and the current ack. A side in RETRAIN
     takes a RESUME of its round with the agreed epochs and goes UP when the
     echo bit is set or the sender is UP. It keeps sending RESUME in UP until it
     sees a RESUME of its round marked UP or a CTRL flit with the agreed epochs.
-    A side in UP that receives a RESUME
-    of the other round marked RETRAIN enters RETRAIN.
+    A side in UP that receives a RESUME of the other round marked RETRAIN
+    enters RETRAIN. A side in RETRAIN that has set its echo bit and receives
+    a RESUME of the other round marked RETRAIN takes that round, because its
+    peer went UP on the echo and retrained again.
 16. After a controller reset dsl_lnk sends no flit for 2,048 cycles before its
     first PARAM flit. The silence must exceed the loss limit plus the wire
     delay, so that a peer in PARAM, UP or RETRAIN declares loss and every
@@ -354,6 +373,10 @@ The following rules are part of the specification. N is the sequence modulus
     executes them in issue order. It retries with the same transaction ID,
     accepts only a response carrying its current transaction ID, and never
     reuses an ID while an older response can still be in flight.
+19. A lock drop in UP enters RETRAIN only when the peer is known UP or a
+    resume is in progress. Before that no DATA has moved, and a peer still in
+    PARAM would ignore RESUME flits, so the side stays in UP and goes on
+    with its PARAM flits.
 
 7 Test cases from the models
 ============================
@@ -389,6 +412,13 @@ top-level bench.
 11. Manager 1 retries a release, receives the first response, claims again,
     and the duplicate release arrives afterwards. The duplicate must not clear
     the new claim (rule 18).
+12. The PCS retrains under traffic. A goes UP on B's echo while every RESUME
+    of A that B could go UP on is lost, then the lock drops again at both
+    ends. B takes A's new round and both resume without a loss (rule 15,
+    ``test_lnk[retrain_behind_round]``).
+13. A goes UP from PARAM while its UP-marked PARAM flits are lost and its lock
+    then drops. A stays in UP and both ends come up without RETRAIN or a loss
+    (rule 19, ``test_lnk[lock_drop_before_data]``).
 
 8 Counterexamples
 =================
@@ -421,3 +451,13 @@ still fail.
    of a manager's own release is executed after that manager's next claim.
    The owner-only rule does not help, because the requester is the owner.
    Test 11.
+7. handshake.m with ``FOLLOW_ROUND`` false (variant ``handshake_old_resume``):
+   side 1 goes UP on side 0's echo, and its lock drops before side 0 sees a
+   RESUME marked UP. Side 1 enters RETRAIN in the next round while side 0
+   stays in the old one, each ignores the other's RESUME flits, and only
+   RETRAIN_TMO ends the state. Fixed by rule 15. Test 12.
+8. handshake.m with a lock drop in UP that always entered RETRAIN: side 0
+   went UP from PARAM while side 1 was still in PARAM, side 0's lock dropped,
+   and side 1 ignored its RESUME flits while side 0 ignored side 1's PARAM
+   flits of the same epoch. Fixed by rule 19 in the default model, not kept as
+   a variant. Test 13.

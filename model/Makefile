@@ -13,11 +13,15 @@ MODELS      := replay handshake tx_rply owner
 RUMUR_FLAGS := --threads $(THREADS) --deadlock-detection stuck --quiet
 
 # Variants that must fail: name, model, constant, value
-VARIANTS    := handshake_no_silence owner_any_reset owner_reordered
+VARIANTS    := handshake_no_silence handshake_old_resume owner_any_reset owner_reordered
 
 variant_model_handshake_no_silence := handshake
 variant_const_handshake_no_silence := SILENT
 variant_value_handshake_no_silence := false
+
+variant_model_handshake_old_resume := handshake
+variant_const_handshake_old_resume := FOLLOW_ROUND
+variant_value_handshake_old_resume := false
 
 variant_model_owner_any_reset := owner
 variant_const_owner_any_reset := OWNER_RESET
@@ -27,7 +31,7 @@ variant_model_owner_reordered := owner
 variant_const_owner_reordered := IN_ORDER
 variant_value_owner_reordered := false
 
-.PHONY: all run variants check-tools clean
+.PHONY: all run models variants check-tools clean
 
 all: run
 
@@ -65,8 +69,10 @@ $(BUILD)/variant_%: $(BUILD)/variant_%.m
 # Runs
 # ----------------------------------------------------------------------------
 
+run: models variants
+
 # A model passes only when the verifier exits 0 and reports no error.
-run: $(addprefix $(BUILD)/,$(MODELS))
+models: $(addprefix $(BUILD)/,$(MODELS))
 	@status=0; \
 	for model in $(MODELS); do \
 	  start=$$(date +%s); \
@@ -91,7 +97,8 @@ variants: $(addprefix $(BUILD)/variant_,$(VARIANTS))
 	  timeout $(TIME_LIMIT) $(BUILD)/variant_$$variant > $(BUILD)/variant_$$variant.log 2>&1; \
 	  code=$$?; \
 	  if [ $$code -ne 0 ] && [ $$code -ne 124 ] && grep -q 'error(s) found' $(BUILD)/variant_$$variant.log; then \
-	    reason=$$(grep -m 1 -A 2 'error trace for the error' $(BUILD)/variant_$$variant.log | sed -n 3p | sed 's/^[[:space:]]*//'); \
+	    reason=$$(grep -m 1 -E 'Assertion failed|invariant .* failed|liveness property .* violated|deadlock' \
+	      $(BUILD)/variant_$$variant.log | sed 's/^[[:space:]]*//'); \
 	    printf '%-22s counterexample found: %s\n' $$variant "$$reason"; \
 	  else \
 	    printf '%-22s FAIL  no counterexample (exit %d, log %s)\n' $$variant $$code $(BUILD)/variant_$$variant.log; \

@@ -12,8 +12,9 @@ const
   CHANNEL_CAP   : 2;      -- CTRL and DATA flits in flight per direction
   FAULT_LIMIT   : 2;      -- lost flits plus early loss declarations
   RESET_LIMIT   : 1;      -- controller resets of side 0
-  RETRAIN_LIMIT : 1;      -- retrains requested
+  DROP_LIMIT    : 2;      -- PCS lock drops
   SILENT        : true;   -- no flit for 2,048 cycles after a controller reset
+  FOLLOW_ROUND  : true;   -- a side left behind in RETRAIN takes the new round
 
 type
   side_t    : 0 .. 1;
@@ -61,7 +62,7 @@ var
   count     : array [side_t] of 0 .. CHANNEL_CAP;
   faults    : 0 .. FAULT_LIMIT;
   resets    : 0 .. RESET_LIMIT;
-  retrains  : 0 .. RETRAIN_LIMIT;
+  drops     : 0 .. DROP_LIMIT;
   peer_lost : boolean;     -- side 1 declared loss during the silence
 
 -- ----------------------------------------------------------------------------
@@ -138,6 +139,21 @@ begin
   side[s].have_resume := false;
 end;
 
+procedure enter_retrain(s : side_t);
+begin
+  side[s].state := RETRAIN;
+  side[s].round := !side[s].round;
+  side[s].resuming := true;
+  side[s].peer_up := false;
+  side[s].have_resume := false;
+end;
+
+procedure flush(s : side_t);
+begin
+  undefine chan[s];
+  count[s] := 0;
+end;
+
 -- flit agrees with the epochs this side holds
 function current(s : side_t; f : flit_t) : boolean;
 begin
@@ -206,6 +222,11 @@ begin
   case RETRAIN:
     if f.kind = F_PARAM & f.epoch != side[s].peer_epoch then
       lose(s);
+    elsif f.kind = F_RESUME & current(s, f) & f.round != side[s].round
+          & f.state = RETRAIN & side[s].have_resume & FOLLOW_ROUND then
+      -- the peer went UP on this side's echo and retrained again
+      take_ack(s, f);
+      side[s].round := f.round;
     elsif f.kind = F_RESUME & current(s, f) & f.round = side[s].round then
       take_ack(s, f);
       side[s].have_resume := true;
@@ -287,16 +308,23 @@ ruleset s : side_t do
     send(s, F_DATA);
   end;
 
-  rule "request retrain"
-    side[s].state = UP & side[s].peer_up & retrains < RETRAIN_LIMIT
+  -- A retrain request is this rule too, since pcs_retrain drops the lock.
+  -- The drop and the return of the lock are one step, and both wires lose
+  -- what is in flight. A drop in PARAM is left out, as it only returns to
+  -- WAIT_PCS like the loss timer.
+  rule "PCS lock drops"
+    linked(s) & drops < DROP_LIMIT
   ==>
   begin
-    retrains := retrains + 1;
-    side[s].state := RETRAIN;
-    side[s].round := !side[s].round;
-    side[s].resuming := true;
-    side[s].peer_up := false;
-    side[s].have_resume := false;
+    drops := drops + 1;
+    flush(0);
+    flush(1);
+    -- before DATA is allowed nothing needs resuming, and PARAM repeats
+    if side[s].state = UP & (side[s].peer_up | side[s].resuming) then
+      enter_retrain(s);
+    elsif side[s].state = UP then
+      cover "lock drop in UP before DATA is allowed" true;
+    end;
   end;
 
   rule "receive"
@@ -326,6 +354,15 @@ ruleset s : side_t do
     if sending(1 - s) | count[1 - s] > 0 then
       faults := faults + 1;
     end;
+    lose(s);
+  end;
+
+  -- RETRAIN_TMO counts as a fault, because a resume that works never needs it
+  rule "retrain timeout"
+    side[s].state = RETRAIN & faults < FAULT_LIMIT
+  ==>
+  begin
+    faults := faults + 1;
     lose(s);
   end;
 
@@ -366,7 +403,7 @@ begin
   end;
   faults := 0;
   resets := 0;
-  retrains := 0;
+  drops := 0;
   peer_lost := false;
 end;
 
@@ -389,3 +426,9 @@ liveness "both sides UP and agreed"
 
 cover "one-sided reset recovered"
   resets = 1 & side[0].state = UP & side[1].state = UP & side[0].peer_up & side[1].peer_up;
+
+cover "sides in RETRAIN in different rounds after one resumed"
+  exists s : side_t do
+    side[s].state = RETRAIN & side[1 - s].state = RETRAIN
+    & side[s].round != side[1 - s].round & side[s].have_resume
+  end;

@@ -19,7 +19,12 @@ module dsl_lnk_chk (
     input logic [959:0] lnk_rply_ctrl_body,
     input logic         lnk_crd_capture,
     input logic         lnk_crd_peer_valid,
-    input logic         quiet_done
+    input logic         quiet_done,
+    input logic         round,
+    input logic         have_resume,
+    input logic         peer_up,
+    input logic         resuming,
+    input logic         retrain_req
 );
 
   // Checks start one cycle after the first reset. The reset record is a
@@ -104,6 +109,38 @@ module dsl_lnk_chk (
   assert property (@(posedge clk) disable iff (!checking) lnk_loss |=> !lnk_loss)
   else $error("dsl_lnk: lnk_loss longer than one cycle");
 
+  // --------------------------------------------------------------------------
+  // Resume rounds
+  // --------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!checking) lnk_state == LST_UP |-> !have_resume)
+  else $error("dsl_lnk: echo bit set in UP");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_state == LST_RETRAIN && $past(
+      lnk_state
+  ) == LST_UP |-> $past(
+      peer_up || resuming || retrain_req
+  ))
+  else $error("dsl_lnk: RETRAIN entered before DATA was allowed");
+
+  assert property (@(posedge clk) disable iff (!checking) round != $past(
+      round
+  ) |-> lnk_state == LST_RETRAIN || lnk_state == LST_PARAM)
+  else $error("dsl_lnk: round changed outside an entry to RETRAIN or PARAM");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_state == LST_RETRAIN && $past(
+      lnk_state
+  ) == LST_RETRAIN && round != $past(
+      round
+  ) |-> $past(
+      have_resume
+  ))
+  else $error("dsl_lnk: new round taken in RETRAIN without the echo");
+
+  cover property (@(posedge clk) lnk_state == LST_RETRAIN && $past(
+      lnk_state
+  ) == LST_RETRAIN && round != $past(
+      round
+  ));
   cover property (@(posedge clk) lnk_resume);
   cover property (@(posedge clk) lnk_detach);
 
@@ -126,5 +163,10 @@ bind dsl_lnk dsl_lnk_chk u_dsl_lnk_chk (
     .lnk_rply_ctrl_body (lnk_rply_ctrl_body),
     .lnk_crd_capture    (lnk_crd_capture),
     .lnk_crd_peer_valid (lnk_crd_peer_valid),
-    .quiet_done         (quiet_done_q)
+    .quiet_done         (quiet_done_q),
+    .round              (round_q),
+    .have_resume        (have_resume_q),
+    .peer_up            (peer_up_q),
+    .resuming           (resuming_q),
+    .retrain_req        (rply_lnk_retrain_req)
 );
