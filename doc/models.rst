@@ -174,7 +174,7 @@ Constant          Value  Meaning
 ``SEQ_MOD``       8      Sequence numbers modulo
 ``WINDOW``        4      Replay SRAM entries
 ``MESSAGES``      9      DATA flits offered, so the sequence wraps
-``FIFO_DEPTH``    2      Output FIFO entries (4 in the RTL)
+``FIFO_DEPTH``    2      Output FIFO entries (5 in the RTL)
 ``FORWARD_CAP``   2      Flits on the wire
 ``RETURN_CAP``    2      Ack flits on the wire
 ``EVENT_LIMIT``   2      Faults plus early timer expiries
@@ -193,7 +193,9 @@ The properties are those of section 2, and in addition:
 
 The model leaves out the flit body, the CRC itself, the ack and NAK fields
 that the unit writes into outgoing headers for the reverse direction, and
-the timer value. The output FIFO is two entries deep in the default run,
+the timer value. It also leaves out how the RTL stores a FIFO entry (the flit
+is written at insertion and its CRC two cycles later, and the entry counts
+from the CRC write), which changes no cycle of the flit's path. The output FIFO is two entries deep in the default run,
 which the credit rule of section 4.2 makes a throughput parameter only.
 
 4.1 Registers
