@@ -34,17 +34,16 @@ The results of one run on the build machine are given in the following table.
 ===========  ===========  ==============  ========
 Model        States       Rules fired     Run time
 ===========  ===========  ==============  ========
-replay.m      2,311,272    12,055,593       55 s
-handshake.m   3,571,734    15,440,751      132 s
-tx_rply.m     2,170,751    17,111,918      124 s
-owner.m         564,379     4,458,464        7 s
+replay.m      2,311,272    12,055,593       50 s
+handshake.m   3,571,734    15,440,751       43 s
+tx_rply.m     2,170,751    17,111,918      160 s
+owner.m         564,379     4,458,464       11 s
 ===========  ===========  ==============  ========
 
-The whole target took 3 min 47 s. Run times depend on the load of the
-machine. The handshake.m row is from a later run with the PCS lock drops, on a
-machine loaded about twice over. In that run replay.m took 169 s and owner.m
-44 s, and tx_rply.m reached the 300 s limit in its liveness phase after the
-same state count as above, so the table needs a run on an idle machine. tx_rply.m was also run once with
+The whole target, with the four variants, took 5 min 48 s on a machine shared
+with other jobs. Run times depend on the load of the machine. In an earlier
+run on a machine loaded about twice over, tx_rply.m reached the 300 s limit
+in its liveness phase, so the limit leaves little margin for that model. tx_rply.m was also run once with
 a three-entry output FIFO, which gave 4,610,797 states and no error in 514 s
 on one thread. That size is not part of ``make model``.
 
