@@ -64,8 +64,9 @@ mutants) checks that the unit tests catch faults in every unit.
        A commit wins over a timeout or abort in the same cycle. Responses never outlive their
        request's link session, and timed-out or aborted tags wait in a quarantine before reuse.
      - Late response after timeout: unit test_ob_trk.py timeout. The assertion that each
-       generation completes at most once is in the ob_trk checker. Replay-after-deadline test:
-       not yet written, because the abort deadline is not in this release.
+       generation completes at most once is in the ob_trk checker. A response after its tag's
+       abort: unit test_ob_trk.py abort_commit_race, quarantine, and top-level
+       abort_random_reattach and timeout_stale_quarantine.
    * - 4
      - The request queue is flushed while a write piece is half sent. After re-attach the next
        header is sent with the old data tail, and every later write is shifted by one piece. An
@@ -116,8 +117,9 @@ mutants) checks that the unit tests catch faults in every unit.
      - Major
      - The link state is checked per piece at tag allocation. Each tag keeps its own abort
        deadline, and a later loss never extends it (two abort epochs).
-     - Per-piece link check: unit test_ob_trk.py link_down_local. Long read across a loss and
-       a flapping link: not yet written, because the abort deadline is not in this release.
+     - Per-piece link check: unit test_ob_trk.py link_down_local. Flapping link: unit
+       test_ob_trk.py abort_flapping, top-level abort_two_losses. A long read across a loss:
+       top-level abort_same_id_peers.
    * - 10
      - Two staging lines for outbound write data sustain about 44% of flit bandwidth against the
        85% target, and more lines in flops break the 4 Kbit rule.
@@ -168,9 +170,10 @@ mutants) checks that the unit tests catch faults in every unit.
      - A stream of small inbound reads takes the firewall memory port every cycle, so software
        never reaches it.
      - Minor
-     - A software access takes the port ahead of the next lookup.
-     - Unit test_ib_exe.py firewall_under_reads. The software access is served ahead of the
-       lookups only while fewer than 15 wait, listed as a known issue.
+     - A software access takes the port in the first cycle it asks and completes within three
+       cycles. The lookups that wait meanwhile are absorbed by the lookup queue.
+     - Unit test_ib_exe.py firewall_under_reads and firewall_bound_saturating. Top-level
+       firewall_under_reads.
 
 ===========================
 Specification review
@@ -231,3 +234,144 @@ table.
      - The age starts when the packer starts sending the message. A queued request can only be
        completed by the link-loss drop, which also removes its message.
      - Top-level tag_behind_responses. Unit test_ob_trk.py timeout.
+
+===========================
+Storage review
+===========================
+
+The storage rework moved per-tag and per-context records, list links and queue links out of
+multi-ported flop arrays into one-read one-write register files and one-port SRAMs, and dropped
+the duplicate line registers between units. The plans of dsl_ob_trk, dsl_ib_exe, dsl_tx_pack,
+dsl_rx_unpk and dsl_ob_axi were reviewed before the RTL changes by a reviewer who had only the
+requirements and the plans. The plan of the link-layer transmit FIFO was written later and was
+not reviewed. The findings are listed in the following table. The designs they refer to are
+described in the Design Description.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 30 23
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - dsl_ob_trk. The only tag of an ID is popped for delivery and a new tag of that ID is
+       allocated before the popped tag retires. If the retire cleared the ID's list valid bit,
+       the next tag of the ID would start a second list and overtake the first.
+     - Critical
+     - No fault in the RTL, the plan was incomplete. Every allocation of an ID whose list is
+       valid clears the last flag of its tail, so the retire leaves the valid bit alone, and an
+       allocation in the retire cycle sets the bit after the retire clears it.
+     - Unit test_ob_trk.py single_id_stream, same_id_many_peers and random_mixed.
+   * - 2
+     - dsl_ob_trk. A third loss joins an abort epoch whose sweep is already running, and the
+       tags marked behind the sweep pointer are never completed.
+     - Critical
+     - An epoch stays in its flush state until no tag holds it and no mark has been made into
+       it for two cycles. A loss starts an idle epoch, otherwise it joins the epoch started
+       last, whether counting or flushing.
+     - Unit test_ob_trk.py abort_epochs and abort_flapping. The abort checker asserts that an
+       epoch holding marked tags is never idle.
+   * - 3
+     - dsl_ob_trk. The sweep starts at the deadline, so the last aborted tag completes up to a
+       sweep pass after ABORT_BOUND, and later still when responses take the completion slot.
+     - Major
+     - The sweep starts ABORT_BOUND - 526 cycles after the loss, and local errors complete
+       below the sweeps. The specification states the completion bound from that rule.
+     - Unit test_ob_trk.py abort_epochs. Top-level abort_same_id_peers, abort_random_reattach
+       and abort_two_losses.
+   * - 4
+     - dsl_ob_trk. A response line write of the receive path meets an R line read on the
+       one-port reorder SRAM. If the read kept the port, the response line would be lost.
+     - Major
+     - The R generator issues a line read only in a cycle with no response line write due.
+       The rgen checker asserts that the two never meet.
+     - Top-level target_read_stream (86.1% with the retries).
+   * - 5
+     - dsl_ob_trk. Fifteen 256-entry files of 8 to 19 bits take 30 fakeregfile_128x64 macros,
+       14% of their bits, on every port.
+     - Major
+     - Not changed. Folding eight entries into one word makes a write and a read of
+       neighbouring entries meet on one macro address, which the macro returns as unknown.
+       Listed as a known issue.
+     - None.
+   * - 6
+     - dsl_ob_trk, dsl_ib_exe, dsl_ob_axi, dsl_rx_unpk. Flop estimates leave out rows or do not
+       recompute from their widths.
+     - Minor
+     - Estimates itemized and replaced by the measured counts.
+     - make synth.
+   * - 7
+     - dsl_ib_exe. The only context of an AW list is popped at its B while a new context of
+       the same bucket is appended in that cycle. The pop clears the list, the append links to
+       the popped context, and the new context's B is lost.
+     - Critical
+     - An append in the pop cycle after the popped tail becomes the new head, and the list
+       stays valid.
+     - Unit test_ib_exe_store.py list_back_to_back.
+   * - 8
+     - dsl_ib_exe. Requests arriving during the firewall clear sweep after reset overflow the
+       lookup queue.
+     - Critical
+     - No fault. The link does not go UP until the sweep has finished, and the checker asserts
+       that no request arrives during the sweep.
+     - Unit test_ib_exe.py reset_sweep and reset_mid_traffic. Top-level reset_mid_traffic.
+   * - 9
+     - dsl_ib_exe. Interleaved read data from the network-on-chip fills both R lines and
+       deadlocks the executor.
+     - Major
+     - No fault. The manager port requires Read_Interleaving_Disabled, and the checker asserts
+       that RID never changes inside a burst.
+     - The ib_exe checker in every ib_exe and top-level test.
+   * - 10
+     - dsl_ib_exe. A head write that loses the list port waits while pops take the port every
+       cycle, and all issue stops behind it.
+     - Minor
+     - Only appends to the list whose head write waits are held. Reads keep issuing while an
+       AW head waits and the reverse.
+     - Unit test_ib_exe_store.py list_random and list_back_to_back, and the checker.
+   * - 11
+     - dsl_ib_exe. Seven 128 x 7 files each take a fakeregfile_128x64 macro.
+     - Minor
+     - The two tail files share one 128 x 14 word. The other files stay, because the platform
+       has no narrower register file.
+     - Unit test_ib_exe.py same_source_write_order and random_traffic.
+   * - 12
+     - dsl_tx_pack. With one entry in the request queue, a push and a pop in one cycle read the
+       word being written.
+     - Critical
+     - No fault in the RTL. The queue reads only words counted before the cycle, so that word
+       is presented two cycles after its push. The queue checker asserts it.
+     - Unit test_tx_pack.py test_tx_pack_queue queue_push_pop_same_cycle, behavioral and macro
+       builds.
+   * - 13
+     - dsl_tx_pack. The six-entry request queue takes three fakeregfile_32x46 macros and a
+       cycle, where 804 flops fit the budget.
+     - Minor
+     - Kept in the register file, because queued headers are records written at allocation
+       and read later.
+     - Unit test_tx_pack.py full_rate_writes.
+   * - 14
+     - dsl_tx_pack and dsl_ob_axi. A write line is held in the SRAM read register of dsl_ob_axi
+       and in both request slots of the packer, three copies where two are enough.
+     - Minor
+     - The SRAM read register of dsl_ob_axi holds its line as the prefetch stage, and the
+       packer keeps one line register. The response path keeps one slot behind the output
+       register of dsl_ib_exe.
+     - Unit test_tx_pack.py full_rate_writes and random_backpressure. Top-level
+       target_write_stream.
+   * - 15
+     - dsl_rx_unpk. The unit stays over its budget of 7,000 flops unless changes are made that
+       lengthen paths into the 2048-bit rotators.
+     - Major
+     - Not changed. The unit measures 7,098, and the total stays under 75,000.
+     - make synth.
+   * - 16
+     - dsl_rx_unpk. The output registers now hold a message only in its valid cycle, which
+       also reaches dsl_mgt.
+     - Major
+     - No fault. dsl_mgt, dsl_ib_exe and dsl_ob_trk write the message in its valid cycle. The
+       plan names all three consumers.
+     - Top-level management and random_traffic.
