@@ -578,7 +578,12 @@ class System:
 # Tag timeout, link-loss abort and quarantine
 # ----------------------------------------------------------------------------
 ABORT_EPOCHS = 2
-ABORT_SETTLE = 16  # cycles from a deadline to the port, owed beats excluded
+ABORT_SETTLE = 16  # cycles from the last abort completion to the port, owed beats excluded
+ABORT_SWEEP_MARGIN = 526  # the deadline lies this far ahead of t_L + ABORT_BOUND
+ABORT_BOUND_MIN = 528
+ABORT_DEADLINE_MIN = 2
+ATOMIC_READ_TAGS = 4  # read tags that plain reads leave to data-returning atomics
+PLAIN_READ_TAGS = D.NUM_RTAGS - ATOMIC_READ_TAGS
 QUARANTINE_SLACK = 16
 SWEEP_CYCLES = 256
 GEN_MOD = 1 << D.GEN_W
@@ -591,16 +596,36 @@ def timeout_window(start: int, tick: int, higher: int = 0):
     return start + 2 * tick + 2, start + 3 * tick + SWEEP_CYCLES + higher
 
 
-def quarantine_window(completion: int, quarantine: int):
+def timeout_port_bound(timeout: int, owed: int) -> int:
+    """Latest port cycle of a timed-out tag's SLVERR, with owed R beats or B
+    ahead of it."""
+    return timeout + ABORT_SETTLE + 2 * owed
+
+
+def quarantine_window(completion: int, quarantine: int, accepted: Optional[int] = None):
     """First cycle in which a tag completed by timeout or abort may be
-    allocated again, and the cycle by which it is back on its free list."""
-    return completion + quarantine, completion + 2 * quarantine + QUARANTINE_SLACK
+    allocated again, and the cycle by which it is back on its free list.
+    accepted is the cycle its last R beat or its B was accepted."""
+    later = completion if accepted is None else max(completion, accepted)
+    return completion + quarantine, later + 2 * quarantine + QUARANTINE_SLACK
 
 
-def abort_completion_bound(loss: int, abort_bound: int, owed: int) -> int:
+def abort_deadline(loss: int, abort_bound: int) -> int:
+    return loss + max(abort_bound - ABORT_SWEEP_MARGIN, ABORT_DEADLINE_MIN)
+
+
+def abort_sweep_end(loss: int, abort_bound: int, higher: int = 0) -> int:
+    """Latest abort completion of the epoch started by the loss in `loss`."""
+    return loss + max(abort_bound, ABORT_BOUND_MIN) + higher
+
+
+def abort_completion_bound(loss: int, abort_bound: int, channel: str, owed: int, higher: int = 0) -> int:
     """Latest cycle of the last aborted R beat (owed = R beats owed at the
     loss) or B (owed = write tags held plus B owed at the loss)."""
-    return loss + abort_bound + ABORT_SETTLE + owed
+    if channel not in ("R", "B"):
+        raise ValueError(f"channel {channel!r}")
+    per_owed = 2 if channel == "R" else 1
+    return abort_sweep_end(loss, abort_bound, higher) + ABORT_SETTLE + per_owed * owed
 
 
 def piece_statuses_to_outcome(burst: Burst, outcome: Outcome, statuses) -> Outcome:
@@ -629,22 +654,39 @@ class TagState:
     key: object
     sent: bool = False
     deadline: Optional[int] = None
+    epoch: Optional["Epoch"] = None
+    joined: Optional[int] = None  # loss that gave the deadline
     end: Optional[str] = None  # "response", "dropped" or "aborted"
     status: int = OKAY
     cycle: Optional[int] = None
+
+
+@dataclass
+class Epoch:
+    loss: int  # t_L of the loss that started it
+    deadline: int
+    serial: int
+    higher: int = 0  # completions of responses and drops after the deadline
 
 
 class AbortModel:
     """Outcome of outstanding tags across link losses.
 
     A tag is identified by a key chosen by the caller (one per piece). Events
-    must be given in cycle order: issue, sent (the request message has left
-    whole), response commits and losses. Deadlines live in two abort epochs.
+    must be given in cycle order: issue, sent (the request message has been
+    handed whole to the link layer), response commits and losses. Deadlines
+    live in two abort epochs. The sweep completes a tag somewhere between its
+    deadline and the end of the epoch's sweep: sweep="first" takes the
+    earliest cycle and sweep="last" the latest.
     """
 
-    def __init__(self, abort_bound: int):
+    def __init__(self, abort_bound: int, sweep: str = "first"):
+        if sweep not in ("first", "last"):
+            raise ValueError(f"sweep {sweep!r}")
         self.abort_bound = abort_bound
-        self.epochs = [None] * ABORT_EPOCHS  # deadline of each running epoch
+        self.sweep = sweep
+        self.epochs = [None] * ABORT_EPOCHS
+        self.started = 0
         self.tags = {}
         self.losses = []  # (cycle, deadline given, dropped keys)
 
@@ -659,14 +701,31 @@ class AbortModel:
     def outstanding(self):
         return [t for t in self.tags.values() if t.end is None]
 
+    def abort_span(self, tag: TagState):
+        """Earliest and latest cycle of the sweep's completion of the tag. A
+        tag that joined after its deadline is reached from its join on."""
+        epoch = tag.epoch
+        first = max(epoch.deadline, tag.joined)
+        last = max(first, abort_sweep_end(epoch.loss, self.abort_bound, epoch.higher))
+        return first, last
+
+    def _took_slot(self, cycle: int, count: int = 1):
+        for epoch in self.epochs:
+            if epoch is not None and cycle >= epoch.deadline:
+                epoch.higher += count
+
     def advance(self, cycle: int):
-        """Abort every tag whose deadline lies before `cycle`. A response
-        that commits in the deadline cycle itself wins."""
-        for index, deadline in enumerate(self.epochs):
-            if deadline is not None and deadline < cycle:
-                for tag in self.outstanding():
-                    if tag.deadline == deadline:
-                        tag.end, tag.status, tag.cycle = "aborted", SLVERR, deadline
+        """Abort every tag whose sweep completion lies before `cycle`. A
+        response that commits in the same cycle as the sweep wins."""
+        for tag in self.outstanding():
+            if tag.epoch is None:
+                continue
+            first, last = self.abort_span(tag)
+            when = first if self.sweep == "first" else last
+            if when < cycle:
+                tag.end, tag.status, tag.cycle = "aborted", SLVERR, when
+        for index, epoch in enumerate(self.epochs):
+            if epoch is not None and not any(t.epoch is epoch for t in self.outstanding()):
                 self.epochs[index] = None
 
     def loss(self, cycle: int):
@@ -680,16 +739,19 @@ class AbortModel:
                 dropped.append(tag.key)
             elif tag.deadline is None:
                 waiting.append(tag)
-        deadline = None
+        self._took_slot(cycle, len(dropped))
+        epoch = None
         if waiting:
-            idle = [i for i, d in enumerate(self.epochs) if d is None]
+            idle = [i for i, e in enumerate(self.epochs) if e is None]
             if idle:
-                deadline = cycle + self.abort_bound
-                self.epochs[idle[0]] = deadline
+                self.started += 1
+                epoch = Epoch(cycle, abort_deadline(cycle, self.abort_bound), self.started)
+                self.epochs[idle[0]] = epoch
             else:
-                deadline = max(self.epochs)
+                epoch = max(self.epochs, key=lambda e: e.serial)
             for tag in waiting:
-                tag.deadline = deadline
+                tag.deadline, tag.epoch, tag.joined = epoch.deadline, epoch, cycle
+        deadline = epoch.deadline if epoch is not None else None
         self.losses.append((cycle, deadline, dropped))
         return dropped, deadline
 
@@ -700,6 +762,7 @@ class AbortModel:
         if tag is None or tag.end is not None:
             return False
         tag.end, tag.status, tag.cycle = "response", status, cycle
+        self._took_slot(cycle)
         return True
 
     def commit_window(self, key, first: int, last: int) -> str:
@@ -708,9 +771,12 @@ class AbortModel:
         tag = self.tags.get(key)
         if tag is None or tag.end is not None:
             return "stale"
-        if tag.deadline is None or last <= tag.deadline:
+        if tag.epoch is None:
             return "commit"
-        if first > tag.deadline:
+        earliest, latest = self.abort_span(tag)
+        if last <= earliest:
+            return "commit"
+        if first > latest:
             return "stale"
         return "either"
 
