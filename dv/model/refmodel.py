@@ -596,12 +596,6 @@ def timeout_window(start: int, tick: int, higher: int = 0):
     return start + 2 * tick + 2, start + 3 * tick + SWEEP_CYCLES + higher
 
 
-def timeout_port_bound(timeout: int, owed: int) -> int:
-    """Latest port cycle of a timed-out tag's SLVERR, with owed R beats or B
-    ahead of it."""
-    return timeout + ABORT_SETTLE + 2 * owed
-
-
 def quarantine_window(completion: int, quarantine: int, accepted: Optional[int] = None):
     """First cycle in which a tag completed by timeout or abort may be
     allocated again, and the cycle by which it is back on its free list.

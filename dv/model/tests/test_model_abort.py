@@ -18,7 +18,6 @@ from model.refmodel import (
     abort_sweep_end,
     piece_statuses_to_outcome,
     quarantine_window,
-    timeout_port_bound,
     timeout_window,
 )
 
@@ -192,7 +191,6 @@ def test_issue_twice_is_an_error():
 def test_windows_and_bound():
     assert timeout_window(1000, 100) == (1202, 1556)
     assert timeout_window(1000, 100, higher=7) == (1202, 1563)
-    assert timeout_port_bound(2000, 5) == 2026
     assert quarantine_window(500, 4096) == (4596, 8708)
     assert quarantine_window(500, 4096, accepted=900) == (4596, 9108)
     assert quarantine_window(500, 4096, accepted=400) == (4596, 8708)
