@@ -23,10 +23,13 @@ from model.linkend import LinkConfig
 from model.memory import byte_allowed, byte_text
 from model.refmodel import (
     OKAY,
+    PLAIN_READ_TAGS,
     SLVERR,
     AbortModel,
     QuarantineModel,
     abort_completion_bound,
+    abort_deadline,
+    abort_sweep_end,
     piece_statuses_to_outcome,
     quarantine_window,
     split_pieces,
@@ -330,8 +333,9 @@ class Observer:
     # ------------------------------------------------------------------
     def _run_model(self, abort_bound, late):
         """One pass of the abort model. late=False takes every loss at its
-        earliest cycle and every commit at its latest, late=True the reverse."""
-        model = AbortModel(abort_bound)
+        earliest cycle, every commit at its latest and every abort at its
+        deadline, late=True the reverse."""
+        model = AbortModel(abort_bound, sweep="last" if late else "first")
         events = []
         for order, piece in enumerate(self.pieces):
             if piece.txn.accepted is None:
@@ -448,20 +452,52 @@ class Observer:
                 writes += len(txn.pieces) + 1
         return beats, writes
 
+    def higher(self, loss, abort_bound, decided):
+        """Completion slots taken after the deadline of the epoch started by
+        `loss`, counted generously: every response delivered from the
+        deadline to the end of the sweep, and every piece dropped at a later
+        loss in that span."""
+        first = abort_deadline(loss.first, abort_bound) - COMMIT_MAX
+        last = abort_sweep_end(loss.last, abort_bound)
+        later = [other for other in self.losses if other is not loss and first <= other.last <= last]
+        responses = sum(1 for cycle, _ in self.responses if first <= cycle <= last)
+        drops = 0
+        if later:
+            drops = sum(1 for piece, (_, end, _) in decided.items()
+                        if end == "dropped" and piece.txn.accepted > loss.last)
+        return responses + drops
+
+    def epoch_loss(self, piece, decided, abort_bound):
+        """The loss that started the epoch whose deadline the piece took."""
+        deadlines = decided[piece][2]
+        if not deadlines or deadlines[0] is None:
+            return None
+        for loss in self.losses:
+            if abort_deadline(loss.first, abort_bound) == deadlines[0]:
+                return loss
+        return None
+
     def _check_bounds(self, decided, abort_bound):
-        """Abort completion bound of the first loss at which a burst was
-        outstanding."""
+        """Abort completion bound, counted from the loss that started the
+        epoch of a burst's aborted pieces, or from the first loss at which
+        the burst was outstanding."""
         assigned = set()
         self.bound_margins = []
         for loss in self.losses:
             owed_r, owed_b = self.owed(loss)
-            bound_r = abort_completion_bound(loss.last, abort_bound, owed_r)
-            bound_b = abort_completion_bound(loss.last, abort_bound, owed_b)
+            higher = self.higher(loss, abort_bound, decided)
+            bound_r = abort_completion_bound(loss.last, abort_bound, "R", owed_r, higher)
+            bound_b = abort_completion_bound(loss.last, abort_bound, "B", owed_b, higher)
             latest = None
             for txn in self.txns:
-                if id(txn) in assigned or txn.accepted is None or txn.accepted >= loss.last:
+                if id(txn) in assigned or txn.accepted is None:
                     continue
-                if txn.done_cycle is not None and txn.done_cycle < loss.first:
+                # Bursts that joined an epoch at a later loss count from its start
+                epochs = {self.epoch_loss(p, decided, abort_bound) for p in txn.pieces} - {None}
+                if epochs:
+                    if loss not in epochs:
+                        continue
+                elif txn.accepted >= loss.last or (txn.done_cycle is not None and txn.done_cycle < loss.first):
                     continue
                 assigned.add(id(txn))
                 if all(decided[p][0] == OKAY for p in txn.pieces):
@@ -476,7 +512,7 @@ class Observer:
                     if cycle is None or cycle > bound:
                         self.env.errors.append(
                             f"{txn.label}: last {channel} error in cycle {cycle}, bound {bound} "
-                            f"(loss in {loss.first}..{loss.last}, ABORT_BOUND {abort_bound})"
+                            f"(loss in {loss.first}..{loss.last}, ABORT_BOUND {abort_bound}, H {higher})"
                         )
                     elif latest is None or cycle - bound > latest:
                         latest = cycle - bound
@@ -647,14 +683,14 @@ async def abort_random_reattach(dut):
     loss = await observer.cut_loss(cut, retrain_tmo)
     await observer.reattach()
     attach = env.cycle
-    if attach > loss.first + abort_bound - 1000:
+    if attach > abort_deadline(loss.first, abort_bound) - 1000:
         env.errors.append(f"re-attach in cycle {attach} is too close to the deadline")
     # The slow peer answers after the re-attach, the late one after the bound
     release(slow)
     slow.holding = False
     await env.cycles(400)
     batch += traffic(24, 0x30000)
-    await env.cycles(loss.last + abort_bound + 400 - env.cycle)
+    await env.cycles(abort_sweep_end(loss.last, abort_bound) + 400 - env.cycle)
     released = release(late)
     late.holding = False
     await settle(env, batch, 20000)
@@ -712,8 +748,8 @@ async def abort_two_losses(dut):
         await observer.reattach()
     report(dut, "losses at " + ", ".join(f"{l.first}..{l.last}" for l in observer.losses))
     first, second, third_loss = observer.losses
-    if third_loss.last >= first.first + abort_bound - 200:
-        env.errors.append("the third loss came too late to find both epochs running")
+    if third_loss.last >= abort_deadline(first.first, abort_bound) - 200:
+        env.errors.append("the third loss came too late to find both epochs busy")
     await settle(env, [t for txns in phases for t in txns], 3 * abort_bound)
     await env.cycles(100)
     decided, stale = observer.check(abort_bound)
@@ -721,11 +757,12 @@ async def abort_two_losses(dut):
     # Deadlines per phase: the first keeps its own, the third joins the second
     expected = [(first, first), (second, second), (second, second)]
     for txns, (early, late) in zip(phases, expected):
-        lo, hi = early.first + abort_bound, late.last + abort_bound
+        lo = abort_deadline(early.first, abort_bound)
+        hi = abort_completion_bound(late.last, abort_bound, "R", observer.owed(late)[0])
         for txn in txns:
             cycles = txn.r_cycles
-            if not cycles or cycles[0] < lo or cycles[-1] > hi + 16 + observer.owed(late)[0]:
-                env.errors.append(f"{txn.label}: R in cycles {cycles[:1]}..{cycles[-1:]}, deadline {lo}..{hi}")
+            if not cycles or cycles[0] < lo or cycles[-1] > hi:
+                env.errors.append(f"{txn.label}: R in cycles {cycles[:1]}..{cycles[-1:]}, deadline {lo}, bound {hi}")
     released = sum(release(peer) for peer in holders)
     for peer in holders:
         peer.holding = False
@@ -742,9 +779,10 @@ async def abort_two_losses(dut):
 # ----------------------------------------------------------------------------
 @abort_test()
 async def timeout_stale_quarantine(dut):
-    """All 256 read tags time out against a peer that holds its responses.
-    The next read waits for a tag to leave quarantine, the late responses
-    are dropped and counted, and no tag index is reused inside QUARANTINE."""
+    """All 252 read tags open to plain reads time out against a peer that
+    holds its responses. The next read waits for a tag to leave quarantine,
+    the late responses are dropped and counted, and no tag index is reused
+    inside QUARANTINE."""
     tick = 100
     quarantine = 3000
     env = Env(dut, peer_latency=30, max_cycles=80000)
@@ -758,9 +796,14 @@ async def timeout_stale_quarantine(dut):
     holder.holding = True
     rules = QuarantineModel(quarantine)
 
-    stuck = [observer.read(remote_of(1, 0x100 * k), 0, 6, axi_id=k % 8, label=f"stuck {k}") for k in range(D.NUM_RTAGS)]
+    stuck = [observer.read(remote_of(1, 0x100 * k), 0, 6, axi_id=k % 8, label=f"stuck {k}")
+             for k in range(PLAIN_READ_TAGS)]
     waiting_addr = 0x100
     waiting = env.read("a", remote_of(2, waiting_addr), 0, 6, axi_id=20, label="waits for a tag")
+
+    # Data-returning atomics take the four read tags that plain reads leave
+    atomics = [env.atomic("a", remote_of(2, 0x800 + 0x40 * k), 3, 0x20, bytes([k + 1] * 8), axi_id=0x40 + k,
+                          label=f"atomic {k}") for k in range(D.NUM_RTAGS - PLAIN_READ_TAGS)]
     await env.wait_done(stuck, limit=20000)
     for txn in stuck:
         if txn.r_resp != [SLVERR]:
@@ -799,6 +842,13 @@ async def timeout_stale_quarantine(dut):
                 f"quarantine window {first_free}..{last_free}, stale {stale_seen} of {released}")
     if sent is None or sent > last_free + REQUEST_PATH:
         env.errors.append(f"waiting read sent in {sent}, a tag is free again by {last_free}")
+    if sent is not None and sent < first_free:
+        env.errors.append(f"waiting read sent in {sent} with {PLAIN_READ_TAGS} plain reads held, "
+                          f"before a tag can leave quarantine in {first_free}")
+    for txn in atomics:
+        if not txn.done or txn.done_cycle >= first_free:
+            env.errors.append(f"{txn.label}: done in {txn.done_cycle}, it must not wait for a read tag "
+                              f"behind plain reads (first tag free in {first_free})")
 
     # Reuse of every tag index, the waiting read first
     more = [env.read("a", remote_of(2, 0x20000 + 0x100 * k), 0, 6, axi_id=k % 8, label=f"reuse {k}")
@@ -906,9 +956,9 @@ async def reset_mid_abort(dut):
     side.in_reset = side.axi.in_reset = side.mem.in_reset = False
     side.monitor.reset()
     await env.wait_done([read, write], limit=2000)
-    # rst_n is sampled high at the edge that starts release_cycle + 1, and the
-    # first cycle after reset begins at the next edge
-    first_cycle = release_cycle + 2
+    # rst_n is first sampled high at the edge that starts release_cycle + 1
+    # (E0), and the first cycle after reset begins two edges later (E2)
+    first_cycle = release_cycle + 3
     report(dut, f"rst_n released in cycle {release_cycle}, AR accepted in {read.accepted}, "
                 f"AW in {write.accepted}, first cycle after reset {first_cycle}, "
                 f"BRESP {write.b_resp} RRESP {read.r_resp}")
