@@ -30,7 +30,7 @@ CI_TARGETS := lint elab test mutants
 BUILD_ABS = $(abspath $(BUILD))
 
 .PHONY: all ci lint lint-verilator lint-slang elab test coverage formal mutants \
-        model synth pnr clean filelists
+        model synth synth-units pnr clean filelists
 
 # Targets run one after another, so their logs stay readable
 .NOTPARALLEL:
@@ -156,6 +156,24 @@ synth: filelists
 	  run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
 	$(PYTHON) scripts/flop_count.py --limit $(FLOP_LIMIT) \
 	  $(BUILD)/synth/$(TOP)/reports/asap7/$(TOP)/base/synth_stat.txt
+
+# Each unit alone from its own configuration, for its cell count, flops and
+# timing before placement. The flop limit applies to the whole design only.
+synth-units: filelists
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "error: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
+	@set -e; for unit in $(UNITS); do \
+	  mkdir -p $(BUILD)/synth/$$unit; \
+	  echo "synth-units: $$unit"; \
+	  ( cd $(BUILD)/synth/$$unit && \
+	    $(FLOW_ENV) $(FLOW_MAKE) SYNTH_HIERARCHICAL=1 DESIGN_CONFIG=$(CURDIR)/syn/units/$$unit.mk synth && \
+	    $(FLOW_ENV) $(FLOW_MAKE) SYNTH_HIERARCHICAL=1 DESIGN_CONFIG=$(CURDIR)/syn/units/$$unit.mk \
+	      run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl ) > $(BUILD)/synth/$$unit.log 2>&1 \
+	    || { tail -n 40 $(BUILD)/synth/$$unit.log; exit 1; }; \
+	  $(PYTHON) scripts/flop_count.py --limit $(FLOP_LIMIT) \
+	    $(BUILD)/synth/$$unit/reports/asap7/$$unit/base/synth_stat.txt | head -n 1; \
+	  grep -m 1 'worst slack' $(BUILD)/synth/$$unit/reports/asap7/$$unit/base/synth_timing.txt; \
+	done
 
 pnr: filelists
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \

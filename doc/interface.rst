@@ -45,8 +45,9 @@ The controller runs on one clock (clk, 480 MHz, period 2.083 ns) with one active
 reset (rst_n). Every port, the PCS flit interface, both AXI5 ports and the APB4 port, is
 synchronous to clk. There is no clock-domain crossing inside the block. The release of rst_n is
 synchronized inside the block. Let E0 be the first rising edge of clk at which rst_n is sampled
-high. The release takes effect at E2, the second rising edge after E0, and in this document "the
-first cycle after reset" is the cycle that begins at E2.
+high. The release takes effect at E1, the next rising edge after E0, and in this document "the
+first cycle after reset" is the cycle that begins at E1. Registers first leave their reset
+values at E2.
 
 All numbers in this document are clock cycles of clk unless a unit is given. Register fields are
 named as in the register map (for example TMO_TICK and ABORT_BOUND).

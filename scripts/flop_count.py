@@ -65,7 +65,8 @@ def main():
     latches = sum(n for cell, n in counts.items() if LATCH_CELL.match(cell))
     macros = {cell: n for cell, n in counts.items() if MACRO_CELL.match(cell)}
 
-    print(f"flop count: the design has {flops} flip-flops outside macros (limit {args.limit})")
+    print(f"flop count: the design has {cell_total} cells and {flops} flip-flops outside macros "
+          f"(limit {args.limit})")
     for cell, n in sorted(macros.items()):
         print(f"flop count: {n} x {cell}")
     failed = False

@@ -957,8 +957,8 @@ async def reset_mid_abort(dut):
     side.monitor.reset()
     await env.wait_done([read, write], limit=2000)
     # rst_n is first sampled high at the edge that starts release_cycle + 1
-    # (E0), and the first cycle after reset begins two edges later (E2)
-    first_cycle = release_cycle + 3
+    # (E0), and the first cycle after reset begins at the next edge (E1)
+    first_cycle = release_cycle + 2
     report(dut, f"rst_n released in cycle {release_cycle}, AR accepted in {read.accepted}, "
                 f"AW in {write.accepted}, first cycle after reset {first_cycle}, "
                 f"BRESP {write.b_resp} RRESP {read.r_resp}")

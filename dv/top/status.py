@@ -5,5 +5,4 @@
 # passes is reported as XPASS and fails the run, so the list stays current.
 
 EXPECTED_FAIL = {
-    "reset_mid_abort": "AWREADY and ARREADY are high in the first cycle after reset (E2), a request is accepted one cycle early",
 }
