@@ -1,0 +1,915 @@
+.. ============================================================================
+.. design.rst : storage and pipeline design of the units
+.. ============================================================================
+
+##################
+Design Description
+##################
+
+.. sectnum::
+   :depth: 2
+
+===========================================================================
+Storage overview
+===========================================================================
+
+Every table larger than 4 Kbit is an ASAP7 SRAM macro behind dsl_ram_1p, and every record that is
+written once and read once later is kept in a register file behind dsl_rf_1r1w, which maps to the
+platform's one-read one-write macros (fakeregfile_128x64, fakeregfile_64x64 and
+fakeregfile_32x46). A flop array has at most one write port and one read port, and only a few
+bits per entry (valid, state, age, abort epoch, generation) are seen by several ports in one
+cycle. One register holds each 2,048-bit line between two units, and the receiving unit writes it
+into its memory in the cycle it is presented. The flops that stay are pipeline and staging
+registers read and written every cycle.
+
+The macros of each unit are listed in the following table.
+
+=============  ===========================================================================
+Unit           Macros
+=============  ===========================================================================
+dsl_ob_axi     9 x fakeram7_64x256 (outbound write lines)
+dsl_ob_trk     8 x fakeram7_256x256 (reorder lines), 1 x fakeram7_256x32 (read information),
+               30 x fakeregfile_128x64 (tag records, order links, per-ID tails, tag rings)
+dsl_tx_pack    3 x fakeregfile_32x46 (request queue)
+dsl_tx_rply    4 x fakeram7_256x256 (replay)
+dsl_ib_exe     18 x fakeram7_64x256 (inbound lines), 2 x fakeram7_128x64 (slot headers),
+               4 x fakeram_256x64 (firewall), 12 x fakeregfile_128x64 and
+               1 x fakeregfile_64x64 (context records, lists, queues, free rings)
+=============  ===========================================================================
+
+The flops, cells and worst setup slack of each unit are given in the following table with the
+budget of each unit. They come from the flow's synthesis of the unit alone (make synth-units).
+The slack is taken at the slow corner before placement, with every port given 20% of the cycle
+as external delay by syn/constraints.sdc. The design total is measured by make synth.
+
+===================  ========  ========  ========  ============
+Unit                 Budget    Flops     Cells     Slack (ps)
+===================  ========  ========  ========  ============
+dsl_ob_axi              9,000     8,884    46,543        1070.5
+dsl_ob_trk             12,000    11,154    91,973          84.3
+dsl_tx_pack            11,000     9,729   146,987         181.5
+dsl_tx_rply             8,000     6,513    41,467         928.5
+dsl_rx_chk              4,500     4,388    23,280        1303.1
+dsl_rx_unpk             7,000     7,099   108,643         810.2
+dsl_ib_exe             12,000    11,827    73,782         290.3
+dsl_mgt                 2,500     1,710     9,385        1084.1
+dsl_csr                 8,000     7,777    70,756         734.7
+dsl_lnk and dsl_crd     1,000       311     3,383         889.3
+Sum of the units       75,000    69,392   616,199              
+===================  ========  ========  ========  ============
+
+The sections below give the storage of each reworked unit: what is kept where, how the read
+latency of each macro is absorbed, and how each linked queue still moves one entry per cycle.
+
+===========================================================================
+Outbound AXI unit storage
+===========================================================================
+
+Design
+======
+
+dsl_ob_axi decodes AW and AR in two decoder stages each, queues write piece descriptors, assembles
+W data into a two-beat line register and writes each complete piece once into the outbound write
+SRAM (64 lines x 2304 bits). Read pieces and write pieces leave on separate channels to
+dsl_ob_trk (axi_trk_rd and axi_trk_wr). The rework removes full-width registers that only
+repeat data another register already holds. The windows, the decoders, the assembly register and
+the SRAM port are unchanged.
+
+What goes
+=========
+
+The registers removed are given in the following table.
+
+=============================  =======  ========================================================
+Register                       Bits     Replacement
+=============================  =======  ========================================================
+W input slice (two entries)    2,304    W beats are written straight into the assembly
+                                        register. WREADY is the registered go flag of the
+                                        assembly stage, so no skid entry is needed.
+Piece output skid entries      244      Each piece channel keeps one output register. Its
+                                        ready is passed to the decoder or the write queue, whose
+                                        enables are at most two gates from the tracker's
+                                        registered ready.
+Piece completion register      130      A finished piece is pushed into the write queue at its
+                                        last beat. The full flag is computed from the last
+                                        beat's strobes in that cycle.
+Descriptor fields              32       The descriptor queue drops the write flag, line index
+                                        and full flag, which are only known later.
+=============================  =======  ========================================================
+
+What stays in flops
+===================
+
+The registers that stay are given in the following table.
+
+=============================  =======  ========================================================
+Register                       Bits     Reason
+=============================  =======  ========================================================
+Assembly register              2,305    Two W beats of one piece and the byte mask, written
+                                        once into the SRAM.
+SRAM read output register      2,304    The one register of the line between dsl_ob_axi and
+                                        dsl_tx_pack.
+R slice (two entries)          2,070    RREADY is a port input and cannot be registered one
+                                        stage earlier without stalling dsl_ob_trk's 2048-bit
+                                        output register from the port. The skid entry stays.
+AW and AR input slices         332      AWREADY and ARREADY are driven from flops.
+Decoder stages (x2)            ~340     Window match, burst geometry, piece walk.
+Descriptor queue (4 entries)   488      A flop FIFO with one write and one read port.
+Write queue (4 entries)        516      A flop FIFO with one write and one read port.
+Piece context                  ~160     The piece whose W beats are being assembled.
+Piece output registers         244      One per channel.
+Line map and control           ~100     Free map, reserved line, queue space, events.
+=============================  =======  ========================================================
+
+Throughput and latency
+======================
+
+The AR to read piece path stays at three stages (AR slice, decoder stage 2, piece register), so
+the idle latency budget of 3 cycles and the measured 12 cycles of the top-level path hold.
+Writes keep one W beat per cycle and one 256-byte piece every two cycles, because the go flag
+stays set across piece boundaries while the next descriptor and a free line are ready. W beats
+are no longer taken ahead of their descriptor. A beat that arrives before its AW waits at the
+port until the descriptor reaches the assembly stage (AXI allows WREADY to wait for AW). The
+first beat of an idle write is taken three cycles after the AW handshake instead of at once,
+which is outside every target.
+
+Error pieces of both channels can meet in one cycle. The status counters take one event per
+cycle, so one of the two pieces waits a cycle (alternating), which costs nothing measurable.
+
+Flop estimate
+=============
+
+The estimate per block is given in the following table. The unit budget is 9,000.
+
+=============================  ==========  ==========
+Block                          Before      After
+=============================  ==========  ==========
+AXI input slices and W slice   2,636       332
+R and B slices                 2,090       2,090
+Decoders                       ~340        ~340
+Descriptor and write queues    1,040       1,004
+Assembly, context, completion  ~2,600      ~2,470
+SRAM read output register      2,304       2,304
+Piece output                   488         244
+Line map and control           ~100        ~100
+Total (table)                  ~11,600     ~8,880
+Measured (tool estimate)       11,554      8,879
+=============================  ==========  ==========
+
+The before figure includes the split piece channels (11,324 with the single channel). The
+measured figure is the quick Yosys count of the committed RTL. Moving the descriptor queue into
+a register file with a prefetched head would save about 360 more bits, but it needs a second
+head register to keep one descriptor per cycle for single-beat pieces. It is left out while the
+unit is under its budget.
+
+===========================================================================
+Outbound tracker storage
+===========================================================================
+
+The tracker keeps two tag classes of 256 tags each (read and write). Each class has the same
+structure: a small per-tag state in flops that many ports see in one cycle, per-tag records and
+queue storage in 1R1W register files, and the per-ID order lists that deliver responses in AXI
+order. The reorder lines (256 x 2048 bits) and the read information words (256 x 32 bits) stay
+in their one-port SRAMs. Everything else that is written at allocation or completion and read
+once later is moved out of flops.
+
+Per-tag state in flops
+======================
+
+The bits kept in flops per tag are given in the following table. They are the bits that the
+allocation, match, completion, promotion, delivery and sweep ports all see in one cycle.
+
+==============  =====  =======================================================================
+Field           Bits   Use
+==============  =====  =======================================================================
+state           3      FREE, NEW (allocated, not started), SENT, ABT0, ABT1 (outstanding with
+                       an abort deadline of epoch 0 or 1), DONE_OKAY, DONE_SLVERR,
+                       DONE_DECERR
+gen             4      Generation, incremented at completion
+age             2      Timeout age while SENT, quarantine age while DONE or FREE
+is_head         1      The tag is the head of its per-ID list
+tail_live       1      The tag is the tail of its list and has not been popped
+last            1      No successor has been appended to the tag
+==============  =====  =======================================================================
+
+The completion status is folded into the state, so the separate 2-bit status array and the sent
+bit are gone. The abort epoch is also folded into the state, because a deadline only applies to
+an outstanding tag. The per-ID list valid bit (256 IDs x 1 bit per class) also stays in flops,
+set at allocation and cleared at retire.
+
+Register files
+==============
+
+The records that move to register files are given in the following table. Every file is a
+``dsl_rf_1r1w`` with one write and one read port. A 256-deep file is tiled as two rows of one
+fakeregfile_128x64 column, and the padding of the column is unused.
+
+===================  ======  =====  ============================  ============================
+File                 Width   Depth  Write                         Read
+===================  ======  =====  ============================  ============================
+Read record          19      256    Read-tag allocation (src,     Match stage 1 (response,
+                                    atomic flag, paired write     drop or sweep tag)
+                                    tag)
+Write record         10      256    Write-tag allocation (src)    Match stage 1
+Write info           9       256    Write-tag allocation (AXI     B delivery (dlv pop)
+                                    ID, last piece)
+Order next (x2)      8       256    Append, at the old tail       Delivery pop of the tag
+Per-ID tail (x2)     8       256    Allocation, at the AXI ID     Intake, when the piece
+                                                                  enters stage 2
+Free ring (x2)       8       256    Free of a tag                 Ring prefetch
+Quarantine ring      8       256    Free of a timed-out or        Ring prefetch
+(x2)                                aborted tag
+Done ring (x2)       8       256    Completion of a list head     Ring prefetch
+Promoted ring (x2)   8       256    Promotion of a completed      Ring prefetch
+                                    successor
+===================  ======  =====  ============================  ============================
+
+This makes 15 files of 30 fakeregfile_128x64 macros, which hold about 34 Kbit in 240 Kbit of
+macro (the write record carries nine unused bits so that both classes share one tag-table
+module). The files cannot be merged, because each pair has either a different write event or a
+different read event in the same cycle. Folding several entries into one 64-bit word would halve
+the macro count, but a write of one entry and a read of its neighbour would then meet on one
+macro address, which the 1R1W macro returns as unknown, so it is not done.
+
+Read latency
+============
+
+A register file returns data in the cycle after the read and only in that cycle. The pipeline
+absorbs it as follows.
+
+* Match records are read in match stage 1 with the tag that the stage already selects, and the
+  data is compared in stage 2, which used registered copies before. The paired write tag of a
+  data atomic is needed only in stage 2.
+* The per-ID tail is read when a piece moves from the input slice into stage 2, with the AXI ID
+  of the slice output. It is valid in the first stage-2 cycle and kept in a register while the
+  stage holds. An allocation of the same ID in the read cycle writes the file, so its tag is
+  forwarded instead of the unknown read data.
+* The order-next pointer of a popped tag is read in the pop cycle and used in the promotion
+  stage of the next cycle, which is where the flop array was read before. An append to the
+  popped tag in the pop cycle is forwarded.
+* The write info is read when a write tag is popped for delivery and used in the B piece stage,
+  with a holding register while B is stalled.
+
+Rings and one pop per cycle
+===========================
+
+Every tag queue (free, quarantine, done, promoted) is a FIFO ring in a register file with a
+three-entry output buffer in flops. The ring logic is one module, ``dsl_ob_trk_ring``.
+
+* A push writes the entry at the write pointer. It goes straight into the output buffer instead
+  when the file holds nothing, no read is landing and the buffer has room.
+* A read of the entry at the read pointer is issued whenever the file is not empty and the buffer
+  entries plus the landing read, less a pop in this cycle, number at most two. The landing data
+  is written into the buffer at the end of its cycle.
+* In steady state the buffer holds two entries, one read lands and one read issues every cycle,
+  so the ring pops one entry per cycle.
+* A read only addresses entries written in an earlier cycle, because the file count includes a
+  push from the cycle after it. A push and a pop in one cycle touch different entries, or the
+  push goes into the buffer.
+* The ring holds at most 256 tags and a tag is on at most one ring of its class, so a ring never
+  overflows. The checker asserts it. An empty ring has an empty buffer and pops nothing.
+
+The free ring leaves reset empty. A counter hands out tags 0 to 255 first, as in dsl_free_list,
+so no reset walk of the file is needed. Reset in mid-traffic clears the pointers, counts and
+buffers, and the file contents are never read before they are written again.
+
+Per-ID lists
+============
+
+The per-ID order list is linked through the order-next file and is not a ring, because a tag
+leaves it only at the head. Appends and pops of one list are handled as follows.
+
+* Append and pop of one list in one cycle: the tail is live in the pop cycle, so the append
+  writes order-next of the popped tag and clears its tail_live. The promotion stage of the next
+  cycle sees no tail_live, takes the forwarded successor and makes it the head.
+* Append in the cycle after the pop of the tail: the popped tag is in the promotion stage and
+  counts as gone, so the new tag becomes the head itself without a link.
+* Pop of a head whose successor is written in the same cycle: this is the case above, served by
+  the forward of the order-next write.
+* Completion of a tag in the cycle its predecessor is promoted: the completion pushes it to the
+  done ring, and the promotion does not push it to the promoted ring.
+
+A list is empty when its valid bit is clear. The bit is cleared at retire when the retiring tag
+still has last set, so an ID whose tail was freed and reallocated never links to it. last is
+cleared by every allocation of the same ID while the valid bit is set, whether or not the new
+tag links, so a tail that was popped and then passed by a new head no longer counts as the tail
+when it retires. When a retire and an allocation of one ID meet in one cycle, the allocation
+sets the valid bit after the retire clears it.
+
+Flops that stay
+===============
+
+The following also stay in flops: one 2048-bit R output register (the line is read once and
+beats are taken from it, because a beat-by-beat read would need three port accesses per line),
+the input slices and stage-2 registers of the intake, the per-ID worst write status (256 x 2,
+one read and one write per cycle), the drop and local completion FIFOs, the ring buffers and
+pointers, and the tick, quarantine and abort timers. The response line is written into the
+reorder SRAM in match stage 1 directly from the output register of rx_unpk, so the tracker's
+2048-bit copy is removed.
+
+A response line is written in stage 1 when the tag is outstanding, the status is OKAY and no
+completion of the tag is in stage 2 or in the state write stage. The write happens before gen
+and src are compared. A mismatching response can only overwrite the line of a tag whose own
+response has not committed yet, and that response writes the line again when it arrives.
+
+Link-loss abort
+===============
+
+One cycle after a loss every tag in SENT, or in NEW with a start in that cycle, moves to ABT0 or
+ABT1. NEW tags are left alone, because their messages are still queued in tx_pack, which drops
+them and reports each drop (pack_trk_drop), and because the write tag of a data atomic stays NEW
+for its whole life and must be completed only through its read tag. Each epoch has a 24-bit down-counter
+loaded with ABORT_BOUND. The counter is loaded with max(ABORT_BOUND - 528, 0), so the
+flush starts early enough for two sweep passes (512 cycles) and the pipeline to finish within
+ABORT_BOUND. A loss starts an idle epoch, or, with both busy (counting or flushing), marks into
+the epoch that was started later. A marked tag never changes epoch, so no deadline is extended. When
+an epoch counter expires, the sweep of each class (the timeout sweep, one tag per cycle)
+completes every tag of that epoch with SLVERR and pulses trk_evt_abort. The sweeps rank below
+responses and drops and above local errors, so pieces failing while the link is down cannot hold
+a sweep back, and the drop FIFO, which must always sink, is never starved. The epoch is free again when a registered OR over the tag states of
+both classes shows no tag of the epoch, and no mark into it was made in the last two cycles. A response commit, drop or local completion in the same cycle wins by priority, and
+the sweep completion of that tag is then discarded in stage 2 because the tag is no longer
+outstanding. Marked tags stop aging for the timeout. Drops of queued requests (pack_trk_drop)
+are unchanged.
+
+Quarantine
+==========
+
+A tag completed by a timeout or an abort gets age 0, and every other completion sets age 3. A
+quarantine tick every QUARANTINE cycles advances the age of DONE and FREE tags up to 3. At free,
+a tag with age below 2 is pushed to the quarantine ring instead of the free ring. Allocation
+takes the quarantine ring head first once its age has reached 2, then the fresh counter, then
+the free ring head. The head gives its credit when it becomes ready, and the next head is looked
+at only after it has been taken, so each credit is backed by exactly one tag. A tag is therefore off the free list for at least QUARANTINE cycles after
+its completion, and a response for it meanwhile finds it not outstanding and counts as stale.
+QUARANTINE = 0 sets age 3 at every completion.
+
+Separate read and write intake
+==============================
+
+Reads and writes get their own input slice. One allocation stage follows both, and a piece
+enters it only against a tag credit of each kind it needs. A credit counter per class (9 bits)
+starts at 256, is decremented when a piece is admitted, and is incremented when a tag reaches
+the free ring or a quarantined tag at the head of the quarantine ring has served its time. An
+admitted piece therefore always finds its tag within the ring latency, and a piece waiting for a
+tag waits in its own slice, never in the shared stage. Plain reads are admitted only while more
+than four read credits are left, so data atomics, which take a read and a write tag, never wait
+behind plain reads. The two slices alternate when both are admissible, so the idle latency stays
+at 2. A data atomic's read tag joins the read per-ID list of its AWID, and the order of its R beat
+against reads of the same ID is not specified, because AXI5 requires the ID to be unique. R and B
+delivery already use separate rings and generators, so a stalled R channel holds only read
+credits and a stalled B channel only write credits.
+
+Flop count
+==========
+
+The estimate per block and the measured total (Yosys, coarse, no ABC) are given in the following
+table.
+
+==========================  ===========
+Block                       Flops
+==========================  ===========
+Tag state, two classes      6,656
+R generator                 2,400
+Intake, two slices          720
+B generator                 560
+Match and completion        350
+Rings, two classes          560
+Timers, credits, epochs     160
+Estimated total             11,406
+Measured total              11,169
+==========================  ===========
+
+===========================================================================
+Transmit packer storage
+===========================================================================
+
+The packer holds four kinds of state: the request queue ahead of the staging slots, the staging
+slots themselves, the continuation of the message in progress, and the output register pair
+towards dsl_tx_rply. Before the rework it held 14,964 flop bits against a budget of 11,000. Most
+of them sat in two copies of lines that already have a register in the sending unit (the
+response lines of dsl_ib_exe) and in the request queue, which was a flop FIFO of whole headers.
+
+The rework keeps one line register per traffic class in the packer and uses the output register
+of the sending unit as the stage ahead of it, moves the request queue into a register file, and
+keeps the continuation and the output pair in flops, because each of them is read and written
+every cycle at full rate. The measured total is 9,747 flop bits.
+
+Storage after the rework
+========================
+
+The storage of each block after the rework is given in the following table.
+
+=====================  =======================  ========================  ===================
+Block                  Before                   After                     Flop bits after
+=====================  =======================  ========================  ===================
+Request queue          dsl_fifo, 6 x 134 flops  dsl_rf_1r1w, 6 x 134, 3   11 (pointers, count,
+                                                x fakeregfile_32x46       head valid, full)
+Request slots          2 x (128 header + 6      2 x (128 + 6 + 6 + line   2,600
+                       line + 6 len + 2304      flag), one 2,304-bit
+                       data) + control          line register
+Response slots         2 x (64 + 2048 + 6)      1 x (64 + 2048 + 6),      2,120
+                       + control                dsl_ib_exe output
+                                                register as second stage
+Management slots       2 x 320 + control        Unchanged                 646
+Fill and plan          Loop and plan register   Plus two response flags   62
+Continuation           36 x 64                  Unchanged                 2,305
+Output and skid        2 x 971                  2 x 972 (response done    1,946
+                                                bit)
+Sent-request queue     4 x 9 flops              Unchanged                 45
+Clean-up and events    Drop and drain           Plus the flush count      15
+Total                  14,964                                             9,747 (measured)
+=====================  =======================  ========================  ===================
+
+What moves or goes
+------------------
+
+The second response slot goes. dsl_ib_exe keeps a response in its output register, with its line
+in one of its two line buffers, until the packer takes it, so that register is the second
+response stage. The fill stage takes the slot when it holds an unclaimed response and otherwise
+the response presented by dsl_ib_exe, which is then copied into the slot at the end of the same
+cycle. A claim from the port can only happen while the slot is free or released in that cycle,
+because the plan register holds the response claimed before, so the placement stage always reads
+the slot. Two responses are therefore visible to the fill stage at once, as before, and a
+response can start in every flit.
+
+The second request line register goes. The SRAM read output register of dsl_ob_axi holds its
+line until the next read issued by the packer lands, so it is the prefetch stage. A line is
+copied into the packer's line register when the slot that holds that register leaves (placed,
+dropped or flushed), and the next SRAM read is issued once the output register has been copied
+or is empty. The two header slots stay, and each carries a flag that says whether its message
+uses the line register.
+
+The request queue moves into a 1R1W register file of six 134-bit words (header and line index),
+built from three fakeregfile_32x46 columns, as the storage rules require for queued headers. The
+number of requests ahead of the packer is unchanged (six in the queue and two in the slots), so
+write tags still wait no more than eight pieces deep.
+
+What stays in flops
+-------------------
+
+One line register per class stays. A line is read once from a one-port SRAM that gives the W
+line write priority (requests) or leaves the sender's buffer when taken (responses), and the
+placement stage must read it in the cycle after the claim while the next message is staged
+behind it. With only the sender's register, the read for the next write could be issued only
+after the previous line had been placed, one cycle before it is needed, and every read that lost
+the SRAM port would cost a padded flit in the 256-byte write stream.
+
+The continuation register stays because a message is released when its first segment is placed.
+Holding it until its last quantum would hide the next message for one cycle at every boundary.
+
+The output register and its skid buffer stay full width. pack_rply_ready of dsl_tx_rply is formed
+from its window, credit and link state in the same cycle and cannot be registered one stage
+earlier, so the skid keeps that ready off the enables of the continuation and plan registers.
+
+The two management slots (320 bits each) stay. They are staging for messages of five quanta, read
+by the placement stage in the cycle after every management start.
+
+Read latency and the pipeline
+=============================
+
+The register file returns read data in the cycle after the read, valid in that cycle only. The
+queue reads its head entry in every cycle in which it holds one, at the address the head pointer
+will have after the pop of that cycle, so the head word is present at the read port in every
+cycle and a pop can take place in every cycle. Nothing copies the head into flops. A slot loads
+the header from the read port in the cycle of the pop, and a write request issues its SRAM read
+with the line index from the same port.
+
+The queue rules are listed in the following table.
+
+======================  =========================================================================
+Case                    Behaviour
+======================  =========================================================================
+Push and pop in one     Both take place. The count is unchanged, the pop takes the head, and the
+cycle                   read in that cycle addresses the next entry if it was written in an
+                        earlier cycle. When the pop leaves only the word pushed in the same
+                        cycle, no read is issued and that word is presented two cycles after its
+                        push, as for a push to an empty queue.
+Push to an empty queue  The word is written at the end of the cycle, read in the next cycle and
+                        presented in the cycle after that (two cycles from push to pop).
+Full                    push_ready is low while six words are stored, from the registered count.
+                        A pop in the same cycle frees the word for the next cycle, not this one.
+Empty                   No read is issued. A read request (no line) offered while the queue and
+                        the target slot are empty bypasses the register file into the slot.
+Read of the word being  Cannot occur. The word read is always one written in an earlier cycle,
+written                 and the write pointer differs from it because a push is refused when
+                        full. The bound checker asserts it.
+Reset                   Pointers, count and head valid reset. The file contents are never read
+                        before they are written.
+Link loss               The queue is not flushed. During the clean-up every queued request
+                        passes through a slot, has its line read and freed, and is dropped with
+                        its tag, one per cycle, as before the rework.
+======================  =========================================================================
+
+The line register of the request path is loaded from the SRAM output register of dsl_ob_axi in
+the cycle the line arrives or later, and a slot whose line is copied in the current cycle counts
+as staged, because the placement stage reads the register one cycle after the claim. In a
+saturated write stream the read for request k+2 is issued when request k is placed, the line
+lands two cycles later, and request k+2 is needed no earlier than one cycle after that, so a read
+that loses the SRAM port for one cycle costs no flit.
+
+Latency and throughput
+======================
+
+The effect on the stated figures is given in the following table.
+
+=======================================  ==========  =============================================
+Figure                                   Before      After
+=======================================  ==========  =============================================
+Request handshake to pack_rply_valid,    3           3 (the bypass into the slot is kept)
+read on an idle link
+Write request handshake to               4           5 (the register file adds the read cycle)
+pack_rply_valid, idle
+256-byte write stream, payload           88.0%       One flit per cycle and 88.0% in the unit
+                                                     test full_rate_writes
+256-byte read stream, payload            85.8%       Unchanged, a response can start in every
+                                                     flit
+=======================================  ==========  =============================================
+
+The AR-to-flit path keeps its three packer cycles, so the top-level idle latency stays at 12
+against the limit of 14. The write idle latency is not a stated figure.
+
+Link loss
+=========
+
+At a loss the packer drops the message in progress and every queued request, each whole, and the
+tags of dropped requests complete with SLVERR through pack_trk_drop, one per cycle. The
+responses that the packer has taken from dsl_ib_exe and not handed to dsl_tx_rply whole are lost
+with the slot, continuation, skid and output registers. Each is counted once: in the slot until
+its first segment is placed, then where its last quantum is (continuation, skid body or output
+body, unless that body is handed on in the loss cycle). Up to four can be lost at once, and
+pack_evt_rsp_flush carries up to three per cycle, starting in the cycle after the loss, so a
+count of four takes two cycles. dsl_csr adds it to CNT_EXE_STALE. The packer takes no response
+in the loss cycle, so one presented then is dropped and counted by dsl_ib_exe.
+
+Timing
+======
+
+The credit loop runs from the avail register of dsl_crd through the eight-way selection of the
+precomputed fill decisions to pack_crd_consume, and back through the consume select of the
+counters of dsl_crd to their zero test. The stall from dsl_tx_rply reaches only the output
+register enable, and the continuation and plan registers are enabled from the skid valid
+register. The response path reads lnk_up and lnk_loss unregistered (both are registers of
+dsl_lnk), so a response presented while the link was down is seen in the first cycle of UP.
+
+===========================================================================
+Link-layer transmit storage
+===========================================================================
+
+Design
+======
+
+dsl_tx_rply selects one flit per cycle (urgent CTRL, replay, forced ack, new DATA, idle), holds
+it in the select register, inserts the header with the current ack one stage later, computes the
+CRC in two stages and places the flit in a five-entry output FIFO in front of pcs_tx. The FIFO
+depth is set by the credit loop of select, insertion, two CRC stages and one FIFO entry. The
+replay SRAM (256 x 1024 bits, four fakeram7_256x256 macros) is written by new DATA and read by
+replay, never both in a cycle.
+
+Before the rework the whole 992-bit flit travelled through both CRC stages next to the CRC
+partials, so 1,984 bits of flops only delayed the flit by two cycles before the FIFO copied it.
+
+Change
+======
+
+The flit is written into the output FIFO at the insertion stage, in the cycle in which the CRC
+stages take it. Its CRC is written two cycles later into a narrow array of its own, at a
+separate write pointer. An entry is presented at pcs_tx once its CRC is written, so the flit
+reaches pcs_tx in the same cycle as before. The registers are given in the following table.
+
+========================  ==========  ===========  ==============================================
+Register                  Before      After        Note
+========================  ==========  ===========  ==============================================
+CRC stage 1 flit          992         0            Flit goes straight to the FIFO
+CRC stage 2 flit          992         0
+Output FIFO flits         5 x 1024    5 x 992      One write port (insertion), one read port
+Output FIFO CRCs          in the      5 x 32       One write port (CRC stage 2), one read port
+                          above
+FIFO pointers and count   10          13           Flit, CRC and read pointers, entry count
+========================  ==========  ===========  ==============================================
+
+The credit count (flits from select to pcs_tx at most five) already keeps the insertion slot
+clear of every unsent entry, so no new stall or check is added to the select stage. The lock
+hold rule at pcs_tx is unchanged.
+
+Results
+=======
+
+The flop bits measured with the coarse Yosys count are given in the following table.
+
+===============  ========  ========  ========
+Unit             Budget    Before    After
+===============  ========  ========  ========
+dsl_tx_rply      8,000     8,493     6,511
+dsl_rx_chk       4,500     4,388     4,388
+dsl_lnk          1,000     358       358
+and dsl_crd
+===============  ========  ========  ========
+
+The select-to-pcs_tx latency stays at four cycles, so the AR-to-flit path keeps its 12 cycles
+against the limit of 14. No table, tag or field was reduced. The FIFO flit array (4,960 bits) is
+listed in the elaboration staging file in place of the old 5,120-bit FIFO memory.
+
+Checks
+======
+
+The bound checker of dsl_tx_rply checks that the credit count equals the flits in insertion,
+the CRC stages and the FIFO, that no CRC is written into a full FIFO, that the flit and CRC write
+pointers stay exactly as far ahead of the read pointer as there are flits behind them, and that
+the valid flag matches the count. The link unit tests (replay and link-state cases) run on the
+changed unit.
+
+===========================================================================
+Receive unpacker storage
+===========================================================================
+
+Design
+======
+
+dsl_rx_unpk keeps its three stages. Stage A registers the verified flit body with the per-position
+predecode (pad, ok, next start, remaining length). Stage B runs the parse loop (three chained 16:1
+selects of 5-bit values, unchanged) and the slot checks. Stage C rotates the data of new messages
+into their lines. The rework removes the second 2048-bit register of each line VC and the second
+register of the byte mask and of the management message. Each VC then has exactly one assembly
+register, and that register is also the output register seen by the consumer.
+
+The continuation segment, which is always at the front of the body, is now merged in stage B.
+Its placement (remaining length, line position and quanta already taken) is held in the parse
+state registers at the start of the cycle, so the continuation rotator works from stage A's body
+register and flops only, and nothing in it depends on the parse loop. New messages are still
+written in stage C, because their positions are known only at the end of the loop.
+
+Registers
+=========
+
+The registers after the rework are given in the following table.
+
+=========================  =======  =============================================================
+Register                   Bits     Content
+=========================  =======  =============================================================
+Stage A body               960      Flit body, loaded for every flit
+Stage A predecode          180      Pad, ok, next start and remaining length per position
+Credit field               11       Credit VC and count of the flit header
+Parse state                45       Remaining length, VC, quanta taken, drop and error flags,
+                                    byte range and line position of the continuing message
+Stage B body               960      Flit body for the stage C rotators and header selects
+Stage B start fields       ~65      Per VC start flag, position, shift, mask index, byte range
+REQ line (unpk_exe_data)   2048     Assembly and output register
+REQ header                 128      Loaded at the start of a request
+REQ byte mask              256      Mask quanta during assembly, final mask at completion
+RSP line (unpk_trk_data)   2048     Assembly and output register
+RSP header                 64       Loaded at the start of a response, status forced to
+                                    SLVERR there when the response is malformed
+MGT message                320      Assembly and output register
+Valid, error, event        ~10      Delivery flags and the malformed event backlog
+Total                      ~7,100
+=========================  =======  =============================================================
+
+The figure is about 100 bits over the budget of 7,000. Both body registers are needed because
+the body is used in two different cycles (stage B for the continuation and the start records,
+stage C for new messages), and the two line registers are needed because a request and a
+response can both complete in one flit. The remaining candidates are listed in section 6.
+
+Write rules of the line registers
+=================================
+
+Each line register takes at most two writes at one clock edge:
+
+* a continuation segment in stage B (quanta enabled by the continuation rotator), and
+* a new message in stage C (every quantum, as before).
+
+Where both hit the same register at one edge, the continuation wins in its enabled quanta. This
+case is the new message of flit n (stage C) meeting its own continuation in flit n+1 (stage B)
+when the flits arrive back to back, so the two sets of quanta are disjoint.
+
+A message that completes in a continuation is delivered at the stage B edge, and a message that
+starts and completes in one flit is delivered at the stage C edge. The packing rules guarantee
+that one VC never has both in one edge. A continuation that completes in flit n+1 belongs to a
+message that started in flit n or earlier. If it started in flit n, any other message of the
+same VC in flit n breaks the rule of one start per VC, and the later of the two (the one that
+runs on) is dropped together with its continuation. If it started earlier, it filled flit n.
+The checker asserts that one VC never delivers twice at one edge (a_one_delivery_per_vc).
+
+Output hold and the consumers
+=============================
+
+The internal interface contract is that unpk_exe_data, unpk_exe_mask, unpk_exe_hdr,
+unpk_trk_data, unpk_trk_hdr and unpk_mgt_msg are valid in the cycle in which their valid is
+high, and only in that cycle. A consumer that needs a value later must write it into its
+memory or capture it in that cycle. This is the same guarantee as before in every case that can
+be relied on, because two deliveries of one VC can already follow each other in consecutive
+cycles (one short message per flit). With the single register, the value can also change in
+the cycle after a delivery without a new delivery, when the next message of the VC starts in
+the flit that completed the previous one. The consumers that drop their copies (dsl_ib_exe for
+the request line and mask, dsl_ob_trk for the response line) must therefore write their SRAM in
+the valid cycle, not one cycle later. dsl_mgt is bound by the same rule for unpk_mgt_msg, which
+it already meets by writing the message into its entry table when unpk_mgt_valid is high.
+
+Sinking and latency
+===================
+
+Nothing waits in dsl_rx_unpk. Every register is written in a fixed cycle of the flit that carries
+its data, and every line VC has at most one message in assembly (messages never interleave) and
+one completed message in its valid cycle, which the write rules above keep apart.
+
+A message that starts and completes in one flit keeps its latency of two edges after the arrival
+edge of the flit (the idle read request path stays at rx_unpk 3). A message whose last flit is a
+continuation is delivered one edge earlier than before, one edge after the arrival of its last
+flit. The unit test checks both latencies. The inbound flit to AR idle latency (12 today) is
+unchanged, because a read request is always a single-flit message.
+
+Flop estimate
+=============
+
+The estimate per block is given in the following table. The unit budget is 7,000.
+
+=========================  ==========  ==========
+Block                      Before      After
+=========================  ==========  ==========
+Stage A and parse state    1,196       1,196
+Stage B                    1,145       1,028
+REQ line, header, mask     4,866       2,434
+RSP line, header           4,226       2,113
+MGT message                641         321
+Total (table)              12,074      ~7,092
+Measured (tool estimate)   12,050      7,098
+=========================  ==========  ==========
+
+The measured figure is 98 bits over the budget (99 in the flow's synthesis). Two further savings were
+considered and not applied. The start fields of stage B (shift, mask index, byte range, about
+45 bits) could be recomputed in stage C from the selected header quanta, and the byte range and
+line position of the continuing message (29 bits) from the header register of its VC. Both
+lengthen the paths into the 2048-bit rotators or the mask compare, and together they still
+leave the unit about 25 bits over. The unit is therefore 99 flops over its budget, which the
+architecture allows because the sum of the units stays under 75,000.
+
+===========================================================================
+Inbound executor storage
+===========================================================================
+
+The inbound executor keeps 128 slots and 128 contexts. The two line buffers of each direction
+(W staging, 2 x 2304 bits, and R staging, 2 x 2048 bits) are datapath buffers and stay in flops,
+and together they take 8,704 of the 12,000 flops of the budget. Every other table is held in a
+1R1W register file (``dsl_rf_1r1w``) or as one or two bits per entry. The slot headers, the
+inbound data lines and the firewall stay in their one-port SRAMs.
+
+Lines held once
+===============
+
+The arriving request is written into the header SRAM and, for a write, into the inbound data
+SRAM in its arrival cycle, straight from the rx_unpk output register (unpk_exe_hdr,
+unpk_exe_data, unpk_exe_mask). The arrival register (2,304 + 128 bits) is removed. The arrival
+always wins both SRAM ports, and the issue read and the W line read wait for a cycle without an
+arrival.
+
+The W channel is driven from the W staging line through the line and half select, with
+registered selects, and the strobes are the line's mask half ANDed with the lane enables of the
+beat. The 1,152-bit W output register is removed. R beats are written into the R staging line in
+the cycle of the R handshake, and the 1,024-bit R input register is removed. The lane enables
+come from flops or from the list lookup, as described in section 4.
+
+Register files
+==============
+
+The records and queues held in register files are given in the following table. Every file has
+one write and one read port, and its read data is valid in the cycle after the read only.
+
+=====================  =====  =====  ===================  ==========================  ========================
+File                   Width  Depth  Macro                Write                       Read
+=====================  =====  =====  ===================  ==========================  ========================
+Response record        40     128    fakeregfile_128x64   Issue stage 1 (src, tag,    Completion pick, again
+                                                          gen, kind, check status,    every cycle the pick
+                                                          offset, len)                waits
+Atomic bucket          7      128    fakeregfile_128x64   Issue stage 1 (atomic)      B handshake (by BID)
+Tail word              14     128    fakeregfile_128x64   Issue stage 1, AW or AR     Issue stage 0 (bucket)
+                                                          half by write mask
+AW head                7      128    fakeregfile_128x64   Append to empty, pop        B handshake (by BID)
+AW next                7      128    fakeregfile_128x64   Append, at the old tail     B stage 1 (successor)
+AR head                18     128    fakeregfile_128x64   Append to empty, pop        R first beat (by RID)
+AR next                18     128    fakeregfile_128x64   Append, at the old tail     R stage 1 (successor)
+Read queue             16     128    fakeregfile_128x64   Check result                Queue prefetch
+Write queue            15     128    fakeregfile_128x64   Check result                Queue prefetch
+Done queue             7      128    fakeregfile_128x64   Write B, error drain        Queue prefetch
+Slot free ring         7      128    fakeregfile_128x64   Slot release                Ring prefetch
+Context free ring      7      128    fakeregfile_128x64   Response taken              Ring prefetch
+Lookup queue           56     64     fakeregfile_64x64    Arrival behind firewall     Queue prefetch
+                                                          port
+=====================  =====  =====  ===================  ==========================  ========================
+
+The AR list entries carry, besides the context number, the address of the burst's second beat
+(8 bits) and the beat size (3 bits), so the R path never reads the response record. The B status
+is kept in a 2-bit flop array per context, with one write port at B and one read port at the
+completion pick, because the response record's write port belongs to issue. The atomic bucket
+file gives the bucket whose atomic-pending bit a B on an atomic ID clears. The 7-bit files sit
+in 64-bit macros because the platform has no narrower register file, and the two tails of a
+bucket share one word, which saves a macro.
+
+Queues and rings
+================
+
+The read, write, done and lookup queues and the two free rings share one queue module
+(dsl_ib_exe_rfq). It holds its entries in the register file and a two-entry output buffer in
+flops. A push goes straight into the buffer while the file and the read in flight are empty and
+the buffer has room, so a lone entry pops in the cycle after its push, as with a flop FIFO.
+Otherwise it is written into the file. The file is read whenever it holds an entry and the
+buffer, counting the word in flight, will have room whatever is popped, so a backlog pops one
+entry per cycle. An entry is read at the earliest in the cycle after its write, so a read never
+meets a write of the same address. Full is the file's depth, and the queues that hold one entry
+per slot or context never reach it. Empty is the registered count. The free rings hand out
+indices from a counter after reset and then from the ring (dsl_ib_exe_free).
+
+Per-ID lists
+============
+
+Each list module (dsl_ib_exe_list, AW for plain writes, AR for reads) keeps a valid bit per ID
+and an is-tail bit per context in flops, the head of each ID in the head file and the successor
+of each context in the next file. The tail word of the bucket is read at issue stage 0, and the
+whole append happens at issue stage 1: the new entry is written as the successor of the old tail
+(list valid) or as the head (list empty), the tail half is written, the old tail's is-tail bit
+clears and the new one's sets. Two issues of one bucket in consecutive cycles read the word in
+the cycle it is written, so the merged word of the last append is kept and used instead.
+
+A lookup reads the head file in the cycle of the handshake, addressed by BID or RID. Stage 1
+resolves the head and reads the head's successor from the next file. Stage 2 pops at the last
+beat. The head is resolved in stage 1 in this order: the pop of the same ID in stage 2 in this
+cycle (its successor), the head write of the previous cycle to the same ID (the read of that
+cycle returned unknown), a pending head write of the same ID, and the head file. The successor
+used by a pop is, in this order: the entry appended in this cycle after the popped context when
+it is the tail, the next-file write of the previous cycle to the address read, the next-file
+read data, and the successor register that a multi-beat burst keeps and that an append after
+its head updates. A pop of a tail writes no head and clears the valid bit, except when an
+append after that tail comes in the same cycle, which then becomes the new head.
+
+The head file has two writers, the pop and the append to an empty list. The pop wins. A losing
+append waits in a pending register of two entries and is written in the next cycle without a
+pop write. Issue stage 0 starts no append to a list while a head write of that list waits, which
+bounds the pending entries to two (the one waiting and the one in issue stage 1). A pop of an ID
+cancels a pending entry of that ID. R pops come at most twice in five cycles, because a line is
+held for five cycles from its first beat to its release. B pops can come every cycle, so BREADY
+drops while an AW head write waits, and the write gets the port within three cycles. BREADY is
+then low for at most five cycles.
+
+The R placement needs the burst's second-beat address in the cycle after the first beat. The
+first beat of a burst is written to both halves of the free line with every lane enabled. This
+is correct because every byte in range is written again by its own beat. Beat 1 takes its lane
+enables from the stage-1 lookup and later beats from a registered address. A stray first beat
+only writes the free line, which is released again in stage 1. An atomic (RID[7] set) is one
+beat and finds its context in its ID.
+
+Firewall port
+=============
+
+The firewall SRAM port is taken, in priority order, by the clear sweep after reset, a software
+access, the head of the lookup queue, and the arriving request itself when the queue is empty.
+A software access is granted in the first cycle its request is seen, and exe_csr_fw_done
+follows one cycle later. The next grant waits two cycles after exe_csr_fw_done, so a request
+completes no more than three cycles after it rises. A lookup that loses the port waits in the
+lookup queue (64 entries). Every arrival and every issue needs a header SRAM cycle, so no more
+than 128 + N requests arrive in a window with N cycles without an arrival. With software
+accesses at least three cycles apart the queue holds at most 44 entries, and a bound checker
+asserts that no arrival meets a full queue. The link does not go up until the sweep has
+finished, and the checker asserts that nothing arrives during the sweep.
+
+Stray responses
+===============
+
+A B or an R burst whose ID has no outstanding transaction is found in stage 1 (list valid bit,
+or await bit of the atomic context) and dropped. exe_evt_stray pulses once per stray B and once
+per stray R burst. A stray B and a stray R burst in one cycle are sent as two pulses in
+consecutive cycles through a 3-bit count of pulses owed.
+
+Flops
+=====
+
+The flop estimate per block is given in the following table.
+
+============================================  ======
+Block                                         Flops
+============================================  ======
+W staging (2 lines of 2304 bits)              4,608
+R staging (2 lines of 2048 bits)              4,096
+Slot stale bits                               128
+Context stale, await B, await R, B status     640
+AW and AR list valid and is-tail bits         512
+List pending, forwarding and lookup stages    190
+Atomic pending per bucket                     128
+AR and AW output queues (3 x 78, 3 x 84)      486
+Queue output buffers and pointers (7 queues)  360
+Issue, fill and check stages                  220
+W job queue and beat state                    160
+R and B pipelines, line state                 100
+Response output and events                    90
+Total                                         11,718
+============================================  ======
+
+The coarse Yosys count (flatten, memory mapping, no ABC) of the final RTL is 11,827 flop bits,
+against 32,200 before. The three-entry AR and AW queues keep one issue per cycle, because the
+room check counts the entry in issue stage 1.
+
+Latency
+=======
+
+The check reads the firewall in the arrival cycle when the lookup queue is empty, and the check
+result enters the read queue's output buffer directly, without the register slice of the old
+queue head. The unit bench measures 3 cycles from unpk_exe_valid to m_axi_arvalid, against 5
+before, so the inbound flit-to-AR path shrinks by two cycles.
