@@ -16,6 +16,7 @@ Document                                     Contents
 ===========================================  =================================================
 `Interface Specification <interface.html>`_  Ports, formats, link and transaction behaviour,
                                              ordering, budgets, reset, management, registers
+`Design Description <design.html>`_          Storage of every unit, macros, flops and cells
 `Design Review <design_review.html>`_        Review findings, fixes and covering tests
 `Protocol Models <models.html>`_             Model-checking results and the rules they decided
 `Verification <verification.html>`_          Test plan, results and what was not run
