@@ -51,7 +51,9 @@ every table over 4 Kbit.
   management first and responses ahead of requests.
 - AXI5 subordinate with 32 outbound windows, split at 256-byte boundaries for INCR and WRAP
   bursts of every size, AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare.
-- 256 read and 256 write tags, a 64 KB reorder SRAM and per-ID order across any number of peers.
+- 256 read and 256 write tags, a 64 KB reorder SRAM and per-ID order across any number of peers,
+  separate read and write intake, tag timeout and quarantine, and a link-loss abort that completes
+  every outstanding tag within a programmed bound.
 - Inbound executor with 32 windows, a 1,024-source firewall, 128 outstanding requests and an AXI5
   manager that keeps each source's writes in arrival order.
 - Management agent for path- and ID-addressed packets with conditional writes for port ownership,
@@ -82,27 +84,48 @@ make ci
 
 It runs `lint`, `elab`, `test` and `mutants`, about 9 minutes on 8 cores. `.ci/run` installs
 the packages and runs the same command.
-Other targets are `model` (rumur, outside CI), `synth` (full design, flop count), `pnr` (unit by
-unit layout), `coverage` and `formal`. `synth`, `pnr`, `coverage` and `formal` have not been run
-to completion in this release, and `formal` has no proofs yet.
+Other targets are `model` (rumur, outside CI), `synth` (full design, flop count and timing
+before placement, about 50 minutes), `synth-units` (each unit alone), `pnr` (unit by unit
+layout), `coverage` and `formal`. `pnr`, `coverage` and `formal` have not been run in this
+release, and `formal` has no proofs yet.
 
 ## Results
 
-The figures below were measured in simulation by the targets named. Cycle counts are of the
-480 MHz clock.
+The figures below were measured by the targets named. Cycle counts are of the 480 MHz clock.
 
 | Figure | Requirement | Measured | Target that measured it |
 |---|---|---|---|
 | Idle latency, AXI AR to first flit at the PCS | at most 14 cycles | 12 cycles | `make test` (`target_idle_latency`) |
-| Idle latency, inbound flit to local AR | at most 14 cycles | 13 cycles | `make test` (`target_idle_latency`) |
+| Idle latency, inbound flit to local AR | at most 14 cycles | 11 cycles | `make test` (`target_idle_latency`) |
 | Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make test` (`target_write_stream`) |
-| 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 85.8% | `make test` (`target_read_stream`) |
-| Protocol models (replay, handshake, tx_rply pipeline, ownership) | no error, no deadlock | pass, 3 min 47 s | `make model` |
-| Mutants (30 deliberate one-line faults) | every one killed, at most two waived | 28 killed, 2 waived | `make mutants` |
+| 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.1% | `make test` (`target_read_stream`) |
+| Flip-flops outside SRAM macros, whole design | at most 85,000 | 69,394 | `make synth` |
+| Worst setup slack before placement, whole design, slow corner | no negative slack | 254.1 ps, on the credit loop from the packer's start decision into the dsl_crd counters | `make synth` |
+| Protocol models (replay, handshake, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock | pass, variants fail as expected, 5 min 48 s | `make model` |
+| Mutants (deliberate one-line faults) | every one killed, at most two waived | @@MUTANTS@@ | `make mutants` |
+
+The flops, cells and worst setup slack before placement of each unit alone are given below,
+with the unit budgets of the architecture. The slack is taken at the slow corner with every port
+given 20% of the cycle as external delay, and the cell counts plan the layout. dsl_rx_unpk is 99
+flops over its budget, which the architecture allows because the sum stays under 75,000.
+
+| Unit | Budget | Flops | Cells | Slack (ps) | Target |
+|---|---|---|---|---|---|
+| dsl_ob_axi | 9,000 | 8,884 | 46,543 | 1,070.5 | `make synth-units` |
+| dsl_ob_trk | 12,000 | 11,154 | 91,973 | 84.3 | `make synth-units` |
+| dsl_tx_pack | 11,000 | 9,729 | 146,987 | 181.5 | `make synth-units` |
+| dsl_tx_rply | 8,000 | 6,513 | 41,467 | 928.5 | `make synth-units` |
+| dsl_rx_chk | 4,500 | 4,388 | 23,280 | 1,303.1 | `make synth-units` |
+| dsl_rx_unpk | 7,000 | 7,099 | 108,643 | 810.2 | `make synth-units` |
+| dsl_ib_exe | 12,000 | 11,827 | 73,782 | 290.3 | `make synth-units` |
+| dsl_mgt | 2,500 | 1,710 | 9,385 | 1,084.1 | `make synth-units` |
+| dsl_csr | 8,000 | 7,777 | 70,756 | 734.7 | `make synth-units` |
+| dsl_lnk and dsl_crd | 1,000 | 311 | 3,383 | 889.3 | `make synth-units` |
+| Sum of the units | 75,000 | 69,392 | 616,199 | | |
 
 The unit tests of every unit, the pure-Python model tests and the top-level tests in `dv/top`
 run under `make test`. A top-level test that fails is listed in `dv/top/status.py`, which pytest
-runs as a strict expected failure; the list is empty in this release.
+runs as a strict expected failure. The list is empty in this release.
 
 The bench drives the AXI5 subordinate ports with an AXI5 driver and network-on-chip memory of
 its own wherever a test carries atomics, WRAP or FIXED bursts, sparse write strobes or programmed
@@ -118,16 +141,17 @@ found by review, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Flip-flops over the limit | The requirement is at most 85,000 outside SRAM macros. The stock flow's `synth` target, run by hand on each unit's `syn/units/<unit>.mk` (no project make target wraps this yet), adds up to about 128,600: ob_trk 35,000, ib_exe 32,200, tx_pack 14,900, rx_unpk 12,000, ob_axi 11,300, tx_rply 8,500, csr 8,400, rx_chk 4,400, mgt 1,500, lnk 190, crd 120. `make synth` of the whole design was started and stopped unfinished after an hour in ABC, so the target has not measured it. The largest stores are per-tag state in ob_trk, per-context tables and queues in ib_exe, and full-width two-entry register slices on the 1024-bit and 2048-bit paths. |
-| Timing at 480 MHz not shown after placement | The same hand-run synthesis, followed by the flow's floorplan and a timing report at the slow corner before placement, leaves at least 700 ps of the 2,083 ps cycle in every unit (ob_trk 701 ps, tx_pack 733 ps, rx_unpk 760 ps, ib_exe 833 ps, the rest more). No unit was placed or routed, the whole design was not timed, and the credit loop between dsl_crd and tx_pack was timed only unit by unit, so closure at 480 MHz is not shown. |
-| Link-loss abort bound, tag quarantine and notifications not built | Specified in `doc/interface.rst` and not in this release. Until the abort is built, outstanding tags after a loss complete only by the tag timeout, so the requirement that every tag completes within the programmed abort bound is not met. |
-| Firewall software access can wait | The software access goes ahead of lookups only while fewer than 15 lookups wait; up to 43 cycles of wait were measured under a saturating read stream, where the architecture lets the next lookup wait one cycle. |
-| Stray B or R at the manager port is not counted | A B or R with no outstanding transaction is accepted and dropped, but no counter exists for it, while the specification says it is counted. |
-| Responses flushed at a loss are not counted | Up to two responses staged in the packer are flushed at a link loss without being counted on the stale-response counter. |
-| Mutant M020 is waived without a proof | The fault differs only for a peer that sends a RESUME of the current round while this side is UP, which a conforming peer never does; no test drives such a peer and no equivalence proof was run. |
-| Two flop stores over 4 Kbit | The PCS output FIFO of tx_rply (5 x 1024 bits) and the W staging of ib_exe (2 x 2304 bits) are read and written every cycle, so they stay in flops; they are listed with the reason in `syn/elab_staging.txt`. |
-| Layout not run | `make pnr` was not run. ob_trk, ib_exe, tx_pack and rx_unpk synthesize to 135,000 to 228,000 cells each, beyond what the flow lays out on these machines in one piece, so they need reduced sizes. Coverage and formal proofs were not run either. |
+| Layout not run | `make pnr` was not run. tx_pack (147,000 cells), rx_unpk (109,000), ob_trk (92,000), ib_exe (74,000) and csr (71,000) are beyond the about 60,000 cells that the flow lays out on these machines in one piece, so they need reduced sizes, which are not yet defined. Coverage and formal proofs were not run either. |
+| Thin timing margin before placement | The whole design leaves 254 ps before placement, on the credit loop from the packer's start decision into the dsl_crd counters. Alone, with 20% of the cycle as external delay on its ports, ob_trk leaves 84 ps (the response-valid input through the tag match into the reorder SRAM address) and tx_pack 182 ps (the same start decision to `pack_crd_consume`). Wires and placement buffering are not in these figures, so closure at 480 MHz after placement is not shown. |
+| Register-file area in ob_trk | ob_trk keeps fifteen 256-entry files of 8 to 19 bits in 30 fakeregfile_128x64 macros, 14% of their bits. Folding several entries into one macro word would let a write and a read of neighbouring entries meet on one macro address, which the macro returns as unknown, so it needs read retries that were not designed. The request queue of tx_pack (6 x 134 bits) likewise takes three fakeregfile_32x46 macros. |
+| rx_unpk over its unit budget | 7,099 flops against 7,000. The two remaining savings lengthen paths into the 2048-bit rotators. The sum of the units stays under 75,000. |
+| Two flop stores over 4 Kbit | The PCS output FIFO of tx_rply (5 x 992 bits) and the W staging of ib_exe (2 x 2304 bits) are read and written every cycle, so they stay in flops; they are listed with the reason in `syn/elab_staging.txt`. |
+| A fifth data atomic can wait behind RREADY | Plain reads hold at most 252 read tags, leaving four for data atomics. With RREADY held low and four data atomics waiting for their R beat, a fifth waits for a read tag and the writes behind it on the write intake wait too. |
+| Responses from far peers across a reset | Generations restart at reset. The specification relies on the quiet period after reset and the loss rule, under which the switch drops the port's messages, so a response still in the fabric beyond the switch port at a reset of this controller could match a new tag. No test drives such a response. |
+| Abort interrupt has no top-level test | The ABORT interrupt class is covered by the csr unit tests only. |
+| Retrain can outlast RETRAIN_TMO | Taking the peer's new round restarts RETRAIN_TMO, so a peer that keeps retraining can hold a side in RETRAIN longer than one RETRAIN_TMO in all. |
+| Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. An APB write of a different nonzero manager into NTF_REG during resends sends the remaining resends to the new manager. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
 | Ack coalescing registers rarely act | Every flit carries the current ack, so ACK_COAL can only place an ack-only flit ahead of new DATA after a cycle with no flit selected. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
-| Resume can end in a loss | If a side goes UP from RETRAIN while its peer missed the echo and stays in RETRAIN, and the PCS lock drops again, the two sides retrain in different rounds and ignore each other's RESUME flits until RETRAIN_TMO declares a loss. Found with the Python link model; the link recovers through a new PARAM handshake. |
-| A long RREADY stall stops writes too | B keeps flowing while RREADY is low, but once all 256 read tags wait for R the next read piece holds the tracker's in-order intake, and later writes queue behind it. |
+| tx_rply model near its time limit | `model/tx_rply.m` takes about 160 s, and once reached the five-minute limit on a loaded machine. |
+| cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream; with its default depth of 2 the stream measured 66.7%. |
