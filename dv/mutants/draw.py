@@ -4,7 +4,9 @@
 # ============================================================================
 """Draw RTL lines of the given units with `shuf` and append one mutant per
 line to mutants.csv. Earlier rows are never changed, and a line already in
-the table, by number or by text, is not drawn again.
+the table, by number or by text, is not drawn again. New rows number on
+from the highest id the table has ever held in git, so a row that left
+never passes its id to another.
 
 A unit's files are the entries of the file list (rtl/dsl_top.f unless
 --filelist names another) whose name is the unit or starts with the unit and
@@ -233,6 +235,21 @@ def read_table():
         return list(csv.DictReader(line for line in handle if not line.startswith("#")))
 
 
+def used_ids(rows):
+    """Every id the table has held, so a row that left is never reused.
+    Committed versions of the table come from git, when the tree is a clone."""
+    numbers = {int(row["id"].lstrip("M")) for row in rows}
+    result = subprocess.run(
+        ["git", "log", "-p", "--format=", "--", str(TABLE.relative_to(REPO_ROOT))],
+        cwd=REPO_ROOT,
+        capture_output=True,
+        text=True,
+    )
+    if result.returncode == 0:
+        numbers.update(int(n) for n in re.findall(r"^[-+ ]M(\d+),", result.stdout, re.M))
+    return numbers
+
+
 def default_test(unit):
     for name in (unit, unit.removeprefix("dsl_")):
         path = REPO_ROOT / "dv" / "unit" / name / f"test_{name}.py"
@@ -255,7 +272,7 @@ def main():
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
     taken_text = {(row["file"], row["old_text"]) for row in rows}
-    next_id = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)
+    next_id = 1 + max(used_ids(rows), default=0)
     new_rows = []
 
     classes = [row["class"] for row in rows]
