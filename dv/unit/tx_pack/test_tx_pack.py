@@ -35,6 +35,8 @@ TESTS = [
     "loss_mid_message",
     "loss_every_cycle_of_burst",
     "loss_counts_flushed_responses",
+    "loss_after_exact_fill",
+    "link_ready_low_while_queued",
     "retrain_pause",
     "reset_mid_traffic",
 ]

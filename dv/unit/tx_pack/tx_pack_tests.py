@@ -13,6 +13,7 @@ from tx_pack_model import (
     OPC_WR,
     OPC_WR_RSP,
     VC_MGT,
+    VC_NAMES,
     VC_REQ,
     VC_RSP,
     VCS,
@@ -572,6 +573,95 @@ async def loss_counts_flushed_responses(dut):
                   bench.rsp_lost_most)
     if bench.rsp_lost < 30 or bench.rsp_lost_most < 2:
         raise BenchError(f"too few flushed responses: {bench.rsp_lost}, most {bench.rsp_lost_most}")
+
+
+@watchdog(100000)
+async def loss_after_exact_fill(dut):
+    """A request or response whose last quantum is the last of a body has
+    been handed on whole once that body is taken: a later loss neither drops
+    its tag nor counts it as flushed. The message starts at quantum 0 or
+    behind a continuation of the other VC."""
+    bench = TxPackBench(dut, "exact-fill")
+    await bench.start()
+    bench.return_credits = False
+    none = {vc: 0 for vc in VCS}
+    checked = 0
+    for position in (0, 1, 6, 13):
+        for second_vc in (VC_REQ, VC_RSP):
+            first_vc = VC_RSP if second_vc == VC_REQ else VC_REQ
+            length = BODY_QUANTA - position
+            bench.flits.clear()
+
+            # Continuation of the other VC, then the message that fills the body
+            if position:
+                if first_vc == VC_RSP:
+                    bench.add_response(rsp_of_length(bench, BODY_QUANTA + position, bench.next_uid()))
+                else:
+                    bench.add_request_built(req_builder(OPC_WR, BODY_QUANTA + position))
+            if second_vc == VC_REQ:
+                bench.add_request_built(req_builder(OPC_RD if length == 2 else OPC_WR, length))
+            else:
+                bench.add_response(rsp_of_length(bench, length, bench.next_uid()))
+            if position:
+                before = bench.started_count[first_vc]
+                await staged_then_credits(bench, {first_vc: 1})
+                while bench.started_count[first_vc] == before:
+                    await RisingEdge(dut.clk)
+                    bench.check()
+            else:
+                await bench.cycles(24)
+            bench.credits[second_vc] = 1
+            await bench.wait_idle(400)
+            message = bench.accepted_log[second_vc][-1]
+            want = (1 if position else 0, position)
+            spot = header_positions(bench.flits, [message])[0]
+            if spot != want or len(bench.flits) != want[0] + 1:
+                raise BenchError(
+                    f"{length}-quantum {VC_NAMES[second_vc]} at {spot} in {len(bench.flits)} "
+                    f"flits, expected {want} filling the last body"
+                )
+
+            dropped = len(bench.drops)
+            flushed = bench.rsp_flush_reported
+            await lose_link(bench, none)
+            await bench.cycles(4)
+            if len(bench.drops) != dropped:
+                raise BenchError(f"a loss after the body dropped {len(bench.drops) - dropped} tags")
+            if bench.rsp_flush_reported != flushed or bench.rsp_lost != 0:
+                raise BenchError(
+                    f"a loss after the body reported {bench.rsp_flush_reported - flushed} "
+                    "flushed responses, none was left"
+                )
+            checked += 1
+    bench.final_checks()
+    dut._log.info("%d bodies filled exactly, each followed by a loss", checked)
+
+
+@watchdog(100000)
+async def link_ready_low_while_queued(dut):
+    """pack_lnk_ready stays low while one or two messages of any VC wait in
+    the packer for a credit, and rises after a loss once they are gone."""
+    bench = TxPackBench(dut, "lnk-ready")
+    await bench.start()
+    bench.return_credits = False
+    none = {vc: 0 for vc in VCS}
+    adders = {VC_REQ: bench.add_request, VC_RSP: bench.add_response, VC_MGT: bench.add_management}
+    for vc in (VC_MGT, VC_RSP, VC_REQ):
+        for count in (1, 2):
+            for _ in range(count):
+                adders[vc]()
+            await bench.cycles(24)
+            for _ in range(40):
+                await RisingEdge(dut.clk)
+                bench.check()
+                if bench.lnk_ready:
+                    raise BenchError(
+                        f"pack_lnk_ready high with {count} {VC_NAMES[vc]} messages queued"
+                    )
+            bench.credits[vc] = count
+            await bench.wait_idle(400)
+            await lose_link(bench, none)
+    bench.final_checks()
 
 
 # ----------------------------------------------------------------------------
