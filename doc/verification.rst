@@ -452,7 +452,9 @@ run.
 
 The following are not yet tested at the top level:
 
-* notifications (the notification sender is not part of this release),
+* notifications, which are covered by the dsl_mgt unit tests with dsl_csr (four entries with
+  immediate, late, missing and withdrawn acknowledgements, a link flap, and requests
+  interleaved under backpressure),
 * the growth term of the abort completion bound for pieces waiting for tags,
 * window, firewall and identifier reprogramming under traffic at the stated cycle distances,
 * the replay run limit at the RTL (it is covered in the model tests),
