@@ -625,6 +625,62 @@ async def reset_mid_traffic(dut):
 
 
 @watchdog(30000)
+async def events_low_in_reset(dut):
+    """The event outputs are low while rst_n is asserted and in the first
+    cycle after it, at the first reset and at a reset in mid-traffic, so no
+    counter of the register block moves at a reset."""
+    names = ("denied", "nowin", "dstmis", "stale", "stray")
+    raised = []
+    checked = [0]
+
+    async def watch():
+        # A sample in mid-cycle is what the counters take at the next edge
+        previous = 0
+        while True:
+            await FallingEdge(dut.clk)
+            now = int(dut.rst_n.value)
+            if not now or not previous:
+                checked[0] += 1
+                for name in names:
+                    if int(getattr(dut, f"exe_evt_{name}").value):
+                        raised.append((name, "in reset" if not now else "first cycle after reset"))
+            previous = now
+
+    watcher = cocotb.start_soon(watch())
+    bench = Bench(dut, "evt_reset_a", ERROR_RANGES)
+    configure(bench)
+    await bench.reset()
+    await grant_all(bench, [5])
+    tags = Tags()
+    for i in range(120):
+        src = 5 if i % 4 else 9
+        addr, nbytes, size = random_range(bench.rng, READ_BASE, 0x10000)
+        bench.submit(read_req(tags, src, addr, nbytes, size))
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+    assert bench.responses, "no traffic before the reset"
+    bench.loop_task.cancel()
+    dut.unpk_exe_valid.value = 0
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+
+    # After the second reset a denied read raises exactly one event
+    fresh = Bench(dut, "evt_reset_b", ERROR_RANGES)
+    configure(fresh)
+    await fresh.reset(start_clock=False)
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    watcher.cancel()
+    fresh.submit(read_req(Tags(), 9, READ_BASE + 0x40, 64))
+    await fresh.drain()
+    assert fresh.sent[0].status == SLVERR, "read of a source without a grant was not refused"
+    fresh.finish()
+    assert checked[0] >= 10, f"only {checked[0]} samples in or right after reset"
+    assert not raised, f"event outputs high at reset: {raised}"
+
+
+@watchdog(30000)
 async def orphan_responses(dut):
     """B and R with no outstanding transaction are taken and dropped."""
     bench = Bench(dut, "orphan")

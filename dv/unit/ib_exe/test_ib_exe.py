@@ -36,6 +36,7 @@ TESTS = [
     "link_loss",
     "staging_full",
     "reset_mid_traffic",
+    "events_low_in_reset",
     "orphan_responses",
     "write_stream_rate",
     "read_stream_rate",
