@@ -11,6 +11,11 @@ line gone (the old text is no longer on that line, nor on exactly one other
 line of the file, where edits above it would have moved it) and error (pytest
 could not run). Only killed counts, and a survivor passes only when its row
 carries a waiver. At most two rows of the table may be waived.
+
+A waived row may carry an equivalence proof, proofs/<id>.eqy, an eqy
+configuration in which @GOLD@ and @GATE@ stand for the unchanged and the
+mutated copy. The proof is run whenever the row survives, and the row
+passes only if eqy proves the two copies equivalent.
 """
 
 import argparse
@@ -26,6 +31,7 @@ from xml.etree import ElementTree
 
 REPO_ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
+PROOFS = Path(__file__).resolve().parent / "proofs"
 COPY_ITEMS = ["rtl", "dv", "syn", "scripts", "Makefile", "pytest.ini"]
 MAX_WAIVERS = 2
 
@@ -120,6 +126,34 @@ def run_test(copy, test, timeout, log_path):
     return "killed"
 
 
+def run_proof(row, gold, gate, work, timeout):
+    """Return None without a proof, else proved, not proved or time-out."""
+    template = PROOFS / f"{row['id']}.eqy"
+    if not template.is_file():
+        return None
+    config = work / f"{row['id']}.eqy"
+    config.write_text(template.read_text().replace("@GOLD@", str(gold)).replace("@GATE@", str(gate)))
+    log_path = work / f"{row['id']}_eqy.log"
+    command = ["eqy", "-f", "-d", str(work / f"{row['id']}_eqy"), str(config)]
+    with log_path.open("w") as log:
+        try:
+            process = subprocess.Popen(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+        except FileNotFoundError:
+            log.write("eqy is not on PATH\n")
+            return "not proved"
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "time-out"
+    # eqy ends with DONE (PASS, rc=0) only when every partition is proved
+    if process.returncode == 0 and "DONE (PASS" in log_path.read_text():
+        return "proved"
+    return "not proved"
+
+
 def main():
     parser = argparse.ArgumentParser(description="run the enabled mutants")
     parser.add_argument("--enabled", type=Path, required=True)
@@ -169,6 +203,10 @@ def main():
         if not apply_mutant(copy, row):
             return row, "line gone"
         outcome = run_test(copy, row["test"], args.timeout, args.work / f"{row['id']}.log")
+        if outcome == "survived" and row.get("waiver", "").strip():
+            proof = run_proof(row, args.work / "baseline", copy, args.work, args.timeout)
+            if proof is not None:
+                outcome = "survived, " + proof
         if outcome == "killed":
             shutil.rmtree(copy, ignore_errors=True)
         return row, outcome
@@ -179,8 +217,8 @@ def main():
     failures = 0
     for row, outcome in results:
         verdict = outcome
-        if outcome == "survived" and row.get("waiver", "").strip():
-            verdict = "survived, waived: " + row["waiver"].strip()
+        if outcome in ("survived", "survived, proved") and row.get("waiver", "").strip():
+            verdict = outcome + ", waived: " + row["waiver"].strip()
         elif outcome != "killed":
             failures += 1
         print(f"{row['id']:6} {row['unit']:14} {row['file']}:{row['line']:<5} "
