@@ -52,9 +52,9 @@ class Channel:
     """One direction of the wire. Keeps order, at most one flit per cycle.
 
     Knobs (rates are per flit): corrupt_rate, drop_rate, uncorr_rate,
-    delay_max (extra random latency), and one-shot lists of predicates
+    delay_max (extra random latency), one-shot lists of predicates
     (corrupt_when, drop_when, uncorr_when) that act on the first flit they
-    match.
+    match, and drop_filter, a predicate that drops every flit it matches.
     """
 
     def __init__(self, name="ch", latency=8, rng=None):
@@ -70,6 +70,7 @@ class Channel:
         self.corrupt_when = []
         self.drop_when = []
         self.uncorr_when = []
+        self.drop_filter: Optional[Callable] = None
         self.faults = 0
         self.fault_log = []
         self.on_fault: Optional[Callable] = None
@@ -80,6 +81,7 @@ class Channel:
         self.corrupt_rate = self.drop_rate = self.uncorr_rate = 0.0
         self.delay_max = 0
         self.corrupt_when, self.drop_when, self.uncorr_when = [], [], []
+        self.drop_filter = None
 
     def _take(self, rules, flit):
         for i, rule in enumerate(rules):
@@ -91,7 +93,8 @@ class Channel:
     def push(self, cycle, flit):
         self.sent += 1
         uncorr = False
-        if self._take(self.drop_when, flit) or self.rng.random() < self.drop_rate:
+        dropped = self.drop_filter is not None and self.drop_filter(flit)
+        if dropped or self._take(self.drop_when, flit) or self.rng.random() < self.drop_rate:
             self._fault(cycle, "drop", flit)
             self.lost_before_next = True
             return
@@ -307,9 +310,9 @@ class LinkEnd:
         self.param_due = True
         self._event(f"PARAM epoch {self.epoch}")
 
-    def _enter_retrain(self, why):
+    def _enter_retrain(self, why, round_bit=None):
         self.state = RETRAIN
-        self.round ^= 1
+        self.round = self.round ^ 1 if round_bit is None else round_bit
         self.resume_held = False
         self.resume_sending = False
         self.retrain_timer = 0
@@ -532,34 +535,48 @@ class LinkEnd:
 
         # Resume handshake
         self._apply_ack(ctrl.resume_ack, 0)
-        if self.state == UP and ctrl.round != self.round and ctrl.state == RETRAIN:
-            # The peer has started a retrain this end has not seen. Its RESUME
-            # is of the new round and is held, but it was received in UP, so it
-            # cannot also complete the handshake.
-            self._enter_retrain("peer RESUME")
-            self.resume_held = True
-            self.resume_sending = True
-            self.resume_due = True
-            self.resume_timer = 0
-            return
         if ctrl.round != self.round:
+            if ctrl.state != RETRAIN:
+                return
+            if self.state == UP:
+                # The peer has started a retrain this end has not seen. Its
+                # RESUME is held, but it was received in UP, so it cannot also
+                # complete the handshake.
+                self._enter_retrain("peer RESUME", ctrl.round)
+                self.resume_held = True
+                self._resume_answer()
+            elif self.resume_held:
+                # The peer went UP on this end's echo and entered RETRAIN
+                # again before its UP-marked RESUME flits arrived
+                self.round = ctrl.round
+                self.retrain_timer = 0
+                self._event("round taken from the peer")
+                self._resume_answer()
             return
         if self.state == RETRAIN and self.was_locked:
-            self.resume_held = True
+            if not self.resume_held:
+                self.resume_held = True
+                self._resume_answer()
             if ctrl.echo or ctrl.state == UP:
                 self._resume_up()
         elif self.state == UP and ctrl.state == UP:
             self.resume_sending = False
+        elif self.state == UP and self.resume_sending:
+            self._resume_answer()
+
+    def _resume_answer(self):
+        self.resume_sending = True
+        self.resume_due = True
+        self.resume_timer = 0
 
     def _resume_up(self):
         self.state = UP
         self.peer_known_up = True
+        self.resume_held = False
         self._event("resume")
         # One RESUME marked UP at once, then the usual repeats until the
         # peer shows that it is UP too
-        self.resume_sending = True
-        self.resume_due = True
-        self.resume_timer = 0
+        self._resume_answer()
         if self.outstanding():
             self.replay_ptr = self.oldest
             self.replay_resent = set()
@@ -676,7 +693,9 @@ class LinkEnd:
             self._enter_param()
         elif self.state == PARAM and not locked:
             self.state = WAIT_PCS
-        elif self.state == UP and not locked:
+        elif self.state == UP and not locked and self.peer_known_up:
+            # Before the peer is known UP no DATA flit has moved, so the side
+            # stays in UP and goes on with PARAM flits at the relock
             self._enter_retrain("lock lost")
         if self.state == RETRAIN:
             self.retrain_timer += 1

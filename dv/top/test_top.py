@@ -17,6 +17,7 @@ TESTS = [
     "bringup_peers",
     "bringup_direct",
     "rw_directed",
+    "rw_directed_bursts",
     "atomics_all",
     "errors_local",
     "errors_target",
@@ -43,9 +44,18 @@ ABORT_TESTS = [
     "reset_mid_abort",
 ]
 
+MGMT_TESTS = [
+    "interrupts",
+    "firewall_under_reads",
+    "resume_missed_echo",
+    "resume_missed_echo_port",
+    "notifications",
+]
+
 
 def _params():
-    for module, names in (("top_tests", TESTS), ("abort_tests", ABORT_TESTS)):
+    modules = (("top_tests", TESTS), ("abort_tests", ABORT_TESTS), ("mgmt_tests", MGMT_TESTS))
+    for module, names in modules:
         for name in names:
             marks = []
             if name in EXPECTED_FAIL:

@@ -105,8 +105,11 @@ run under `make test`. A top-level test that fails is listed in `dv/top/status.p
 runs as a strict expected failure; the list is empty in this release.
 
 The bench drives the AXI5 subordinate ports with an AXI5 driver and network-on-chip memory of
-its own, because the cocotbext-axi release served (0.1.28) has no AWATOP signal. cocotbext-apb
-drives the registers.
+its own wherever a test carries atomics, WRAP or FIXED bursts, sparse write strobes or programmed
+memory errors, because the cocotbext-axi release served (0.1.28) has no AWATOP signal and derives
+write strobes from the address. `rw_directed`, `target_write_stream` and `target_read_stream` use
+cocotbext-axi's AxiMaster on `s_axi` and its AxiRam on `m_axi`, while the bench's agents watch
+both ports and keep every check. cocotbext-apb drives the registers.
 
 ## Known issues
 
