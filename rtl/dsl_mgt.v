@@ -248,8 +248,6 @@ module dsl_mgt (
       for (e = 0; e < ENTRIES; e = e + 1) begin
         kind_q[e]   <= KIND_MAL;
         status_q[e] <= MGT_ST_OK;
-        rdata_q[e]  <= {VALUE_W{1'b0}};
-        node_q[e]   <= {NODE_W{1'b0}};
       end
     end else begin
       // Requests of a lost session are dropped without an answer
@@ -277,9 +275,6 @@ module dsl_mgt (
       if (csr_mgt_rsp_valid) begin
         done_q[req_entry_q]   <= 1'b1;
         status_q[req_entry_q] <= csr_mgt_rsp_status;
-        rdata_q[req_entry_q]  <= csr_mgt_rsp_rdata;
-        // The node ID in effect after the operation, a changed DEV_ID included
-        node_q[req_entry_q]   <= cfg_node_id;
       end
 
       if (retire_send || retire_drop) begin
@@ -289,10 +284,16 @@ module dsl_mgt (
     end
   end
 
+  // Entry data, written before it is read, so it needs no reset
   always @(posedge clk) begin
     if (unpk_mgt_valid) begin
       issue_q[write_ptr_q]  <= in_issue;
       retire_q[write_ptr_q] <= in_retire;
+    end
+    if (csr_mgt_rsp_valid) begin
+      rdata_q[req_entry_q] <= csr_mgt_rsp_rdata;
+      // The node ID in effect after the operation, a changed DEV_ID included
+      node_q[req_entry_q]  <= cfg_node_id;
     end
   end
 

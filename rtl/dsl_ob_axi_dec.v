@@ -321,7 +321,6 @@ module dsl_ob_axi_dec #(
     end
 
     piece_s2                          = {PIECE_W{1'b0}};
-    piece_s2[PC_WRITE]                = (WRITE != 0);
     piece_s2[PC_ATOMIC]               = |atop_s2_q;
     piece_s2[PC_ID_LSB+:AXI_SID_W]    = id_s2_q;
     piece_s2[PC_DST_LSB+:NODE_W]      = error_s2 ? {NODE_W{1'b0}} : win_dst_s2;

@@ -6,6 +6,7 @@
 // ----------------------------------------------------------------------------
 // Piece record, one entry per 256-byte piece
 // ----------------------------------------------------------------------------
+// Bit 0 is left at zero, because the read and write pieces leave on channels of their own
 localparam integer PC_WRITE       = 0;
 localparam integer PC_ATOMIC      = 1;
 localparam integer PC_ID_LSB      = 2;
