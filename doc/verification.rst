@@ -443,10 +443,10 @@ python3 -m pytest dv/top -k <name>. The build folder is $DSL_BUILD_DIR and the s
 Results
 ===========================
 
-The results below are those of the model tests (python3 -m pytest dv/model/tests) and of the
-top-level suite run with every test enabled (python3 -m pytest -n 4 dv/top --runxfail) on the
-integrated design. The model tests pass (71 tests), and all eighteen top-level tests pass, as
-listed in the following table.
+The results below are those of make test on the integrated design, which runs the unit tests,
+the model tests (python3 -m pytest dv/model/tests, 71 tests) and the top-level suite. make test
+passed with 335 tests and no expected failure, and every top-level test passed, as listed in
+the following table.
 
 =========================  ====================================================================
 Test                       Result
@@ -455,6 +455,7 @@ bringup_switch             Pass
 bringup_peers              Pass
 bringup_direct             Pass
 rw_directed                Pass
+rw_directed_bursts         Pass
 atomics_all                Pass
 errors_local               Pass
 errors_target              Pass
@@ -469,29 +470,23 @@ tag_behind_responses       Pass
 target_write_stream        Pass
 target_read_stream         Pass
 target_idle_latency        Pass
-=========================  ====================================================================
-
-Tests that are expected to fail are held in dv/top/status.py, and pytest runs them as strict
-expected failures. An entry whose test passes fails the run, so the list stays current.
-
-The abort, timeout, R and B progress and resume tests were run on their own with the abort model
-of the current specification (python3 -m pytest -n 3 dv/top -k <name>). Their results are given
-in the following table.
-
-=========================  ====================================================================
-Test                       Result
-=========================  ====================================================================
 abort_same_id_peers        Pass
 abort_random_reattach      Pass
 abort_two_losses           Pass
 timeout_stale_quarantine   Pass
 rready_stall_writes        Pass
 bready_stall_reads         Pass
-reset_mid_abort            Fails (listed). The read and the write presented in the first cycle
-                           after reset are accepted in that cycle, one cycle early
+reset_mid_abort            Pass
+notifications              Pass
+interrupts                 Pass
+firewall_under_reads       Pass
 resume_missed_echo         Pass
 resume_missed_echo_port    Pass
 =========================  ====================================================================
+
+Tests that are expected to fail are held in dv/top/status.py, and pytest runs them as strict
+expected failures. An entry whose test passes fails the run, so the list stays current. The list
+is empty in this release.
 
 The units with a testbench of their own have their tests in the folders of the following table,
 each run by pytest through make test.
@@ -538,6 +533,7 @@ The following are not yet tested at the top level:
 * a RESUME of the other round received in UP at the RTL, because the PCS model drops the lock
   of both ends together (the switch-port rule is covered in the model tests),
 * APB and management access ordering in one cycle,
+* the ABORT interrupt class (covered by the csr unit tests),
 * the R gap and RREADY-low cases of the manager port (the memory agent never interleaves and
   returns bursts whole),
 * the cover-point counts, because coverage was not run.
