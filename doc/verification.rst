@@ -316,7 +316,9 @@ abort_same_id_peers       Reads of one ID spread over three Python peers that ho
                           RETRAIN_TMO. Each piece's status, data and per-ID order against the
                           abort model, no aborted SLVERR before its deadline, the abort
                           completion bound, and late responses after the re-attach counted
-                          on CNT_TRK_STALE
+                          on CNT_TRK_STALE. The aborts set IRQ_STATUS.ABORT without raising
+                          irq while ABORT is disabled, irq rises within two cycles of its
+                          enable and falls within two cycles of the write-one-to-clear
 abort_random_reattach     Random reads and writes to three peers and to b, a loss while they
                           are in flight, a re-attach well before the abort deadline, responses
                           before the deadline OKAY, those after the end of the sweep SLVERR
@@ -533,7 +535,6 @@ The following are not yet tested at the top level:
 * a RESUME of the other round received in UP at the RTL, because the PCS model drops the lock
   of both ends together (the switch-port rule is covered in the model tests),
 * APB and management access ordering in one cycle,
-* the ABORT interrupt class (covered by the csr unit tests),
 * the R gap and RREADY-low cases of the manager port (the memory agent never interleaves and
   returns bursts whole),
 * the cover-point counts, because coverage was not run.

@@ -38,6 +38,7 @@ from model.refmodel import (
     window_hit,
 )
 from model.switch import PythonPeer
+from mgmt_tests import IrqProbe, irq_clear
 
 TIMEOUT_US = 3000
 THIRD_PEER = MISSING_NODE
@@ -56,6 +57,10 @@ COMMIT_MAX = 48
 # tx_pack, tx_rply, wire and switch port), used only for the upper bound
 # of the quarantine return.
 REQUEST_PATH = 64
+
+# Interrupt classes that a loss and its aborts never raise
+IRQ_UNRELATED = sum(1 << bit for bit in (D.IRQ_FW_DONE, D.IRQ_DENIED, D.IRQ_NOWIN, D.IRQ_DSTMIS,
+                                         D.IRQ_MALFORMED, D.IRQ_MGT_BAD))
 
 
 def abort_test(**kwargs):
@@ -582,6 +587,7 @@ async def abort_same_id_peers(dut):
     timing = {D.REG_TMO_TICK: TIMEOUT_NEVER, D.REG_ABORT_BOUND: abort_bound, D.REG_RETRAIN_TMO: retrain_tmo}
     await env.bring_up(names=("a",), timing=timing)
     observer = Observer(env)
+    probe = IrqProbe(env)
     base = await stale_count(env, "a")
     peers = [env.peers[PEER_NODES[0]], env.peers[PEER_NODES[1]], third]
     for peer in peers:
@@ -608,9 +614,32 @@ async def abort_same_id_peers(dut):
     report(dut, f"{early} responses released before the cut, {held} held, {len(observer.responses)} delivered "
                 f"(late tags {sorted(late)})")
 
+    # ABORT disabled through the loss and its aborts
+    await env.reg_write("a", D.REG_IRQ_ENABLE, IRQ_UNRELATED)
+    await env.reg_write("a", D.REG_IRQ_STATUS, (1 << D.IRQ_W) - 1)
+    await env.cycles(4)
+    quiet = env.cycle
+
     loss = await observer.cut_loss(retrain_tmo + abort_bound + 800, retrain_tmo)
     await settle(env, txns, abort_bound + 2000)
     await env.cycles(200)
+
+    # Pending ABORT raises irq once enabled, and its clear drops it
+    status = await env.reg_read("a", D.REG_IRQ_STATUS, check=False)
+    if not status >> D.IRQ_ABORT & 1:
+        env.errors.append(f"IRQ_STATUS {status:#x} without ABORT after the aborts")
+    high = probe.high_in("a", quiet, env.cycle)
+    if high:
+        env.errors.append(f"irq high in cycle {high[0]} with ABORT disabled (IRQ_STATUS {status:#x})")
+    before = env.cycle
+    await env.reg_write("a", D.REG_IRQ_ENABLE, 1 << D.IRQ_ABORT)
+    written = env.cycle
+    await env.cycles(4)
+    rise = probe.first_high("a", before)
+    if rise is None or rise > written + 2:
+        env.errors.append(f"irq rose in cycle {rise} after the ABORT enable written in {written}")
+    await irq_clear(env, probe, "a", D.IRQ_ABORT)
+    await env.reg_write("a", D.REG_IRQ_ENABLE, 0)
 
     # The link returns after the deadline; the held responses are stale now
     await env.wait_link_state("a", D.LST_UP, limit=40000)

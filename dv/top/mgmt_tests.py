@@ -47,6 +47,7 @@ IRQ_NAMES = {
     D.IRQ_MGT_BAD: "MGT_BAD",
     D.IRQ_AXI_ERR: "AXI_ERR",
     D.IRQ_CRC: "CRC",
+    D.IRQ_ABORT: "ABORT",
     D.PARAMS.get("IRQ_STALE"): "STALE",
 }
 
