@@ -102,7 +102,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Flip-flops outside SRAM macros, whole design | at most 85,000 | 69,394 | `make synth` |
 | Worst setup slack before placement, whole design, slow corner | no negative slack | 254.1 ps, on the credit loop from the packer's start decision into the dsl_crd counters | `make synth` |
 | Protocol models (replay, handshake, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock | pass, variants fail as expected, 5 min 48 s | `make model` |
-| Mutants (deliberate one-line faults) | every one killed, at most two waived | @@MUTANTS@@ | `make mutants` |
+| Mutants (deliberate one-line faults) | every one killed, at most two waived | 45 rows: 43 killed, 2 waived | `make mutants` |
 
 The flops, cells and worst setup slack before placement of each unit alone are given below,
 with the unit budgets of the architecture. The slack is taken at the slow corner with every port
@@ -144,11 +144,11 @@ found by review, with its reason.
 | Layout not run | `make pnr` was not run. tx_pack (147,000 cells), rx_unpk (109,000), ob_trk (92,000), ib_exe (74,000) and csr (71,000) are beyond the about 60,000 cells that the flow lays out on these machines in one piece, so they need reduced sizes, which are not yet defined. Coverage and formal proofs were not run either. |
 | Thin timing margin before placement | The whole design leaves 254 ps before placement, on the credit loop from the packer's start decision into the dsl_crd counters. Alone, with 20% of the cycle as external delay on its ports, ob_trk leaves 84 ps (the response-valid input through the tag match into the reorder SRAM address) and tx_pack 182 ps (the same start decision to `pack_crd_consume`). Wires and placement buffering are not in these figures, so closure at 480 MHz after placement is not shown. |
 | Register-file area in ob_trk | ob_trk keeps fifteen 256-entry files of 8 to 19 bits in 30 fakeregfile_128x64 macros, 14% of their bits. Folding several entries into one macro word would let a write and a read of neighbouring entries meet on one macro address, which the macro returns as unknown, so it needs read retries that were not designed. The request queue of tx_pack (6 x 134 bits) likewise takes three fakeregfile_32x46 macros. |
+| tx_pack copies each line once | The packer keeps one 2,048-bit response line register and one 2,304-bit request line register, copied from the senders' output registers, where the architecture has the receiving unit read the sender's register in place. Reading in place would leave the next SRAM read of the write stream one cycle late and cost a padded flit. |
 | rx_unpk over its unit budget | 7,099 flops against 7,000. The two remaining savings lengthen paths into the 2048-bit rotators. The sum of the units stays under 75,000. |
 | Two flop stores over 4 Kbit | The PCS output FIFO of tx_rply (5 x 992 bits) and the W staging of ib_exe (2 x 2304 bits) are read and written every cycle, so they stay in flops; they are listed with the reason in `syn/elab_staging.txt`. |
 | A fifth data atomic can wait behind RREADY | Plain reads hold at most 252 read tags, leaving four for data atomics. With RREADY held low and four data atomics waiting for their R beat, a fifth waits for a read tag and the writes behind it on the write intake wait too. |
 | Responses from far peers across a reset | Generations restart at reset. The specification relies on the quiet period after reset and the loss rule, under which the switch drops the port's messages, so a response still in the fabric beyond the switch port at a reset of this controller could match a new tag. No test drives such a response. |
-| Abort interrupt has no top-level test | The ABORT interrupt class is covered by the csr unit tests only. |
 | Retrain can outlast RETRAIN_TMO | Taking the peer's new round restarts RETRAIN_TMO, so a peer that keeps retraining can hold a side in RETRAIN longer than one RETRAIN_TMO in all. |
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. An APB write of a different nonzero manager into NTF_REG during resends sends the remaining resends to the new manager. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
 | Ack coalescing registers rarely act | Every flit carries the current ack, so ACK_COAL can only place an ack-only flit ahead of new DATA after a cycle with no flit selected. |
