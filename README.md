@@ -151,6 +151,7 @@ found by review, with its reason.
 | Responses from far peers across a reset | Generations restart at reset. The specification relies on the quiet period after reset and the loss rule, under which the switch drops the port's messages, so a response still in the fabric beyond the switch port at a reset of this controller could match a new tag. No test drives such a response. |
 | Retrain can outlast RETRAIN_TMO | Taking the peer's new round restarts RETRAIN_TMO, so a peer that keeps retraining can hold a side in RETRAIN longer than one RETRAIN_TMO in all. |
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. An APB write of a different nonzero manager into NTF_REG during resends sends the remaining resends to the new manager. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
+| Transmit FIFO change not reviewed | The tx_rply change that writes the flit into the output FIFO at header insertion and its CRC two cycles later was written after the storage review and had no independent review. Its checker and the link tests run on it. |
 | Ack coalescing registers rarely act | Every flit carries the current ack, so ACK_COAL can only place an ack-only flit ahead of new DATA after a cycle with no flit selected. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
 | tx_rply model near its time limit | `model/tx_rply.m` takes about 160 s, and once reached the five-minute limit on a loaded machine. |
