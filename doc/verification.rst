@@ -447,7 +447,7 @@ Results
 
 The results below are those of make test on the integrated design, which runs the unit tests,
 the model tests (python3 -m pytest dv/model/tests, 71 tests) and the top-level suite. make test
-passed with 335 tests and no expected failure, and every top-level test passed, as listed in
+passed with 338 tests and no expected failure, and every top-level test passed, as listed in
 the following table.
 
 =========================  ====================================================================
