@@ -82,7 +82,7 @@ The test command is:
 make ci
 ```
 
-It runs `lint`, `elab`, `test` and `mutants`, about 9 minutes on 8 cores. `.ci/run` installs
+It runs `lint`, `elab`, `test` and `mutants`, about 30 minutes on 8 cores. `.ci/run` installs
 the packages and runs the same command.
 Other targets are `model` (rumur, outside CI), `synth` (full design, flop count and timing
 before placement, about 50 minutes), `synth-units` (each unit alone), `pnr` (unit by unit
