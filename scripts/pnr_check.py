@@ -2,15 +2,24 @@
 # ============================================================================
 # pnr_check.py : judge one OpenROAD flow run
 # ============================================================================
-"""Fail unless every net is routed, the router left no DRC violation, and
-setup and hold slack are not negative at either corner. A missing report or
-metric is a failure."""
+"""Fail unless every net is routed, the router left no DRC violation, setup
+slack is not negative at the slow corner and hold slack is not negative at
+the fast corner. A missing report or metric is a failure."""
 
 import json
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+
+
+def read_checks(path, problems):
+    """Return the timing checks of a report_checks JSON file, or None."""
+    try:
+        return json.loads(path.read_text())["checks"]
+    except (OSError, ValueError, KeyError) as error:
+        problems.append(f"{path} is unreadable: {error}")
+        return None
 
 
 def main():
@@ -38,10 +47,6 @@ def main():
 
     checks = [
         ("detailedroute__route__drc_errors", lambda v: v == 0, "router DRC violations"),
-        ("finish__timing__setup__ws", lambda v: v >= 0, "worst setup slack (ps)"),
-        ("finish__timing__hold__ws", lambda v: v >= 0, "worst hold slack (ps)"),
-        ("finish__timing__setup__tns", lambda v: v == 0, "total negative setup slack (ps)"),
-        ("finish__timing__hold__tns", lambda v: v == 0, "total negative hold slack (ps)"),
     ]
     for name, good, label in checks:
         value = metric(name)
@@ -49,6 +54,42 @@ def main():
             print(f"pnr {design}: {label:34} {value:g}")
             if not good(value):
                 problems.append(f"{label} is {value:g}")
+
+    # Setup at the slow corner and hold at the fast corner, over every path group
+    for kind, corner in (("setup", "WC"), ("hold", "BC")):
+        worst = read_checks(reports / f"6_worst_{kind}_{corner}.json", problems)
+        failing = read_checks(reports / f"6_failing_{kind}_{corner}.json", problems)
+        if worst is None or failing is None:
+            continue
+        if not worst:
+            problems.append(f"no {kind} path was timed at {corner}")
+            continue
+        slack = min(check["slack"] for check in worst) * 1e12
+        label = f"worst {kind} slack at {corner} (ps)"
+        print(f"pnr {design}: {label:34} {slack:.1f}")
+        print(f"pnr {design}: {'failing ' + kind + ' endpoints at ' + corner:34} {len(failing)}")
+        if slack < 0 or failing:
+            problems.append(f"{kind} slack at {corner} is {slack:.1f} ps on {len(failing)} endpoints")
+
+    # Size and run time, for the layout table
+    cells = metric("finish__design__instance__count__stdcell")
+    area = metric("finish__design__instance__area")
+    macros = metric("finish__design__instance__count__macros")
+    if None not in (cells, area, macros):
+        print(f"pnr {design}: {'standard cells':34} {cells:g}")
+        print(f"pnr {design}: {'area (um2)':34} {area:.0f}")
+        print(f"pnr {design}: {'macros':34} {macros:g}")
+    seconds = 0.0
+    for log in sorted(logs.glob("*.log")):
+        for line in log.read_text(errors="replace").splitlines():
+            if line.startswith("Elapsed time:"):
+                clock = line.split()[2].split("[")[0]
+                fields = [float(x) for x in clock.split(":")]
+                value = 0.0
+                for field in fields:
+                    value = value * 60 + field
+                seconds += value
+    print(f"pnr {design}: {'flow run time (min)':34} {seconds / 60:.0f}")
 
     global_nets = metric("globalroute__route__net")
     detail_nets = metric("detailedroute__route__net")

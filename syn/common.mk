@@ -51,6 +51,9 @@ export ADDITIONAL_LIBS  = $(foreach m,$(DSL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Setup at WC and hold at BC are reported apart after the final report
+export POST_FINAL_REPORT_TCL = $(DSL_ROOT)/syn/pnr_corners.tcl
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------

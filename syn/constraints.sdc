@@ -1,31 +1,83 @@
 # ============================================================================
-# constraints.sdc : clock and port timing for every block
+# constraints.sdc : clock and port budgets of every partition
 # ============================================================================
 # ASAP7 libraries are in picoseconds.
 
-set clock_period      2083
-set setup_uncertainty 25
-set hold_uncertainty  5
-set input_delay_max   417
-set input_delay_min   20
-set output_delay_max  417
-set output_delay_min  -20
+set clock_period        2083
+set setup_uncertainty   25
+set hold_uncertainty    5
+set io_clock_latency    80
+
+# Ports of dsl_top, launched and captured by flops of the host chip
+set chip_input_max      417
+set chip_input_min      20
+set chip_output_max     417
+set chip_output_min     -20
+
+# Ports between two partitions of the controller
+set part_input_max      833
+set part_input_min      20
+set part_output_max     1250
+set part_output_min     -20
 
 # ----------------------------------------------------------------------------
-# Clock
+# Clocks
 # ----------------------------------------------------------------------------
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
 set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 
-# ----------------------------------------------------------------------------
-# Ports
-# ----------------------------------------------------------------------------
-# Every port is launched and captured by flops of the same clock outside the
-# block, so each gets a fifth of the period and a small hold margin.
-set data_inputs [all_inputs -no_clocks]
+# The flops on the far side of every port hang on the same clock tree. Port
+# delays are taken from a virtual clock whose source latency stands for that
+# tree, and the ideal clock gets the same latency until the tree is built.
+create_clock -name io_clk -period $clock_period
+set_clock_latency -source $io_clock_latency [get_clocks io_clk]
+set_clock_latency $io_clock_latency [get_clocks clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks io_clk]
+set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks io_clk]
 
-set_input_delay  -max $input_delay_max  -clock clk $data_inputs
-set_input_delay  -min $input_delay_min  -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+# ----------------------------------------------------------------------------
+# Port budgets
+# ----------------------------------------------------------------------------
+# A chip port leaves the host a fifth of the period. Between two partitions
+# the driving side gets two fifths of the period and the receiving side three
+# fifths, so the budgets of two neighbours add up to one cycle and a path
+# through a port is closed on both sides alone. Partition outputs must
+# therefore leave flops through little logic.
+set chip_pattern {^(pcs_|s_axi_|m_axi_|apb_|irq$)}
+
+set chip_inputs  {}
+set part_inputs  {}
+foreach port [all_inputs -no_clocks] {
+  if {[regexp $chip_pattern [get_full_name $port]]} {
+    lappend chip_inputs $port
+  } else {
+    lappend part_inputs $port
+  }
+}
+set chip_outputs {}
+set part_outputs {}
+foreach port [all_outputs] {
+  if {[regexp $chip_pattern [get_full_name $port]]} {
+    lappend chip_outputs $port
+  } else {
+    lappend part_outputs $port
+  }
+}
+
+if {[llength $chip_inputs] > 0} {
+  set_input_delay -max $chip_input_max -clock io_clk $chip_inputs
+  set_input_delay -min $chip_input_min -clock io_clk $chip_inputs
+}
+if {[llength $part_inputs] > 0} {
+  set_input_delay -max $part_input_max -clock io_clk $part_inputs
+  set_input_delay -min $part_input_min -clock io_clk $part_inputs
+}
+if {[llength $chip_outputs] > 0} {
+  set_output_delay -max $chip_output_max -clock io_clk $chip_outputs
+  set_output_delay -min $chip_output_min -clock io_clk $chip_outputs
+}
+if {[llength $part_outputs] > 0} {
+  set_output_delay -max $part_output_max -clock io_clk $part_outputs
+  set_output_delay -min $part_output_min -clock io_clk $part_outputs
+}
