@@ -373,6 +373,10 @@ async def nak_while_crc_pending(dut):
     assert tb.b.delivered == len(a.sent)
     assert a.replays == 5 * 8, f"{a.replays} replays for 40 NAKs"
     assert tb.stalled["a"] > 100
+    # The replay pulse is within a cycle of the replay start
+    writes = set(tb.handshakes["a"])
+    on_write = [c for c in tb.replay_cycles["a"] if {c - 1, c} & writes]
+    assert len(on_write) >= 5, "too few replays started next to a new DATA write"
 
 
 @watchdog(200000)
@@ -759,3 +763,56 @@ async def full_rate_after_stall(dut):
     for resume in stalls:
         after = [c for c in cycles if c >= resume][:8]
         assert after == list(range(after[0], after[0] + 8)), f"slow restart after a stall: {after}"
+
+
+@watchdog(100000)
+async def reset_crc_pending(dut):
+    """Both ends are reset in the middle of every cycle around a flit's
+    insertion and CRC cycles. No flit is presented in reset or while the
+    link is down after it, and the next session starts at seq 0."""
+    tb = FifoBench(dut, "resetcrc")
+    await tb.start(replay_tmo=20000)
+    a, b = tb.a, tb.b
+    await tb.cycles(20)
+    for offset in range(0, 6):
+        first = len(a.sent)
+        seen = {}
+
+        def hook(index, cycle, first=first):
+            if index == first + 3:
+                seen["select"] = cycle
+
+        tb.on_handshake["a"] = hook
+        a.queue_bodies(8)
+        await tb.wait_for(lambda: "select" in seen, 200, "select")
+        await tb.cycles(seen["select"] + offset - tb.cycle)
+        await Timer(0.5, unit="ns")
+        for end in (a, b):
+            getattr(dut, f"{end.p}_rst_n").value = 0
+            tb.in_reset[end.p] = True
+        tb.on_handshake["a"] = None
+        await FallingEdge(dut.clk)
+        for end in (a, b):
+            tb.new_session(end)
+        tb.set_state(LST_WAIT_PCS, up=0)
+        for _ in range(3):
+            for end in (a, b):
+                assert end.get("pcs_tx_valid") == 0, f"{end.p}: pcs_tx_valid high in reset"
+            await FallingEdge(dut.clk)
+        for end in (a, b):
+            getattr(dut, f"{end.p}_rst_n").value = 1
+            tb.in_reset[end.p] = False
+        release = tb.cycle
+        a.queue_bodies(4)
+        for _ in range(100):
+            await FallingEdge(dut.clk)
+            for end in (a, b):
+                if end.get("pcs_tx_valid"):
+                    tb.fail(f"offset {offset}: {end.p} presented a flit "
+                            f"{tb.cycle - release} cycles after reset with the link down")
+        mark = tb.cycle
+        tb.set_state(LST_UP, up=1)
+        await tb.quiet(a)
+        seqs = [f.seq for _, f in tb.data_flits(a, mark)]
+        assert seqs == list(range(4)), f"offset {offset}: first session after reset sent {seqs}"
+    assert all(crc_ok(f.value) for _, f in a.wire)

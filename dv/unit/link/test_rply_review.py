@@ -33,6 +33,7 @@ FIFO_TESTS = [
     "resume_crc_pending",
     "loss_full_fifo",
     "full_rate_after_stall",
+    "reset_crc_pending",
 ]
 LNK_TESTS = [
     "reset_full_fifo_quiet",
