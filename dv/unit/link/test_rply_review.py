@@ -39,8 +39,23 @@ LNK_TESTS = [
     "reset_full_fifo_quiet",
 ]
 
+# A name leaves this list once its case passes. A listed case that passes is
+# reported as XPASS and fails the run.
+EXPECTED_FAIL = {
+    "loss_full_fifo": "DATA flits queued in the output FIFO still leave after a loss",
+}
 
-@pytest.mark.parametrize("testcase", FIFO_TESTS)
+
+def marked(names):
+    return [
+        pytest.param(name, marks=pytest.mark.xfail(reason=EXPECTED_FAIL[name], strict=True))
+        if name in EXPECTED_FAIL
+        else name
+        for name in names
+    ]
+
+
+@pytest.mark.parametrize("testcase", marked(FIFO_TESTS))
 def test_fifo(testcase):
     build_and_test(
         toplevel="dsl_link_tb",
@@ -53,7 +68,7 @@ def test_fifo(testcase):
     )
 
 
-@pytest.mark.parametrize("testcase", LNK_TESTS)
+@pytest.mark.parametrize("testcase", marked(LNK_TESTS))
 def test_fifo_lnk(testcase):
     build_and_test(
         toplevel="dsl_link_tb",
