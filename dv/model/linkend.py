@@ -201,6 +201,8 @@ class LinkEnd:
         self.attach_count = 0
         self.detach_count = 0
         self.retrain_request = False
+        self.renew_rounds = False
+        self.renewals = []
         self.packer = F.Packer(rng=self.rng)
         self.unpacker = F.Unpacker(strict=False)
         self.rx_occupied = {vc: 0 for vc in D.VCS}
@@ -547,11 +549,15 @@ class LinkEnd:
                 self._resume_answer()
             elif self.resume_held:
                 # The peer went UP on this end's echo and entered RETRAIN
-                # again before its UP-marked RESUME flits arrived
+                # again before its UP-marked RESUME flits arrived. The
+                # RETRAIN_TMO count goes on from the entry into RETRAIN.
                 self.round = ctrl.round
-                self.retrain_timer = 0
                 self._event("round taken from the peer")
                 self._resume_answer()
+            return
+        if self.state == RETRAIN and self.was_locked and self.renew_rounds:
+            if ctrl.echo or ctrl.state == UP:
+                self._renew_round()
             return
         if self.state == RETRAIN and self.was_locked:
             if not self.resume_held:
@@ -568,6 +574,15 @@ class LinkEnd:
         self.resume_sending = True
         self.resume_due = True
         self.resume_timer = 0
+
+    def _renew_round(self):
+        """Test mode: act as a peer that goes UP on the echo and at once
+        enters RETRAIN again, so the far end's handshake never completes."""
+        self.round ^= 1
+        self.resume_held = False
+        self.renewals.append(self.cycle)
+        self._event("round renewed")
+        self._resume_answer()
 
     def _resume_up(self):
         self.state = UP

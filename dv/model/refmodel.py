@@ -813,3 +813,248 @@ class QuarantineModel:
             del self.held[key]
         self.last[key] = (gen, cycle)
         return problems
+
+
+# ----------------------------------------------------------------------------
+# Tags after reset
+# ----------------------------------------------------------------------------
+def first_tag_after_reset(first_cycle: int, quarantine_writes=(), reset_value: int = D.RST_QUARANTINE) -> int:
+    """First cycle in which a tag can be handed out after a reset whose first
+    cycle is `first_cycle`. Tags leave reset quarantined, and the cycles since
+    the reset are compared against the live QUARANTINE register.
+    quarantine_writes lists (cycle, value), each in force from cycle + 1."""
+    segments = []
+    start, value = first_cycle, reset_value
+    for cycle, written in sorted(quarantine_writes):
+        if cycle + 1 > start:
+            segments.append((start, cycle + 1, value))
+            start = cycle + 1
+        value = written & ((1 << D.QUARANTINE_W) - 1)
+    segments.append((start, None, value))
+    for begin, end, quarantine in segments:
+        candidate = max(begin, first_cycle + quarantine)
+        if end is None or candidate < end:
+            return candidate
+    raise AssertionError("unreachable")
+
+
+class ResponseMatcher:
+    """Which responses commit and which are stale. A response commits only
+    when its tag is outstanding with the same generation and its source is
+    the tag's destination. Requests and responses must be given in cycle
+    order (responses at their commit cycle). A reset forgets every tag."""
+
+    def __init__(self):
+        self.outstanding = {}  # (kind, tag) -> (gen, dst)
+        self.stale = []
+        self.committed = []
+
+    def reset(self):
+        self.outstanding.clear()
+
+    @staticmethod
+    def request_kind(msg) -> str:
+        return "R" if msg.read_tag else "W"
+
+    @staticmethod
+    def response_kind(msg) -> str:
+        return "W" if msg.opcode == D.OPC_WR_RSP else "R"
+
+    def request(self, msg) -> list:
+        """A request message left with its tag. Returns rule breaks."""
+        key = (self.request_kind(msg), msg.tag)
+        problems = []
+        if key in self.outstanding:
+            problems.append(f"{key[0]} tag {msg.tag} sent again while outstanding")
+        self.outstanding[key] = (msg.gen, msg.dst)
+        return problems
+
+    def response(self, msg) -> bool:
+        key = (self.response_kind(msg), msg.tag)
+        if self.outstanding.get(key) == (msg.gen, msg.src):
+            del self.outstanding[key]
+            self.committed.append(msg)
+            return True
+        self.stale.append(msg)
+        return False
+
+
+# ----------------------------------------------------------------------------
+# Retrain bound
+# ----------------------------------------------------------------------------
+RETRAIN_ENTRY_SLACK = 2  # the entry into RETRAIN can follow the fall of pcs_locked
+RETRAIN_LOSS_SLACK = 16
+
+
+def retrain_loss_window(lock_fall: int, retrain_tmo: int):
+    """Earliest and latest cycle of the loss when the link left UP because
+    pcs_locked fell in `lock_fall` and never returned to UP. New rounds of
+    the peer do not extend the count."""
+    return lock_fall + retrain_tmo - RETRAIN_ENTRY_SLACK, lock_fall + retrain_tmo + RETRAIN_LOSS_SLACK
+
+
+# ----------------------------------------------------------------------------
+# Notifications
+# ----------------------------------------------------------------------------
+NTF_UNIT = 1024
+
+
+@dataclass
+class Notice:
+    entry: int
+    manager: int
+    kind: str  # "detach" or "attach"
+    value: int
+    attach_cycle: int
+    units: list = field(default_factory=list)  # units of the round with a copy
+    end: Optional[str] = None  # "acked", "timeout", "dropped", "stopped" or "round"
+
+    @property
+    def tid(self) -> int:
+        return self.value & 0xFFFF
+
+    def copy_cycle(self, unit: int) -> int:
+        """Earliest cycle the copy of `unit` is offered to tx_pack."""
+        if unit == 0:
+            return self.attach_cycle + 2
+        return self.attach_cycle + 1 + NTF_UNIT * unit + self.entry + 2
+
+
+class NotificationModel:
+    """Notifications of one controller, from its attach and detach events,
+    the writes of its NTF_REG and NTF_TIMING registers and the managers'
+    acknowledgement policies (ack_after: None never, k after k resends).
+
+    An acknowledgement is taken to reach the agent before the next
+    examination of its entry. A change of NTF_REG to another nonzero manager
+    drops the entry's pending notifications and their acknowledgement wait,
+    so the new manager hears of the next event only.
+    """
+
+    def __init__(self, attach_count: int = 0, detach_count: int = 0, detach_pending: bool = False):
+        self.attach_count = attach_count
+        self.detach_count = detach_count
+        self.detach_pending = detach_pending
+        self.events = []  # (cycle, order, what, args)
+        self.order = 0
+        self.ack_after = {}
+        self.notices = []
+        self.timeouts = []  # (entry, attach cycle)
+        self.done_until = None
+
+    def _add(self, cycle, what, *args):
+        self.order += 1
+        self.events.append((cycle, self.order, what, args))
+
+    def write_manager(self, cycle: int, entry: int, manager: int):
+        self._add(cycle, "manager", entry, manager)
+
+    def write_timing(self, cycle: int, entry: int, interval: int, timeout: int):
+        self._add(cycle, "timing", entry, interval, timeout)
+
+    def attach(self, cycle: int):
+        self._add(cycle, "attach")
+
+    def detach(self, cycle: int):
+        self._add(cycle, "detach")
+
+    def policy(self, manager: int, ack_after: Optional[int]):
+        self.ack_after[manager] = ack_after
+
+    def run(self, until: int) -> list:
+        """Every notification of the rounds that start before `until`, with
+        its copies up to `until`."""
+        entries = [{"manager": 0, "interval": D.RST_NTF_TIMING & 0xFFFF, "timeout": D.RST_NTF_TIMING >> 16}
+                   for _ in range(D.NTF_ENTRIES)]
+        events = sorted(self.events)
+        index = 0
+        pending = []  # notices of the current round not yet ended
+        next_resend = {}
+        attach_cycle = None
+        round_end = None
+
+        def apply(event):
+            _, _, what, args = event
+            if what == "manager":
+                entry, manager = args
+                old = entries[entry]["manager"]
+                entries[entry]["manager"] = manager
+                if manager != old:
+                    for notice in pending:
+                        if notice.entry == entry and notice.end is None:
+                            notice.end = "stopped" if manager == 0 else "dropped"
+            elif what == "timing":
+                entry, interval, timeout = args
+                entries[entry]["interval"] = interval
+                entries[entry]["timeout"] = timeout
+
+        while index < len(events):
+            event = events[index]
+            index += 1
+            cycle, _, what, _ = event
+            if what in ("manager", "timing"):
+                apply(event)
+                continue
+            if what == "detach":
+                for notice in pending:
+                    if notice.end is None:
+                        notice.end = "round"
+                pending = []
+                self.detach_count = (self.detach_count + 1) & 0xFF
+                self.detach_pending = True
+                continue
+
+            # An attach starts a round
+            attach_cycle = cycle
+            self.attach_count = (self.attach_count + 1) & 0xFF
+            counts = self.detach_count << 8
+            pending = []
+            for entry, state in enumerate(entries):
+                if state["manager"] == 0:
+                    continue
+                kinds = []
+                if self.detach_pending:
+                    kinds.append(("detach", counts | ((self.attach_count - 1) & 0xFF)))
+                kinds.append(("attach", 1 << D.NTF_VALUE_EVENT | counts | self.attach_count))
+                for kind, value in kinds:
+                    notice = Notice(entry, state["manager"], kind, value, cycle, [0])
+                    pending.append(notice)
+                    self.notices.append(notice)
+                next_resend[entry] = state["interval"]
+            self.detach_pending = False
+            later = [e for e in events[index:] if e[2] in ("attach", "detach")]
+            round_end = later[0][0] if later else until
+
+            # Examinations of the round, with the register writes between them
+            unit = 1
+            while pending:
+                for entry in range(D.NTF_ENTRIES):
+                    exam = attach_cycle + 1 + NTF_UNIT * unit + entry
+                    if exam >= round_end:
+                        continue
+                    while index < len(events) and events[index][2] in ("manager", "timing") and events[index][0] < exam:
+                        apply(events[index])
+                        index += 1
+                    mine = [n for n in pending if n.entry == entry and n.end is None]
+                    for notice in mine:
+                        policy = self.ack_after.get(notice.manager)
+                        if policy is not None and len(notice.units) > policy:
+                            notice.end = "acked"
+                    mine = [n for n in mine if n.end is None]
+                    if not mine:
+                        continue
+                    state = entries[entry]
+                    if unit >= max(state["timeout"], 1):
+                        for notice in mine:
+                            notice.end = "timeout"
+                        self.timeouts.append((entry, attach_cycle))
+                    elif state["interval"] and unit == next_resend[entry]:
+                        for notice in mine:
+                            notice.units.append(unit)
+                        next_resend[entry] += state["interval"]
+                pending = [n for n in pending if n.end is None]
+                if attach_cycle + 1 + NTF_UNIT * unit >= round_end:
+                    break
+                unit += 1
+        self.done_until = until
+        return self.notices

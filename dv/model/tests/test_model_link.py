@@ -339,7 +339,7 @@ def test_resume_after_missed_echo_and_second_lock_drop():
 
 def test_other_round_ignored_without_echo():
     """A side in RETRAIN whose echo bit is clear ignores a RESUME of the other
-    round, and one with echo set takes it and restarts its timer."""
+    round, and one with echo set takes it and keeps its RETRAIN_TMO count."""
     pair = Pair()
     pair.run(2000, until=pair.up)
     a, b = pair.a, pair.b
@@ -360,8 +360,30 @@ def test_other_round_ignored_without_echo():
     a.resume_held = True
     a.retrain_timer = 500
     answer = resume_in(feed(0))
-    assert a.round == 0 and a.resume_held and a.retrain_timer <= 1
+    assert a.round == 0 and a.resume_held and a.retrain_timer > 500
     assert answer is not None and answer.round == 0 and answer.echo == 1 and answer.state == D.LST_RETRAIN
+
+
+def test_retrain_bounded_while_peer_renews_rounds():
+    """b starts a new round whenever a's handshake would complete. a takes
+    each round and still declares the loss RETRAIN_TMO cycles after it left
+    UP."""
+    retrain_tmo = 1500
+    pair = Pair(config=LinkConfig(retrain_tmo=retrain_tmo, param_interval=64, replay_tmo=400))
+    pair.run(2000, until=pair.up)
+    a, b = pair.a, pair.b
+    b.cfg = LinkConfig(retrain_tmo=100000, param_interval=64, replay_tmo=400)
+    b.renew_rounds = True
+    pair.wire.pcs.cut(pair.cycle, 100)
+    assert pair.run(5, until=lambda: a.state == D.LST_RETRAIN)
+    entry = pair.cycle
+    assert pair.run(2 * retrain_tmo, until=lambda: a.detach_count == 1)
+    assert entry + retrain_tmo - 2 <= pair.cycle <= entry + retrain_tmo + 2
+    taken = [cycle for cycle, text in a.events if text == "round taken from the peer"]
+    assert len(taken) > 10 and taken[-1] > entry + retrain_tmo - 200
+    b.renew_rounds = False
+    assert pair.run(3000, until=pair.up)
+    assert a.epoch == 2
 
 
 def test_lock_drop_before_peer_up_stays_up():
