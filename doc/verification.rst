@@ -75,6 +75,9 @@ Atomics (Store, Load, Swap, Compare)   Atomics, with the AXI5 arithmetic and end
 Management operations and statuses     Management, register map management port
 Abort deadlines in two abort epochs    Link-loss abort, abort completion
 Timeout window and quarantine reuse    Tag timeout, tag timeout precision, quarantine
+First tag after reset, stale matching  Quarantine, tags, ordering and responses
+Retrain bound                          Retrain and resume
+Notification copies per manager        Notifications
 =====================================  ======================================================
 
 The model applies the effect of a request when the request is predicted. Tests therefore keep
@@ -231,7 +234,10 @@ test_model_link.py         Two link ends through faults: bring-up, clean streams
                            lost PARAM and UP flits, credits advertised after a loss while
                            writes drain, resume after a missed echo and a second lock drop
                            (the peer's round is taken), a RESUME of the other round ignored
-                           without echo, a lock drop in UP before the peer is known UP
+                           without echo and taken with echo without restarting the RETRAIN_TMO
+                           count, a peer that renews its round before every completion and
+                           meets the loss RETRAIN_TMO cycles after the entry into RETRAIN, a
+                           lock drop in UP before the peer is known UP
 test_model_ref.py          Piece split, read and write prediction, window miss, FIXED burst,
                            firewall denials and the row-less source, local errors, atomics,
                            management claims, peers and path routing, uncertain bytes after
@@ -243,14 +249,20 @@ test_model_abort.py        Deadlines of one, two and three losses at ABORT_BOUND
                            sweep, unsent tags dropped at the loss, the timeout and quarantine
                            windows, the abort completion bound of R and B, piece statuses of
                            a burst, generation and quarantine rules of tag reuse
+test_model_recovery.py     First tag after reset at the reset value of QUARANTINE and after
+                           writes that lengthen or shorten it, responses matched by tag,
+                           generation and source after a reset, the retrain loss window,
+                           notification copies of two rounds with an entry given to another
+                           manager during its resends, release of an entry and its timeout
 =========================  ==================================================================
 
 ===========================
 Top-level tests
 ===========================
 
-The top-level tests are in dv/top/top_tests.py, dv/top/abort_tests.py and dv/top/mgmt_tests.py,
-with one pytest entry each in dv/top/test_top.py. They are listed in the following table.
+The top-level tests are in dv/top/top_tests.py, dv/top/abort_tests.py, dv/top/mgmt_tests.py and
+dv/top/recovery_tests.py, with one pytest entry each in dv/top/test_top.py. They are listed in
+the following table.
 
 ========================  =====================================================================
 Test                      What it checks
@@ -359,6 +371,29 @@ notifications             Four managers on their own switch ports register by CW
                           through irq) and never with a release after the first resend. Values,
                           tids, copies, intervals and the three notification counters are
                           checked, with data traffic running alongside
+reset_quarantine_stale    Two peers hold the responses of 8 reads and 4 writes across a reset
+                          of a in mid-traffic. Reads with the same IDs are presented after the
+                          reset and the held responses are released once the link is UP and
+                          before QUARANTINE (reset value) has passed. No read or write request
+                          leaves before QUARANTINE has passed since reset, the new reads carry
+                          the old tag indexes with generation 0 and return their own data,
+                          CNT_TRK_STALE equals the stale count of the response matcher, and
+                          irq rises for the STALE class
+reset_quarantine_write    An APB write in the first cycle after reset lengthens QUARANTINE to
+                          6,000, and the first read and write requests leave no earlier than
+                          6,000 cycles after reset
+retrain_rounds_bounded    The switch port starts a new resume round whenever the handshake of
+                          a would complete. The loss comes within RETRAIN_TMO + 16 cycles of
+                          the fall of pcs_locked (irq DETACH, a new epoch in PARAM, one detach
+                          counted), every outstanding tag completes with SLVERR by its abort
+                          deadline within the abort completion bound, and the held responses
+                          are stale after the re-attach
+ntf_entry_change_resend   Manager M1 registers in entry 0 with resends every unit and never
+                          acknowledges. Halfway between two resends an APB write gives the
+                          entry to M2. M1 gets no copy after the write, M2 none of the pending
+                          event, and the next flap's detach and attach notifications go to M2,
+                          resent once until acknowledged. Copies, values, timing and the sent
+                          and resent counters against the notification model
 ========================  =====================================================================
 
 The abort tests decide the outcome of every piece after the run. The abort model is given each

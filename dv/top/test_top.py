@@ -52,9 +52,21 @@ MGMT_TESTS = [
     "notifications",
 ]
 
+RECOVERY_TESTS = [
+    "reset_quarantine_stale",
+    "reset_quarantine_write",
+    "retrain_rounds_bounded",
+    "ntf_entry_change_resend",
+]
+
 
 def _params():
-    modules = (("top_tests", TESTS), ("abort_tests", ABORT_TESTS), ("mgmt_tests", MGMT_TESTS))
+    modules = (
+        ("top_tests", TESTS),
+        ("abort_tests", ABORT_TESTS),
+        ("mgmt_tests", MGMT_TESTS),
+        ("recovery_tests", RECOVERY_TESTS),
+    )
     for module, names in modules:
         for name in names:
             marks = []
