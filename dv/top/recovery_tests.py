@@ -400,6 +400,17 @@ async def retrain_rounds_bounded(dut):
     complete, so a keeps taking new rounds in RETRAIN. a must still declare
     the loss RETRAIN_TMO cycles after it left UP, with its detach event, and
     every outstanding tag must complete with SLVERR within the abort bound."""
+    await retrain_loss(dut, renew=True)
+
+
+@recovery_test()
+async def retrain_cut_bounded(dut):
+    """The same loss with the lock held down past RETRAIN_TMO, so that no
+    round is ever played."""
+    await retrain_loss(dut, renew=False)
+
+
+async def retrain_loss(dut, renew):
     env = Env(dut, peer_latency=40, max_cycles=40000,
               link_config=LinkConfig(param_interval=64, retrain_tmo=100 * RETRAIN_TMO))
     probe = IrqProbe(env)
@@ -431,8 +442,8 @@ async def retrain_rounds_bounded(dut):
     epoch = monitor.epoch
 
     # Lock drop, then a new round from the port before each completion
-    port.renew_rounds = True
-    env.wires["a"].pcs.cut(env.cycle, 200)
+    port.renew_rounds = renew
+    env.wires["a"].pcs.cut(env.cycle, 200 if renew else 2 * RETRAIN_TMO)
     for _ in range(8):
         if watch.falls:
             break
@@ -457,27 +468,32 @@ async def retrain_rounds_bounded(dut):
     report(dut, f"lock fell in {lock_fall}, loss expected in {first}..{last}, irq DETACH rose in {rise}, "
                 f"{len(renewals)} rounds renewed by the port, {taken} round changes in a's RESUME flits")
     if rise is None:
-        raise BenchError(f"no loss within {2 * RETRAIN_TMO} cycles of the lock drop while the port renewed "
+        raise BenchError(f"no loss within {2 * RETRAIN_TMO} cycles of the lock drop, the port renewed "
                          f"its round {len(renewals)} times (RETRAIN_TMO {RETRAIN_TMO})")
     loss = rise - IRQ_DELAY
     if not first <= loss <= last:
         env.errors.append(f"loss in cycle {loss} (irq {rise}), expected {first}..{last}: RETRAIN_TMO counts "
                           "from the entry into RETRAIN")
-    if len(renewals) < ROUND_RENEWALS_MIN or not any(loss - 300 <= c <= loss for c in renewals):
+    if not renew:
+        state = (await env.reg_read("a", D.REG_LINK_STATUS, check=False)) & 7
+        if state != D.LST_WAIT_PCS:
+            env.errors.append(f"a in {D.LST_NAMES.get(state, state)} after the loss with pcs_locked low")
+    elif len(renewals) < ROUND_RENEWALS_MIN or not any(loss - 300 <= c <= loss for c in renewals):
         env.errors.append(f"stimulus: the port renewed its round {len(renewals)} times, not until the loss")
-    if taken < ROUND_RENEWALS_MIN:
+    elif taken < ROUND_RENEWALS_MIN:
         env.errors.append(f"a changed its RESUME round {taken} times for {len(renewals)} rounds renewed by the port")
+
+    observer.losses.append(Loss(min(first, loss), loss, "retrain bound"))
+    env.system.nodes["a"].link_up = False
+    await env.wait_link_state("a", D.LST_UP, limit=20000)
+    await env.wait_data_allowed(("a",))
 
     # The loss: a new epoch in PARAM, the detach counted
     params = [(c, ctrl) for c, ctrl in monitor.params if c >= lock_fall]
     if not params or params[0][1].epoch == epoch or params[0][1].state != D.LST_PARAM:
         env.errors.append(f"a's first PARAM flit after the retrain: {params[:1]}, a new epoch in PARAM expected")
-    elif params[0][0] < loss or params[0][0] > rise + 64:
+    elif params[0][0] < loss or (renew and params[0][0] > rise + 64):
         env.errors.append(f"a's first PARAM flit of the new epoch in cycle {params[0][0]}, loss in {loss}")
-    observer.losses.append(Loss(min(first, loss), loss, "retrain bound"))
-    env.system.nodes["a"].link_up = False
-    await env.wait_link_state("a", D.LST_UP, limit=20000)
-    await env.wait_data_allowed(("a",))
 
     # Every tag by its abort deadline, within the bound
     await settle(env, observer.txns, 3 * ABORT_BOUND)

@@ -56,6 +56,7 @@ RECOVERY_TESTS = [
     "reset_quarantine_stale",
     "reset_quarantine_write",
     "retrain_rounds_bounded",
+    "retrain_cut_bounded",
     "ntf_entry_change_resend",
 ]
 
