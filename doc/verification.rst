@@ -109,7 +109,9 @@ epochs, sequence numbers modulo 1,024, the 256-flit window, go-back-N replay on 
 with the NAK-during-replay rule, the retrain request after the replay run limit, the resume
 handshake with its round and echo bits, cumulative acks with the coalescing count and timer,
 ack-only and keepalive IDLE flits, loss detection and link credits per VC. Its packer follows
-the three packing rules with a free placement, and its unpacker checks them.
+the three packing rules with a free placement, and its unpacker checks them. For the retrain
+bound, a link end can be set to start a new resume round whenever the far end's handshake would
+complete, as a peer does that goes UP on the echo and enters RETRAIN again at once.
 
 The link end also checks the far end. The checks are listed in the following table.
 
@@ -388,6 +390,8 @@ retrain_rounds_bounded    The switch port starts a new resume round whenever the
                           counted), every outstanding tag completes with SLVERR by its abort
                           deadline within the abort completion bound, and the held responses
                           are stale after the re-attach
+retrain_cut_bounded       The same loss with pcs_locked held low for twice RETRAIN_TMO, so no
+                          round is played, and LINK_STATUS in WAIT_PCS after the loss
 ntf_entry_change_resend   Manager M1 registers in entry 0 with resends every unit and never
                           acknowledges. Halfway between two resends an APB write gives the
                           entry to M2. M1 gets no copy after the write, M2 none of the pending
