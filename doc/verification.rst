@@ -396,8 +396,9 @@ ntf_entry_change_resend   Manager M1 registers in entry 0 with resends every uni
                           acknowledges. Halfway between two resends an APB write gives the
                           entry to M2. M1 gets no copy after the write, M2 none of the pending
                           event, and the next flap's detach and attach notifications go to M2,
-                          resent once until acknowledged. Copies, values, timing and the sent
-                          and resent counters against the notification model
+                          resent once until acknowledged. The entry's acknowledgement timeout,
+                          due after the change, must not come. Copies, values, timing and the
+                          three notification counters against the notification model
 ========================  =====================================================================
 
 The abort tests decide the outcome of every piece after the run. The abort model is given each

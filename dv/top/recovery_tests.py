@@ -532,7 +532,7 @@ FIRST_PORT, SECOND_PORT = 8, 9
 FIRST_ID, SECOND_ID = 0x101, 0x102
 NTF_ENTRY = 0
 NTF_INTERVAL = 1
-NTF_TIMEOUT = 30
+NTF_TIMEOUT = 4  # after the entry changes and before the round ends
 
 
 async def flap(env, probe):
@@ -571,7 +571,8 @@ async def ntf_entry_change_resend(dut):
     acknowledges. After a link flap its notifications are resent, and in the
     middle of the resends an APB write gives the entry to M2. M1 gets no
     further resend, M2 nothing of the pending event, and the next flap's
-    notifications go to M2, resent until it acknowledges."""
+    notifications go to M2, resent until it acknowledges. The entry's
+    timeout would fall after the change, and must not come."""
     env = Env(dut, max_cycles=40000)
     probe = IrqProbe(env)
     first = env.switch.add_peer(FIRST_PORT, Manager(0x3E0 + FIRST_PORT, FIRST_ID, ack_after=None))
@@ -583,7 +584,8 @@ async def ntf_entry_change_resend(dut):
     model.policy(FIRST_ID, first.ack_after)
     model.policy(SECOND_ID, second.ack_after)
     counters = {index: await env.reg_read("a", D.counter_reg(index), check=False)
-                for index in (D.CNT_NTF_SENT, D.CNT_NTF_RESENT)}
+                for index in (D.CNT_NTF_SENT, D.CNT_NTF_RESENT, D.CNT_NTF_TMO)}
+    await env.reg_write("a", D.REG_IRQ_STATUS, (1 << D.IRQ_W) - 1)
 
     # Registration of M1 by path, with resends every unit
     rsp = await manager_op(env, first, "a", D.MGT_OP_CWRITE, D.ntf_reg(D.REG_NTF_REG, NTF_ENTRY), FIRST_ID)
@@ -611,7 +613,7 @@ async def ntf_entry_change_resend(dut):
     detach2, attach2 = await flap(env, probe)
     model.detach(detach2)
     model.attach(attach2)
-    await wait_until(env, mid_unit(attach2, 3))
+    await wait_until(env, mid_unit(attach2, NTF_TIMEOUT))
     notices = model.run(env.cycle)
 
     # Each manager's copies against the model
@@ -649,10 +651,15 @@ async def ntf_entry_change_resend(dut):
     if pending:
         env.errors.append(f"M2 got copies of the event pending at its registration, in cycles {pending}")
 
-    for index, expected in ((D.CNT_NTF_SENT, sent), (D.CNT_NTF_RESENT, resent)):
+    # The changed entry dropped its acknowledgement wait, so nothing times out
+    for index, expected in ((D.CNT_NTF_SENT, sent), (D.CNT_NTF_RESENT, resent),
+                            (D.CNT_NTF_TMO, len(model.timeouts))):
         value = await env.reg_read("a", D.counter_reg(index), check=False) - counters[index]
         if value != expected:
             env.errors.append(f"notification counter {index} counted {value}, expected {expected}")
+    status = await env.reg_read("a", D.REG_IRQ_STATUS, check=False)
+    if bool(status >> D.IRQ_NTF_TMO & 1) != bool(model.timeouts):
+        env.errors.append(f"IRQ_STATUS {status:#x}, {len(model.timeouts)} entry timeouts expected")
     report(dut, f"attach {attach}, entry changed in {changed}, attach {attach2}; copies M1 "
                 f"{[c for c, _ in first.notifications]}, M2 {[c for c, _ in second.notifications]}")
     await env.quiesce()
