@@ -392,12 +392,14 @@ module dsl_lnk (
         loss_cnt_q <= loss_cnt_q + 1'b1;
       end
 
-      if ((state_q != LST_RETRAIN) | (state_n != LST_RETRAIN) | follow_round) begin
+      // Taking the peer's round keeps the count, so a peer that keeps
+      // retraining cannot hold this side in RETRAIN past RETRAIN_TMO.
+      if ((state_q != LST_RETRAIN) | (state_n != LST_RETRAIN)) begin
         rtt_q <= {RTT_W{1'b0}};
       end else if (rtt_q != {RTT_W{1'b1}}) begin
         rtt_q <= rtt_q + 1'b1;
       end
-      rtt_expire_q <= (state_q == LST_RETRAIN) & (state_n == LST_RETRAIN) & ~follow_round &
+      rtt_expire_q <= (state_q == LST_RETRAIN) & (state_n == LST_RETRAIN) &
                       (rtt_q >= cfg_retrain_tmo);
     end
   end

@@ -5,6 +5,7 @@
 module dsl_lnk_chk (
     input logic         clk,
     input logic         rst_n,
+    input logic [ 23:0] cfg_retrain_tmo,
     input logic         pcs_enable,
     input logic         pcs_retrain,
     input logic [  2:0] lnk_state,
@@ -141,6 +142,46 @@ module dsl_lnk_chk (
   ) == LST_RETRAIN && round != $past(
       round
   ));
+
+  // --------------------------------------------------------------------------
+  // Retrain bound
+  // --------------------------------------------------------------------------
+  // Age is 0 in the first RETRAIN cycle after UP. The expiry is registered
+  // from the previous cycle's count, so a side may still be in RETRAIN at
+  // age RETRAIN_TMO + 1 and never later.
+  logic [24:0] retrain_age;
+  logic        retrain_followed;
+  logic        round_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retrain_age      <= '0;
+      retrain_followed <= 1'b0;
+      round_d          <= 1'b0;
+    end else begin
+      round_d <= round;
+      if (lnk_state != LST_RETRAIN) begin
+        retrain_age      <= '0;
+        retrain_followed <= 1'b0;
+      end else begin
+        retrain_age      <= retrain_age + 1'b1;
+        retrain_followed <= retrain_followed || (retrain_age != '0 && round != round_d);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   lnk_state == LST_RETRAIN && retrain_age >= 25'd2 |->
+                   retrain_age <= {1'b0, $past(
+      cfg_retrain_tmo, 2
+  )} + 25'd1)
+  else $error("dsl_lnk: RETRAIN lasted past RETRAIN_TMO");
+
+  cover property (@(posedge clk) lnk_loss && $past(
+      lnk_state
+  ) == LST_RETRAIN && $past(
+      retrain_followed
+  ));
   cover property (@(posedge clk) lnk_resume);
   cover property (@(posedge clk) lnk_detach);
 
@@ -149,6 +190,7 @@ endmodule
 bind dsl_lnk dsl_lnk_chk u_dsl_lnk_chk (
     .clk                (clk),
     .rst_n              (rst_n),
+    .cfg_retrain_tmo    (cfg_retrain_tmo),
     .pcs_enable         (pcs_enable),
     .pcs_retrain        (pcs_retrain),
     .lnk_state          (lnk_state),

@@ -10,6 +10,7 @@ from link_bench import (
     LST_PARAM,
     LST_RETRAIN,
     LST_UP,
+    LST_WAIT_PCS,
     LinkBench,
     ctrl_body,
     make_flit,
@@ -348,5 +349,88 @@ async def stray_resume_in_up(dut):
     mute["on"] = False
     hide["on"] = False
     await tb.wait_for(lambda: both_up(tb), 2 * interval + 200, "both ends UP")
+    assert agreed(tb)
+    await traffic(tb, 50)
+
+
+@watchdog(120000)
+async def retrain_peer_restarts(dut):
+    """The PCS retrains under traffic and every RESUME of A that B could go UP
+    on is lost. A goes UP on B's echo, and each time the lock drops again at
+    both ends, so A starts a new round just before B's would complete and B
+    takes it. B's RETRAIN_TMO counts from its first RETRAIN cycle through
+    every round, so B declares the loss in cycle t_R + RETRAIN_TMO + 1 and is
+    in WAIT_PCS one cycle later. Both ends then come up again with new
+    epochs."""
+    retrain_tmo = 1500
+    tb = await start(dut, "restarts", retrain_tmo=retrain_tmo)
+    a, b = tb.a, tb.b
+    await tb.wait_for(lambda: both_up(tb), QUIET + 3000, "both ends UP")
+    for end in (a, b):
+        end.queue_bodies(600)
+    await tb.wait_for(lambda: b.delivered > 150, 3000, "traffic")
+
+    # B's state in every cycle, on one clock count
+    trace = []
+
+    async def watch():
+        cycle = 0
+        while True:
+            trace.append((cycle, b.get("lnk_state"), b.get("lnk_loss"), tb.cycle))
+            cycle += 1
+            await tb.cycles(1)
+
+    watcher = cocotb.start_soon(watch())
+    hide = {"on": True}
+    tb.ch["a"].hooks.append(
+        lambda f, i: "drop" if (hide["on"] and not f.is_data and f.ctype == CTRL_RESUME
+                                and (f.r_echo or f.state == LST_UP)) else "pass")
+    cut = tb.cycle
+    await lock_cut(tb, (a, b), 40)
+    rounds = 0
+    while not b.lnk.get("lnk_loss"):
+        resumed = a.lnk.get("lnk_resume", 0)
+        for _ in range(retrain_tmo):
+            if a.lnk.get("lnk_resume", 0) > resumed or b.lnk.get("lnk_loss"):
+                break
+            await tb.cycles(1)
+        if b.lnk.get("lnk_loss"):
+            break
+        assert a.lnk.get("lnk_resume", 0) > resumed, "A did not go UP on B's echo"
+        assert b.get("lnk_state") == LST_RETRAIN, "B left RETRAIN without A's RESUME"
+        rounds += 1
+        await lock_cut(tb, (a, b), 40)
+    watcher.cancel()
+    hide["on"] = False
+
+    # A CTRL flit that B loaded before its loss still leaves after it, with
+    # the old epochs. It is lost here, so A's loss comes from B's new epoch.
+    old_epoch = a.get("lnk_peer_epoch")
+    tb.ch["b"].hooks.insert(
+        0, lambda f, i: "drop" if not f.is_data and f.ctype != CTRL_PARAM and f.epoch == old_epoch else "pass")
+    await lock_cut(tb, (a, b), 40)
+
+    # B answers every round it takes at once, so its RESUME flits show them
+    states = [state for _, state, _, _ in trace]
+    t_retrain = states.index(LST_RETRAIN)
+    t_out = next(c for c, state, _, _ in trace[t_retrain:] if state != LST_RETRAIN)
+    loss_at = [c for c, _, loss, _ in trace if loss]
+    b_resumes = [(c, f.r_round) for c, f in b.wire
+                 if c > cut and not f.is_data and f.ctype == CTRL_RESUME and f.state == LST_RETRAIN]
+    takes = [b_resumes[k][0] for k in range(1, len(b_resumes))
+             if b_resumes[k][1] != b_resumes[k - 1][1]]
+    assert rounds >= 3 and len(takes) >= 3, (
+        f"B took {len(takes)} new rounds, A resumed {rounds} times")
+    # A timer restarted by the last round taken would still be far from expiry
+    assert trace[t_out][3] - takes[-1] < retrain_tmo // 4, (
+        f"last round taken at {takes[-1]}, loss at {trace[t_out][3]}")
+    assert t_out == t_retrain + retrain_tmo + 2, (
+        f"B left RETRAIN at cycle {t_out}, expected {t_retrain + retrain_tmo + 2} "
+        f"(first RETRAIN cycle {t_retrain})")
+    assert states[t_out] == LST_WAIT_PCS, f"B went to state {states[t_out]}"
+    assert loss_at == [t_out], f"lnk_loss at {loss_at}, expected [{t_out}]"
+    assert b.lnk.get("lnk_detach") == 1
+
+    await tb.wait_for(lambda: both_up(tb), QUIET + 5000, "both ends UP again")
     assert agreed(tb)
     await traffic(tb, 50)

@@ -45,6 +45,7 @@ LNK_TESTS = [
     "retrain_behind_round",
     "lock_drop_before_data",
     "stray_resume_in_up",
+    "retrain_peer_restarts",
 ]
 
 
