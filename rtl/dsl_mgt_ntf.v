@@ -47,11 +47,28 @@ module dsl_mgt_ntf (
   localparam [QLEN_W-1:0] MGT_LEN = MGT_MSG_QUANTA[QLEN_W-1:0];
 
   wire [ENTRIES-1:0] registered;
+  wire [ENTRIES-1:0] changed;
+  wire [ENTRIES-1:0] entry_drop;
+
+  // A new registrant never inherits the resends of the old one, so an entry
+  // whose NTF_REG differs from the previous cycle drops its round.
+  reg [ENTRIES*MG_MGR_W-1:0] registrant_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      registrant_q <= {(ENTRIES * MG_MGR_W) {1'b0}};
+    end else begin
+      registrant_q <= cfg_ntf_registrant;
+    end
+  end
 
   genvar e;
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_registered
       assign registered[e] = |cfg_ntf_registrant[e*MG_MGR_W+:MG_MGR_W];
+      assign changed[e] = (cfg_ntf_registrant[e*MG_MGR_W+:MG_MGR_W] !=
+                           registrant_q[e*MG_MGR_W+:MG_MGR_W]);
+      assign entry_drop[e] = !registered[e] || changed[e];
     end
   endgenerate
 
@@ -124,6 +141,8 @@ module dsl_mgt_ntf (
 
   wire [  SLOTS-1:0] start_mask;
   wire [  SLOTS-1:0] stop_mask;
+  wire [  SLOTS-1:0] drop_mask;
+  wire [  SLOTS-1:0] due_live;
   wire [  SLOTS-1:0] resend_mask;
   reg  [  SLOTS-1:0] take_mask;
   reg  [ SLOT_W-1:0] pick;
@@ -141,8 +160,9 @@ module dsl_mgt_ntf (
       assign entry_active[e] = |active_q[2*e+:2];
       assign mgr_match[e] = (ack_mgr == cfg_ntf_registrant[e*MG_MGR_W+:MG_MGR_W]);
 
-      // Deregistration or the entry's timeout
-      assign entry_stop[e] = !registered[e] || (sweep_expire && (sweep_idx == e));
+      // Deregistration, a new registrant or the entry's timeout
+      assign entry_stop[e] = entry_drop[e] || (sweep_expire && (sweep_idx == e));
+      assign drop_mask[2*e+:2] = {2{entry_drop[e]}};
 
       assign start_mask[2*e] = registered[e] && held_q;
       assign start_mask[2*e+1] = registered[e];
@@ -157,12 +177,14 @@ module dsl_mgt_ntf (
     take_mask[pick] = ntf_take;
   end
 
-  // Lowest due slot first
+  // Lowest due slot first, never one of a dropped entry
+  assign due_live = due_q & ~drop_mask;
+
   integer p;
   always @* begin
     pick = {SLOT_W{1'b0}};
     for (p = SLOTS - 1; p >= 0; p = p - 1) begin
-      if (due_q[p]) begin
+      if (due_live[p]) begin
         pick = p[SLOT_W-1:0];
       end
     end
@@ -182,14 +204,10 @@ module dsl_mgt_ntf (
       sent_q         <= {SLOTS{1'b0}};
       tmo_q          <= 1'b0;
     end else begin
-      tmo_q <= sweep_expire && entry_active[sweep_idx];
+      tmo_q <= sweep_expire && entry_active[sweep_idx] && !entry_drop[sweep_idx];
 
-      if (lnk_attach) begin
-        attach_count_q <= attach_count_q + 1'b1;
-      end
-      if (lnk_detach) begin
-        detach_count_q <= detach_count_q + 1'b1;
-      end
+      attach_count_q <= attach_count_q + {{(COUNT_W - 1) {1'b0}}, lnk_attach};
+      detach_count_q <= detach_count_q + {{(COUNT_W - 1) {1'b0}}, lnk_detach};
 
       // A detach ends the round and is reported after the next attach
       if (lnk_detach) begin
@@ -245,7 +263,7 @@ module dsl_mgt_ntf (
   assign message[MG_RLEN_LSB+:ROUTE_W] = pick_path ? pick_route : {ROUTE_W{1'b0}};
   assign message[MG_VALUE_LSB+:VALUE_W] = pick_value;
 
-  assign ntf_valid = |due_q;
+  assign ntf_valid = |due_live;
   assign ntf_resend = sent_q[pick];
   assign ntf_msg = message;
   assign ntf_tmo = tmo_q;

@@ -3,18 +3,20 @@
 // ============================================================================
 
 module dsl_mgt_ntf_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       lnk_attach,
-    input logic       lnk_detach,
-    input logic       ntf_valid,
-    input logic       ntf_take,
-    input logic       ntf_tmo,
-    input logic [7:0] active,
-    input logic [7:0] due,
-    input logic [7:0] sent,
-    input logic       round,
-    input logic       held
+    input logic         clk,
+    input logic         rst_n,
+    input logic         lnk_attach,
+    input logic         lnk_detach,
+    input logic         ntf_valid,
+    input logic         ntf_take,
+    input logic         ntf_tmo,
+    input logic [  7:0] active,
+    input logic [  7:0] due,
+    input logic [  7:0] sent,
+    input logic         round,
+    input logic         held,
+    input logic [127:0] registrant,
+    input logic [  2:0] pick
 );
 
   logic reset_seen;
@@ -55,6 +57,44 @@ module dsl_mgt_ntf_chk (
   assert property (@(posedge clk) disable iff (!armed) ntf_tmo |-> $past(round))
   else $error("dsl_mgt_ntf_chk: timeout outside a round");
 
+  // --------------------------------------------------------------------------
+  // Registrant changes
+  // --------------------------------------------------------------------------
+  logic [127:0] registrant_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      registrant_d <= '0;
+    end else begin
+      registrant_d <= registrant;
+    end
+  end
+
+  logic [3:0] changed;
+  logic [7:0] changed_slots;
+
+  always_comb begin
+    for (int e = 0; e < 4; e++) begin
+      changed[e]            = registrant[32*e+:32] != registrant_d[32*e+:32];
+      changed_slots[2*e+:2] = {2{changed[e]}};
+    end
+  end
+
+  a_change_not_loaded :
+  assert property (@(posedge clk) disable iff (!armed) ntf_take |-> !changed[pick[2:1]])
+  else $error("dsl_mgt_ntf_chk: entry loaded in the cycle its registrant changed");
+
+  a_change_drops_round :
+  assert property (@(posedge clk) disable iff (!armed)
+                   changed != '0 && !lnk_attach |=>
+                   ((active | due) & $past(
+      changed_slots
+  )) == '0)
+  else $error("dsl_mgt_ntf_chk: entry kept its round after a registrant change");
+
+  c_change_in_round :
+  cover property (@(posedge clk) (changed_slots & active) != '0 && registrant != '0);
+
   c_all_slots :
   cover property (@(posedge clk) active == 8'hFF);
   c_resend_merge :
@@ -74,5 +114,7 @@ bind dsl_mgt_ntf dsl_mgt_ntf_chk u_dsl_mgt_ntf_chk (
     .due       (due_q),
     .sent      (sent_q),
     .round     (round_q),
-    .held      (held_q)
+    .held      (held_q),
+    .registrant(cfg_ntf_registrant),
+    .pick      (pick)
 );

@@ -179,6 +179,35 @@ class NtfEntry:
             return []
         return list(range(self.interval, limit, self.interval))
 
+    def examination(self, attach_edge, unit):
+        """Cycle in which the entry is examined in the given unit of its round."""
+        return attach_edge + 1 + NTF_UNIT * unit + self.index
+
+    def round_loads(self, attach_edge, kinds, order, change_edge=None):
+        """Loads of the entry's notifications in a round without acks, as
+        (cycle, kind, unit), and the cycle of its timeout or None. It holds
+        when no other message competes for the output register in the cycles
+        concerned and tx_pack is always ready, so a due notification is
+        loaded in the cycle after its examination. order is the number of
+        first sends ahead of the entry's first one.
+
+        change_edge is the first cycle in which NTF_REG reads a different
+        manager. From that cycle nothing more is loaded for the entry, the
+        pending resends and the ack wait are dropped, and the entry does not
+        time out unless its timeout cycle came first. The new manager gets
+        nothing in this round."""
+        loads = [(attach_edge + 1 + order + k, kind, 0) for k, kind in enumerate(kinds)]
+        for unit in self.first_resend_units():
+            exam = self.examination(attach_edge, unit)
+            loads += [(exam + 1 + k, kind, unit) for k, kind in enumerate(kinds)]
+        limit_exam = self.examination(attach_edge, max(self.timeout, 1))
+        timeout = limit_exam + 1
+        if change_edge is not None:
+            loads = [load for load in loads if load[0] < change_edge]
+            if change_edge <= limit_exam:
+                timeout = None
+        return loads, timeout
+
     def notification(self, kind, attach_count, detach_count, node_id):
         """The MGT_NTF for an event, from the counts after that event."""
         attach = attach_count & 0xFF

@@ -430,3 +430,134 @@ async def notify_limits(dut):
         raise BenchError("after reset:\n" + "\n".join(describe(m) for m in messages))
     await bench.wait_idle()
     bench.check()
+
+
+async def apb_write_at(bench, addr, data, access_edge):
+    """APB write whose access phase is the cycle of bench edge access_edge,
+    so the register reads the new value from access_edge + 1."""
+    dut = bench.dut
+    await ReadOnly()
+    if bench.edge > access_edge - 2:
+        raise BenchError(f"APB write for cycle {access_edge} scheduled at {bench.edge}")
+    while bench.edge < access_edge - 2:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+    await FallingEdge(dut.clk)
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 1
+    dut.apb_paddr.value = addr
+    dut.apb_pwdata.value = data
+    await FallingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    await ReadOnly()
+    if bench.edge != access_edge or not int(dut.apb_pready.value):
+        raise BenchError(f"APB access at cycle {bench.edge}, ready {int(dut.apb_pready.value)}, "
+                         f"expected a zero-wait access at {access_edge}")
+    await FallingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+
+
+@watchdog(300000)
+async def ntf_new_registrant(dut):
+    """NTF_REG is rewritten by APB with another manager while its entry's
+    notification is being resent: in the middle of a unit, in exactly the
+    cycle in which a resend would be loaded, and in the cycle after one was
+    loaded. The old manager gets only what was loaded before the change, the
+    new one nothing in this round, and the changed entries never time out.
+    A rewrite with the same manager changes nothing. At the next attach the
+    new managers get the held detach and the attach."""
+    bench = MgtBench(dut, "new_registrant")
+    await bench.start()
+    entries = [
+        NtfEntry(0, 0xA1, interval=1, timeout=6, route=[3]),
+        NtfEntry(1, 0xB1, interval=1, timeout=6, node=0x101),
+        NtfEntry(2, 0xC1, interval=1, timeout=6, route=[5, 6]),
+        NtfEntry(3, 0xD1, interval=1, timeout=3, node=0x2F0),
+    ]
+    successors = {0: 0xA2, 1: 0xB2, 2: 0xC2, 3: 0xD1}
+    await program(bench, entries)
+    node_id = bench.node_id()
+
+    await link_event(dut, attach=True)
+    t_a = bench.attach_edges[-1]
+    # First cycle in which each NTF_REG reads its new value
+    change = {
+        3: t_a + 1 + NTF_UNIT + 500,
+        1: entries[1].examination(t_a, 2) + 1,
+        0: t_a + 1 + 2 * NTF_UNIT + 500,
+        2: entries[2].examination(t_a, 3) + 2,
+    }
+    for index, edge in sorted(change.items(), key=lambda item: item[1]):
+        await apb_write_at(bench, ntf(index, 0), successors[index], edge - 1)
+        if index == 0:
+            # Acks of the attach from the old and the new manager match nothing
+            for manager in (0xA1, 0xA2):
+                ack = Request(bench.rng, READ, 0, mgr=manager, opcode=OPC_MGT_NTF_ACK)
+                ack.tid = 1
+                bench.queue(ack)
+    while bench.edge < t_a + 7 * NTF_UNIT:
+        await FallingEdge(dut.clk)
+    await bench.wait_idle()
+
+    # Expected loads from the model, seen at tx_pack one cycle later
+    expected = {}
+    expected_tmo = []
+    for entry in entries:
+        moved = successors[entry.index] != entry.registrant
+        loads, timeout = entry.round_loads(t_a, [ATTACH], entry.index,
+                                           change[entry.index] if moved else None)
+        message = entry.notification(ATTACH, 1, 0, node_id)
+        expected[entry.registrant] = [(cycle + 1, message) for cycle, _, _ in loads]
+        if timeout is not None:
+            expected_tmo.append(timeout)
+    got = {}
+    for edge, message in bench.notifications:
+        got.setdefault(ntf_manager(message), []).append((edge, message))
+    problems = []
+    for manager in sorted(set(expected) | set(got)):
+        want = expected.get(manager, [])
+        have = got.get(manager, [])
+        if have != want:
+            problems.append(f"manager {manager:#x}: got at {[e for e, _ in have]}, "
+                            f"expected at {[e for e, _ in want]}")
+            for (_, message), (_, wanted) in zip(have, want):
+                if message != wanted:
+                    problems.append(f"  got      {describe(message)}\n  expected {describe(wanted)}")
+                    break
+    if sorted(expected_tmo) != bench.tmo_edges:
+        problems.append(f"timeouts at {bench.tmo_edges}, expected {sorted(expected_tmo)}")
+    total = sum(len(want) for want in expected.values())
+    if bench.ntf_counts != {"sent": 4, "resent": total - 4}:
+        problems.append(f"notification events {bench.ntf_counts}, {total} expected")
+    if problems:
+        raise BenchError("\n".join(problems))
+    timed_out = await apb_read(dut, REG_CNT_NTF_TMO)
+    if timed_out != len(expected_tmo):
+        raise BenchError(f"CNT_NTF_TMO {timed_out}, expected {len(expected_tmo)}")
+
+    # Next round: the new registrants get the held detach and the attach
+    for entry in entries:
+        entry.registrant = successors[entry.index]
+    start = len(bench.notifications)
+    await link_event(dut, attach=False)
+    await link_event(dut, attach=True)
+    acked = set()
+    for _ in range(NTF_UNIT // 2):
+        await FallingEdge(dut.clk)
+        for _, message in bench.notifications[start:]:
+            key = (ntf_manager(message), ntf_tid(message))
+            if key not in acked:
+                acked.add(key)
+                acknowledge(bench, message)
+    await bench.wait_idle()
+    got = [message for _, message in bench.notifications[start:]]
+    want = [entry.notification(kind, 2 - (kind == DETACH), 1, node_id)
+            for entry in entries for kind in (DETACH, ATTACH)]
+    if got != want:
+        raise BenchError("second round:\n" + "\n".join(
+            f"  got {describe(g)}\n  exp {describe(w)}" for g, w in zip(got, want))
+            + f"\n  {len(got)} notifications, {len(want)} expected")
+    bench.check()

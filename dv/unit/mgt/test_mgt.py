@@ -56,7 +56,8 @@ def test_mgt_port_model(testcase):
 
 
 @pytest.mark.parametrize(
-    "testcase", ["notify_four", "link_flap", "notify_with_requests", "notify_limits"]
+    "testcase",
+    ["notify_four", "link_flap", "notify_with_requests", "notify_limits", "ntf_new_registrant"],
 )
 def test_mgt_notifications(testcase):
     build_and_test(
