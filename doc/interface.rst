@@ -829,13 +829,23 @@ differ by more than one retrain, so the single round bit tells them apart.
 * A side in RETRAIN whose echo bit is set and that receives a RESUME of the other round with
   state RETRAIN and the session's epochs takes the sender's round. Its peer went UP on the echo
   and entered RETRAIN again before its UP-marked RESUME flits arrived, typically because
-  pcs_locked fell again. The side applies the ack, keeps echo = 1, answers with a RESUME flit at
-  once and restarts its RETRAIN_TMO timer. A side in RETRAIN whose echo bit is clear ignores a
-  RESUME of the other round.
+  pcs_locked fell again. The side applies the ack, keeps echo = 1 and answers with a RESUME flit
+  at once. Its retrain count goes on. A side in RETRAIN whose echo bit is clear ignores a RESUME
+  of the other round.
 
 pcs_locked falling again in RETRAIN restarts the wait for lock. The round, the echo bit and the
-RETRAIN_TMO timer are kept. If the link has not returned to UP RETRAIN_TMO cycles after
-entering RETRAIN or taking a new round in it, a loss is declared.
+retrain count are kept.
+
+RETRAIN_TMO bounds the whole retrain, whatever rounds the peer starts. Let t_R be the first
+cycle in RETRAIN after the link left UP. The retrain count is 0 in t_R and grows by one in every
+later cycle in RETRAIN. Neither a lock drop nor a round taken from the peer restarts it. Only a
+return to UP ends the count, and the next entry to RETRAIN from UP starts a new one at 0. If the
+link is still in RETRAIN in the cycle after the first cycle in which the count is at least
+RETRAIN_TMO, it declares a loss in that cycle. RETRAIN_TMO is compared in every cycle. With an
+unchanged RETRAIN_TMO the link is therefore in RETRAIN for at most RETRAIN_TMO + 2 cycles, from
+t_R to t_R + RETRAIN_TMO + 1, and in WAIT_PCS (or DISABLED) from cycle t_R + RETRAIN_TMO + 2,
+in which lnk_loss and lnk_detach are high. The other loss conditions (section 4.10) can end the
+retrain earlier.
 
 A side that went UP from PARAM and does not yet know that the peer is UP has sent and accepted
 no DATA flit in the session, so there is nothing to resume. pcs_locked falling then leaves it in
@@ -850,7 +860,8 @@ A loss is declared on any of the following conditions:
 
 * 1,024 consecutive cycles without a CRC-good flit, counted in PARAM, UP, and RETRAIN while
   pcs_locked is high,
-* RETRAIN_TMO expiry,
+* the retrain count reaching RETRAIN_TMO (section 4.9). It counts the cycles since the first
+  RETRAIN cycle after UP, and only a return to UP restarts it,
 * LINK_CTRL.EN cleared in UP or RETRAIN,
 * a PARAM flit with a new sender epoch received in UP or RETRAIN.
 
@@ -1586,9 +1597,10 @@ t_a + 1 + 1024 x u + n for u = 1, 2 and so on, and in that cycle the following a
 The timeout cycle is exact. A resend is offered to tx_pack no earlier than two cycles after its
 examination cycle, and later only by the notifications ahead of it in entry order, the
 responses it alternates with, and tx_pack backpressure. INTERVAL = 0 disables resends, and
-TIMEOUT = 0 acts as 1. The registers are read when used, so a change during a round applies
-from the next examination. Each notification taken by tx_pack counts once, on CNT_NTF_SENT for
-its first send and on CNT_NTF_RESENT for each resend.
+TIMEOUT = 0 acts as 1. NTF_ROUTE0 to NTF_ROUTE3 and NTF_TIMING are read when used, so a change
+during a round applies from the next load or examination. A change of NTF_REG is covered under
+acknowledgement and deregistration below. Each notification taken by tx_pack counts once, on
+CNT_NTF_SENT for its first send and on CNT_NTF_RESENT for each resend.
 
 Acknowledgement and deregistration
 ----------------------------------
@@ -1599,10 +1611,24 @@ resend already in the output register at that time is still sent. An ack that ma
 has no effect and is not counted. An ack frees its receive slot like any packet that gets no
 response.
 
-An entry whose NTF_REG reads zero, after a RESET by its registrant or an APB write, stops its
-notifications from the next cycle without a timeout. A manager that registers in the same
-round gets no notification before the next attach. A change of NTF_REG to another nonzero
-manager during a round carries on with the new manager in later resends.
+An entry whose NTF_REG changes during a round drops the rest of its round. The change can be to
+zero (a RESET by the registrant or an APB write) or to another nonzero manager (an APB write,
+because a management WRITE of NTF_REG is DENIED). Let t_c be the first cycle in which NTF_REG
+reads the new value, which for an APB write is the cycle after its last access cycle. From t_c
+on, the following applies to the entry until the next attach.
+
+* No notification is loaded for it. Its notifications that are due, including a resend due for
+  loading in t_c, are dropped, and so are its later resends.
+* Its ack wait ends. An ack from the old manager matches nothing.
+* It does not time out if t_c is no later than its timeout examination cycle
+  t_a + 1 + 1024 x max(TIMEOUT, 1) + n.
+* A new nonzero manager gets nothing in the round, neither a resend nor a notification of the
+  round that was not yet sent. It is notified from the next attach on, whose round also reports
+  the detach that precedes it.
+
+A notification of the entry that was loaded into the output register before t_c is still sent,
+with the old manager. A write that leaves NTF_REG at the value it holds changes nothing. A
+manager that registers in a free entry during a round also waits for the next attach.
 
 Link loss
 ---------

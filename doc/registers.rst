@@ -439,7 +439,10 @@ Registers not listed hold one field at bit 0 of the width given.
        (reset 1024). Zero acts as 1.
 
 The notification sender reads the entries as given in section 10.5. Their
-registers are read and written like any other.
+registers are read and written like any other. A change of NTF_REG during a
+round, to zero or to another manager, drops the entry's notifications of that
+round from the first cycle in which the new value is read, without a timeout,
+and a new manager is notified from the next attach on (section 10.5).
 
 Timing fields
 =============
