@@ -913,3 +913,28 @@ The check reads the firewall in the arrival cycle when the lookup queue is empty
 result enters the read queue's output buffer directly, without the register slice of the old
 queue head. The unit bench measures 3 cycles from unpk_exe_valid to m_axi_arvalid, against 5
 before, so the inbound flit-to-AR path shrinks by two cycles.
+
+===========================================================================
+Link state machine and notification sender
+===========================================================================
+
+Retrain count
+=============
+
+dsl_lnk holds the retrain count in the 24-bit register rtt_q, which is cleared in every cycle in
+which the link is not in RETRAIN or leaves it, and otherwise counts up to its saturation value.
+Taking the peer's round in RETRAIN leaves the count alone, so the count runs from the first
+RETRAIN cycle after UP until the link returns to UP or declares a loss. The compare with
+RETRAIN_TMO is registered (rtt_expire_q), which puts the loss one cycle after the count reaches
+RETRAIN_TMO. No flop is added.
+
+Registrant change
+=================
+
+dsl_mgt_ntf keeps a copy of the four NTF_REG values of the previous cycle (128 flops). An entry
+whose NTF_REG differs from its copy, or reads zero, is dropped in that cycle: its slots are
+masked out of the pick and of ntf_valid at once, so no notification of the entry is loaded with
+the new manager, and its active and due bits are cleared at the next edge. The same condition
+suppresses the entry's timeout in its examination cycle. The compare adds four 32-bit
+comparators in front of the slot pick, which is the path from the register block's outputs to
+the output register of dsl_mgt.

@@ -843,9 +843,9 @@ return to UP ends the count, and the next entry to RETRAIN from UP starts a new 
 link is still in RETRAIN in the cycle after the first cycle in which the count is at least
 RETRAIN_TMO, it declares a loss in that cycle. RETRAIN_TMO is compared in every cycle. With an
 unchanged RETRAIN_TMO the link is therefore in RETRAIN for at most RETRAIN_TMO + 2 cycles, from
-t_R to t_R + RETRAIN_TMO + 1, and in WAIT_PCS (or DISABLED) from cycle t_R + RETRAIN_TMO + 2,
-in which lnk_loss and lnk_detach are high. The other loss conditions (section 4.10) can end the
-retrain earlier.
+t_R to t_R + RETRAIN_TMO + 1, and in WAIT_PCS from cycle t_R + RETRAIN_TMO + 2, in which
+lnk_loss and lnk_detach are high. The other loss conditions (section 4.10) can end the retrain
+earlier.
 
 A side that went UP from PARAM and does not yet know that the peer is UP has sent and accepted
 no DATA flit in the session, so there is nothing to resume. pcs_locked falling then leaves it in

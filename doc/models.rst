@@ -101,16 +101,32 @@ of its sender, so the checker can tell a flit of an old session from a current
 one even when the epoch values are equal. Faults are lost flits, a loss
 declared while the peer's flits are still arriving (one-way corruption longer
 than the loss limit), a RETRAIN_TMO expiry, PCS lock drops at either side in
-UP or RETRAIN, and one controller reset of side 0 while it is UP. The reset
-also resets the epoch generator, so the restarted side reuses its first epoch.
+UP or RETRAIN, a peer that starts a further round while the other side waits
+in RETRAIN, and one controller reset of side 0 while it is UP. The reset also
+resets the epoch generator, so the restarted side reuses its first epoch.
 
 A lock drop empties both wires and applies the state rule of the
 specification: a side in UP that knows the peer UP or has a resume in progress
 enters RETRAIN and toggles its round, a side in UP before that stays in UP,
 and a side in RETRAIN keeps its round and echo bit. A retrain request after
-the replay run limit is modelled by the lock drop it causes. A RETRAIN_TMO
-expiry counts against ``FAULT_LIMIT``, because a resume that works never needs
-it, so a resume that only a loss can end shows up as a liveness failure.
+the replay run limit is modelled by the lock drop it causes. The rule "peer
+restarts a round" adds ``RESTART_LIMIT`` more of them at side 0 when it went
+UP on the echo while side 1 is still in RETRAIN, which is the case in which
+side 1 takes the new round.
+
+Side 1 holds its retrain count as a counter from 0 to ``RTT_LIMIT``, which
+stands for RETRAIN_TMO. The count starts at 0 at every entry to RETRAIN from
+UP, is undefined outside RETRAIN, and advances by one in a rule of its own, so
+a count step can fall between any two protocol steps. Its expiry is enabled
+only at ``RTT_LIMIT``. Side 0 has no count, and its expiry is enabled at any
+time in RETRAIN, which covers every RETRAIN_TMO setting. Only side 1 counts
+and only side 0 restarts rounds, to keep the state space small, as with the
+controller reset. An expiry counts against ``FAULT_LIMIT``, because a resume
+that works never needs it, so a resume that only a loss can end shows up as a
+liveness failure. A ghost age counts the same steps as side 1's count and is
+cleared only by UP and by a loss. The invariant that side 1 in RETRAIN has an
+age of at most ``RTT_LIMIT`` fails as soon as anything but a return to UP
+restarts the count, such as a round taken from the peer.
 
 The silent period after a controller reset is modelled by its effect. The
 restarted side leaves the silence only when the peer, if it was in PARAM, UP
@@ -130,8 +146,13 @@ Constant            Value  Meaning
                            RETRAIN_TMO expiries
 ``RESET_LIMIT``     1      Controller resets of side 0
 ``DROP_LIMIT``      2      PCS lock drops
+``RESTART_LIMIT``   1      Further rounds side 0 starts while side 1
+                           waits in RETRAIN
+``RTT_LIMIT``       1      RETRAIN_TMO of side 1 in count steps
 ``SILENT``          true   Silent period after a controller reset
 ``FOLLOW_ROUND``    true   A side left in RETRAIN takes the new round
+``WHOLE_BOUND``     true   Taking the new round keeps the retrain
+                           count
 ==================  =====  ==========================================
 
 The properties are:
@@ -142,6 +163,8 @@ The properties are:
 - when both sides are UP and know the peer UP, each holds the other's current
   session,
 - a side that knows the peer UP holds its parameters,
+- side 1 in RETRAIN has spent at most ``RTT_LIMIT`` count steps there since
+  it left UP, whatever rounds it took,
 - both sides UP and agreed stays reachable from every reachable state, up to
   the explored number of sessions.
 
@@ -150,7 +173,13 @@ return are one step, and flits that the peer sends meanwhile are lost only
 as counted faults), a lock drop in PARAM (it returns to WAIT_PCS like the
 loss limit), the parameter values, credits, epoch wrap-around (four values
 are never exhausted at these bounds), and the timing of the PARAM repeat
-interval and the retrain timeout.
+interval. A count step stands for any number of cycles, so the model checks
+what restarts the retrain count, not its length against the other timers. At
+these bounds a retrain has at most three rounds (two lock drops and one
+restart). The age invariant shows that no step restarts the count within a
+retrain, which is what bounds a retrain with any number of rounds. The count
+of side 0 is not checked, which relies on the symmetry of the two link state
+machines.
 
 4 Transmit replay unit model (tx_rply.m)
 ========================================
@@ -378,6 +407,9 @@ The following rules are part of the specification. N is the sequence modulus
     resume is in progress. Before that no DATA has moved, and a peer still in
     PARAM would ignore RESUME flits, so the side stays in UP and goes on
     with its PARAM flits.
+20. RETRAIN_TMO bounds the whole retrain. The count starts at the first
+    RETRAIN cycle after UP, and only a return to UP restarts it. A lock drop
+    in RETRAIN and a round taken from the peer keep it.
 
 7 Test cases from the models
 ============================
@@ -420,6 +452,11 @@ top-level bench.
 13. A goes UP from PARAM while its UP-marked PARAM flits are lost and its lock
     then drops. A stays in UP and both ends come up without RETRAIN or a loss
     (rule 19, ``test_lnk[lock_drop_before_data]``).
+14. The PCS retrains under traffic, every RESUME of A that B could go UP on is
+    lost, and the lock drops again each time A has gone UP on B's echo. B
+    takes every new round of A and declares the loss RETRAIN_TMO + 1 cycles
+    after its first RETRAIN cycle (rule 20,
+    ``test_lnk[retrain_peer_restarts]``).
 
 8 Counterexamples
 =================
@@ -462,3 +499,12 @@ still fail.
    and side 1 ignored its RESUME flits while side 0 ignored side 1's PARAM
    flits of the same epoch. Fixed by rule 19 in the default model, not kept as
    a variant. Test 13.
+9. handshake.m with ``WHOLE_BOUND`` false (variant
+   ``handshake_round_restarts_tmo``), the retrain count of the earlier RTL,
+   which restarted when a side in RETRAIN took the peer's round: side 0's lock
+   drops, side 1 enters RETRAIN on its RESUME and echoes it, and side 0 goes
+   UP on the echo. Side 0's lock drops again before side 1 sees it UP, and
+   side 0 enters RETRAIN in the next round. Side 1
+   counts, takes side 0's new round, restarts its count and counts again, so
+   it stays in RETRAIN past RETRAIN_TMO. A peer that repeats this holds the
+   side in RETRAIN without end. Fixed by rule 20. Test 14.

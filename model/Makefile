@@ -13,7 +13,8 @@ MODELS      := replay handshake tx_rply owner
 RUMUR_FLAGS := --threads $(THREADS) --deadlock-detection stuck --quiet
 
 # Variants that must fail: name, model, constant, value
-VARIANTS    := handshake_no_silence handshake_old_resume owner_any_reset owner_reordered
+VARIANTS    := handshake_no_silence handshake_old_resume handshake_round_restarts_tmo \
+               owner_any_reset owner_reordered
 
 variant_model_handshake_no_silence := handshake
 variant_const_handshake_no_silence := SILENT
@@ -22,6 +23,10 @@ variant_value_handshake_no_silence := false
 variant_model_handshake_old_resume := handshake
 variant_const_handshake_old_resume := FOLLOW_ROUND
 variant_value_handshake_old_resume := false
+
+variant_model_handshake_round_restarts_tmo := handshake
+variant_const_handshake_round_restarts_tmo := WHOLE_BOUND
+variant_value_handshake_round_restarts_tmo := false
 
 variant_model_owner_any_reset := owner
 variant_const_owner_any_reset := OWNER_RESET

@@ -13,8 +13,11 @@ const
   FAULT_LIMIT   : 2;      -- lost flits plus early loss declarations
   RESET_LIMIT   : 1;      -- controller resets of side 0
   DROP_LIMIT    : 2;      -- PCS lock drops
+  RESTART_LIMIT : 1;      -- extra rounds a peer starts while the other side waits
+  RTT_LIMIT     : 1;      -- RETRAIN_TMO in count steps
   SILENT        : true;   -- no flit for 2,048 cycles after a controller reset
   FOLLOW_ROUND  : true;   -- a side left behind in RETRAIN takes the new round
+  WHOLE_BOUND   : true;   -- taking the new round keeps the RETRAIN_TMO count
 
 type
   side_t    : 0 .. 1;
@@ -47,6 +50,8 @@ type
     resuming    : boolean;
     have_resume : boolean;
     round       : boolean;
+    rtt         : 0 .. RTT_LIMIT;
+    age         : 0 .. RTT_LIMIT + 1;   -- ghost, counts since the side left UP
     session     : session_t;
     peer_sess   : session_t;
     sessions    : 0 .. SESSIONS;
@@ -63,6 +68,7 @@ var
   faults    : 0 .. FAULT_LIMIT;
   resets    : 0 .. RESET_LIMIT;
   drops     : 0 .. DROP_LIMIT;
+  restarts  : 0 .. RESTART_LIMIT;
   peer_lost : boolean;     -- side 1 declared loss during the silence
 
 -- ----------------------------------------------------------------------------
@@ -120,6 +126,8 @@ begin
   side[s].resuming := false;
   side[s].have_resume := false;
   side[s].round := false;
+  undefine side[s].rtt;
+  undefine side[s].age;
   undefine side[s].session;
   undefine side[s].peer_sess;
 end;
@@ -137,6 +145,17 @@ procedure go_up(s : side_t);
 begin
   side[s].state := UP;
   side[s].have_resume := false;
+  undefine side[s].rtt;
+  undefine side[s].age;
+end;
+
+-- the RETRAIN_TMO count starts at every entry from UP, side 1 only
+procedure start_count(s : side_t);
+begin
+  if s = 1 then
+    side[s].rtt := 0;
+    side[s].age := 0;
+  end;
 end;
 
 procedure enter_retrain(s : side_t);
@@ -146,6 +165,7 @@ begin
   side[s].resuming := true;
   side[s].peer_up := false;
   side[s].have_resume := false;
+  start_count(s);
 end;
 
 procedure flush(s : side_t);
@@ -213,6 +233,7 @@ begin
         side[s].resuming := true;
         side[s].peer_up := false;
         side[s].have_resume := true;
+        start_count(s);
       end;
     elsif f.kind = F_DATA then
       assert f.session = side[s].peer_sess & f.peer_sess = side[s].session
@@ -227,6 +248,9 @@ begin
       -- the peer went UP on this side's echo and retrained again
       take_ack(s, f);
       side[s].round := f.round;
+      if !WHOLE_BOUND & s = 1 then
+        side[s].rtt := 0;
+      end;
     elsif f.kind = F_RESUME & current(s, f) & f.round = side[s].round then
       take_ack(s, f);
       side[s].have_resume := true;
@@ -357,9 +381,34 @@ ruleset s : side_t do
     lose(s);
   end;
 
-  -- RETRAIN_TMO counts as a fault, because a resume that works never needs it
+  -- Side 0 in UP with a resume in progress retrains again before its
+  -- UP-marked RESUME flits arrive, on top of the lock drops
+  rule "peer restarts a round"
+    s = 0 & side[s].state = UP & side[s].resuming & !side[s].peer_up
+    & side[1 - s].state = RETRAIN & restarts < RESTART_LIMIT
+  ==>
+  begin
+    restarts := restarts + 1;
+    flush(0);
+    flush(1);
+    enter_retrain(s);
+  end;
+
+  -- Time in RETRAIN, counted at side 1 only to keep the state space small
+  rule "RETRAIN_TMO count"
+    s = 1 & side[s].state = RETRAIN & side[s].rtt < RTT_LIMIT
+  ==>
+  begin
+    side[s].rtt := side[s].rtt + 1;
+    if side[s].age <= RTT_LIMIT then
+      side[s].age := side[s].age + 1;
+    end;
+  end;
+
+  -- RETRAIN_TMO counts as a fault, because a resume that works never needs
+  -- it. Side 0 has no count and may expire at any time in RETRAIN.
   rule "retrain timeout"
-    side[s].state = RETRAIN & faults < FAULT_LIMIT
+    side[s].state = RETRAIN & (s = 0 | side[s].rtt = RTT_LIMIT) & faults < FAULT_LIMIT
   ==>
   begin
     faults := faults + 1;
@@ -404,6 +453,7 @@ begin
   faults := 0;
   resets := 0;
   drops := 0;
+  restarts := 0;
   peer_lost := false;
 end;
 
@@ -414,6 +464,9 @@ end;
 invariant "two linked sides agree on the session"
   (side[0].state = UP & side[1].state = UP & side[0].peer_up & side[1].peer_up)
   -> (side[0].peer_sess = side[1].session & side[1].peer_sess = side[0].session);
+
+invariant "RETRAIN lasts at most RETRAIN_TMO since the side left UP"
+  side[1].state = RETRAIN -> side[1].age <= RTT_LIMIT;
 
 invariant "a side that knows the peer UP has its parameters"
   forall s : side_t do
