@@ -52,10 +52,10 @@ dsl_tx_rply             8,000     6,513    41,467         928.5
 dsl_rx_chk              4,500     4,388    23,280        1303.1
 dsl_rx_unpk             7,000     7,099   108,643         810.2
 dsl_ib_exe             12,000    11,827    73,782         290.3
-dsl_mgt                 2,500     1,710     9,385        1084.1
+dsl_mgt                 2,500     1,838     9,696         907.3
 dsl_csr                 8,000     7,777    70,756         734.7
 dsl_lnk and dsl_crd     1,000       311     3,383         889.3
-Sum of the units       75,000    69,392   616,199              
+Sum of the units       75,000    69,520   616,510              
 ===================  ========  ========  ========  ============
 
 The sections below give the storage of each reworked unit: what is kept where, how the read
@@ -936,5 +936,6 @@ whose NTF_REG differs from its copy, or reads zero, is dropped in that cycle: it
 masked out of the pick and of ntf_valid at once, so no notification of the entry is loaded with
 the new manager, and its active and due bits are cleared at the next edge. The same condition
 suppresses the entry's timeout in its examination cycle. The compare adds four 32-bit
-comparators in front of the slot pick, which is the path from the register block's outputs to
-the output register of dsl_mgt.
+comparators in front of the slot pick. The path from NTF_REG through the compare and the pick to
+the output register of dsl_mgt is the unit's worst path, with 907.3 ps of slack before placement
+(1084.1 ps before the change).
