@@ -34,16 +34,19 @@ The results of one run on the build machine are given in the following table.
 ===========  ===========  ==============  ========
 Model        States       Rules fired     Run time
 ===========  ===========  ==============  ========
-replay.m      2,311,272    12,055,593       50 s
-handshake.m   3,571,734    15,440,751       43 s
-tx_rply.m     2,170,751    17,111,918      160 s
-owner.m         564,379     4,458,464       11 s
+replay.m      2,311,272    12,055,593       89 s
+handshake.m   5,640,160    24,783,681      130 s
+tx_rply.m     2,170,751    17,111,918      202 s
+owner.m         564,379     4,458,464       16 s
 ===========  ===========  ==============  ========
 
-The whole target, with the four variants, took 5 min 48 s on a machine shared
-with other jobs. Run times depend on the load of the machine. In an earlier
-run on a machine loaded about twice over, tx_rply.m reached the 300 s limit
-in its liveness phase, so the limit leaves little margin for that model. tx_rply.m was also run once with
+The whole target, with the five variants, took 10 min 23 s on a machine loaded
+about three times over by other jobs. Run times depend on the load of the
+machine. An earlier run of the target, with the handshake model before the
+retrain count (3,571,734 states in 43 s), took 5 min 48 s on a machine shared
+with other jobs. In another run on a machine loaded about twice over, tx_rply.m
+reached the 300 s limit in its liveness phase, so the limit leaves little
+margin for that model. tx_rply.m was also run once with
 a three-entry output FIFO, which gave 4,610,797 states and no error in 514 s
 on one thread. That size is not part of ``make model``.
 
