@@ -13,8 +13,8 @@ const
   FAULT_LIMIT   : 2;      -- lost flits plus early loss declarations
   RESET_LIMIT   : 1;      -- controller resets of side 0
   DROP_LIMIT    : 2;      -- PCS lock drops
-  RESTART_LIMIT : 1;      -- extra rounds a peer starts while the other side waits
-  RTT_LIMIT     : 1;      -- RETRAIN_TMO in count steps
+  RESTART_LIMIT : 1;      -- extra rounds side 0 starts while side 1 waits
+  RTT_LIMIT     : 1;      -- RETRAIN_TMO of side 1 in count steps
   SILENT        : true;   -- no flit for 2,048 cycles after a controller reset
   FOLLOW_ROUND  : true;   -- a side left behind in RETRAIN takes the new round
   WHOLE_BOUND   : true;   -- taking the new round keeps the RETRAIN_TMO count
@@ -51,7 +51,7 @@ type
     have_resume : boolean;
     round       : boolean;
     rtt         : 0 .. RTT_LIMIT;
-    age         : 0 .. RTT_LIMIT + 1;   -- ghost, counts since the side left UP
+    age         : 0 .. RTT_LIMIT + 1;   -- ghost, count steps since UP
     session     : session_t;
     peer_sess   : session_t;
     sessions    : 0 .. SESSIONS;
