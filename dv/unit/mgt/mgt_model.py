@@ -194,8 +194,8 @@ class NtfEntry:
         change_edge is the first cycle in which NTF_REG reads a different
         manager. From that cycle nothing more is loaded for the entry, the
         pending resends and the ack wait are dropped, and the entry does not
-        time out unless its timeout cycle came first. The new manager gets
-        nothing in this round."""
+        time out if that cycle is no later than its timeout examination. The
+        new manager gets nothing in this round."""
         loads = [(attach_edge + 1 + order + k, kind, 0) for k, kind in enumerate(kinds)]
         for unit in self.first_resend_units():
             exam = self.examination(attach_edge, unit)
