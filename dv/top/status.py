@@ -7,6 +7,4 @@
 EXPECTED_FAIL = {
     "reset_quarantine_stale": "tags leave reset free instead of quarantined",
     "reset_quarantine_write": "tags leave reset free instead of quarantined",
-    "retrain_rounds_bounded": "taking the peer's new round restarts RETRAIN_TMO",
-    "ntf_entry_change_resend": "pending resends follow a changed NTF_REG to the new manager",
 }
