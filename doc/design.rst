@@ -939,3 +939,45 @@ suppresses the entry's timeout in its examination cycle. The compare adds four 3
 comparators in front of the slot pick. The path from NTF_REG through the compare and the pick to
 the output register of dsl_mgt is the unit's worst path, with 907.3 ps of slack before placement
 (1084.1 ps before the change).
+
+===========================================================================
+Timing closure and layout
+===========================================================================
+
+Pre-placement rule
+==================
+
+Before placement, every path of the whole design, and of each laid-out partition alone with its
+port budgets, must leave at least a quarter of the cycle (520 ps) of setup slack at the slow
+corner. The synthesized netlist has no wires and no placement buffers, and the quarter is held
+back for them. The first layout attempt of dsl_tx_rply shows the size of that share. After
+clock tree synthesis, the read pointer of the output FIFO reached the 1,024 output multiplexers
+through six placement buffers (about 620 ps at the slow corner), and a flop with asynchronous
+reset took 203 ps from clock to output, so a path with about 900 ps of slack before placement
+ended 41 ps short. A loop that cannot take an extra stage, such as the credit check between the
+packer's start decision and the dsl_crd counters, is registered and checked against the count
+less the consumption still in flight. The address, enables and write data of a macro leave
+registers through little logic, because the macros are placed away from most of their drivers.
+
+Port budgets
+============
+
+Every partition is laid out from one configuration per partition, built on syn/common.mk, and
+from the one constraint file syn/constraints.sdc. Port delays are taken from a virtual clock
+whose source latency (350 ps) stands for the clock tree of the flops on the far side, and the
+ideal clock carries the same latency until the tree is built. The budgets are given in the
+following table.
+
+===================================  ============  ============  ===========================
+Port                                 Max (ps)      Min (ps)      Time left to the partition
+===================================  ============  ============  ===========================
+Input of dsl_top (host chip)         417           20            4/5 of the cycle
+Output of dsl_top (host chip)        417           -20           4/5 of the cycle
+Input between two partitions         833           20            3/5 of the cycle
+Output between two partitions        1,250         -20           2/5 of the cycle
+===================================  ============  ============  ===========================
+
+A path between two partitions leaves the driver within 2/5 of the cycle and reaches the receiver
+within the remaining 3/5, so the budgets of two neighbours add up to one cycle and each side is
+closed alone. A partition output therefore leaves a flop through little logic, and no path runs
+from a partition input to a partition output without a flop.
