@@ -950,11 +950,11 @@ Pre-placement rule
 Before placement, every path of the whole design, and of each laid-out partition alone with its
 port budgets, must leave at least a quarter of the cycle (520 ps) of setup slack at the slow
 corner. The synthesized netlist has no wires and no placement buffers, and the quarter is held
-back for them. The first layout attempt of dsl_tx_rply shows the size of that share. After
-clock tree synthesis, the read pointer of the output FIFO reached the 1,024 output multiplexers
-through six placement buffers (about 620 ps at the slow corner), and a flop with asynchronous
-reset took 203 ps from clock to output, so a path with about 900 ps of slack before placement
-ended 41 ps short. A loop that cannot take an extra stage, such as the credit check between the
+back for them. The first layout attempt of dsl_tx_rply shows the size of that share. The path
+from the read pointer of the output FIFO to pcs_tx_flit took 458 ps from the clock pin of the
+flop before placement and 1,160 ps after clock tree synthesis at the slow corner, because the
+pointer reached the 1,024 output multiplexers through six placement buffers and the flop, which
+has an asynchronous reset, took 203 ps from clock to output. A loop that cannot take an extra stage, such as the credit check between the
 packer's start decision and the dsl_crd counters, is registered and checked against the count
 less the consumption still in flight. The address, enables and write data of a macro leave
 registers through little logic, because the macros are placed away from most of their drivers.
