@@ -72,6 +72,7 @@ module dsl_tx_rply (
   reg state_up_q;
   reg ctrl_seen_q;
   reg tx_hold_q;
+  reg [TMR_W-1:0] replay_tmo_q;
 
   // ==========================================================================
   // Pointers and replay control
@@ -105,8 +106,14 @@ module dsl_tx_rply (
   // ==========================================================================
   // Select stage
   // ==========================================================================
+  // Both readies are registered. They are computed from the next state of
+  // this stage, so a source that sees ready high is taken in that cycle.
+  reg pack_ready_q;
+  reg ctrl_ready_q;
+
   wire [SEQ_W-1:0] outstanding = next_seq_q - ack_seq_q;
   wire window_full = (outstanding >= WINDOW_SEQ);
+  wire window_last = (outstanding == WINDOW_SEQ - 1'b1);
   wire credit_ok = (occ_q < OCC_LIMIT);
   wire own_ok = lnk_up & locked_q;
   wire data_ok = own_ok & state_up_q & ~retrain_req_q;
@@ -120,20 +127,20 @@ module dsl_tx_rply (
   wire ack_forced = ack_force_q & own_ok & ~s0_valid_q;
   wire keep_due = keep_q[KEEP_W-1] & (occ_q == {OCC_W{1'b0}}) & own_ok;
 
-  wire new_ok = credit_ok & ~urgent & ~rply_active_q & data_ok & ~window_full & ~ack_forced;
-
-  wire sel_nak = credit_ok & nak_first;
-  wire sel_ctrl = credit_ok & ~nak_first & ctrl_seen_q & lnk_rply_ctrl_valid;
+  // A granted ready wins the slot. A new DATA flit in the slot of a forced
+  // ack carries that ack itself.
+  wire sel_new = pack_ready_q & pack_rply_valid;
+  wire sel_ctrl = ctrl_ready_q & lnk_rply_ctrl_valid;
+  wire sel_nak = credit_ok & nak_first & ~ctrl_ready_q;
   wire sel_rply = credit_ok & ~urgent & rply_go;
-  wire sel_ackf = credit_ok & ~urgent & ~rply_go & ack_forced;
-  wire sel_new = new_ok & pack_rply_valid;
+  wire sel_ackf = credit_ok & ~urgent & ~rply_go & ack_forced & ~sel_new;
   wire sel_idle = credit_ok & ~urgent & ~rply_go & ~ack_forced & ~sel_new & own_ok &
                   ((~s0_valid_q & ack_dirty) | keep_due);
   wire sel_own = sel_nak | sel_ackf | sel_idle;
   wire sel_any = sel_own | sel_ctrl | sel_rply | sel_new;
 
-  assign lnk_rply_ctrl_ready = credit_ok & ~nak_first & ctrl_seen_q;
-  assign pack_rply_ready = new_ok;
+  assign lnk_rply_ctrl_ready = ctrl_ready_q;
+  assign pack_rply_ready     = pack_ready_q;
 
   // --------------------------------------------------------------------------
   // Replay SRAM, written by new DATA and read by replay, never both
@@ -177,7 +184,7 @@ module dsl_tx_rply (
     if (!rst_n) begin
       s0_valid_q <= 1'b0;
     end else begin
-      s0_valid_q <= sel_any;
+      s0_valid_q <= sel_any & ~lnk_loss;
     end
   end
 
@@ -240,16 +247,26 @@ module dsl_tx_rply (
   reg [OUT_IDX_W-1:0] out_read_ptr_q;
   reg [OCC_W-1:0] out_count_q;
   reg out_valid_q;
+  reg crc_live_s1_q;
+  reg crc_live_s2_q;
   wire tx_take;
-
-  wire [OCC_W-1:0] out_count_next = out_count_q + {{(OCC_W - 1) {1'b0}}, crc_valid} -
-                                    {{(OCC_W - 1) {1'b0}}, tx_take};
 
   // A flit already presented stays presented when the lock drops, but no
   // new one is started without lock.
   assign pcs_tx_valid = out_valid_q & (locked_q | tx_hold_q);
   assign pcs_tx_flit  = {out_crc_q[out_read_ptr_q], out_flit_q[out_read_ptr_q]};
   assign tx_take      = pcs_tx_valid & pcs_tx_ready;
+
+  // Loss flush. Only the flit waiting at pcs_tx is kept, because valid must
+  // hold until ready. Every other entry, the select register and both CRC
+  // stages are dropped, and the CRC stages are cancelled here because
+  // dsl_crc32 has no flush and a stale CRC would land on the next flit.
+  wire out_keep = pcs_tx_valid & ~pcs_tx_ready;
+  wire [OUT_IDX_W-1:0] out_read_inc = (out_read_ptr_q == OUT_LAST) ? {OUT_IDX_W{1'b0}} :
+                                      out_read_ptr_q + 1'b1;
+  wire [OCC_W-1:0] out_count_next = lnk_loss ? {{(OCC_W - 1) {1'b0}}, out_keep} :
+                                    out_count_q + {{(OCC_W - 1) {1'b0}}, crc_live_s2_q} -
+                                    {{(OCC_W - 1) {1'b0}}, tx_take};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,15 +275,26 @@ module dsl_tx_rply (
       out_read_ptr_q <= {OUT_IDX_W{1'b0}};
       out_count_q    <= {OCC_W{1'b0}};
       out_valid_q    <= 1'b0;
+      crc_live_s1_q  <= 1'b0;
+      crc_live_s2_q  <= 1'b0;
     end else begin
-      if (s0_valid_q) begin
-        out_flit_ptr_q <= (out_flit_ptr_q == OUT_LAST) ? {OUT_IDX_W{1'b0}} : out_flit_ptr_q + 1'b1;
-      end
-      if (crc_valid) begin
-        out_crc_ptr_q <= (out_crc_ptr_q == OUT_LAST) ? {OUT_IDX_W{1'b0}} : out_crc_ptr_q + 1'b1;
-      end
-      if (tx_take) begin
-        out_read_ptr_q <= (out_read_ptr_q == OUT_LAST) ? {OUT_IDX_W{1'b0}} : out_read_ptr_q + 1'b1;
+      crc_live_s1_q <= s0_valid_q & ~lnk_loss;
+      crc_live_s2_q <= crc_live_s1_q & ~lnk_loss;
+      if (lnk_loss) begin
+        out_flit_ptr_q <= out_read_inc;
+        out_crc_ptr_q  <= out_read_inc;
+        out_read_ptr_q <= out_keep ? out_read_ptr_q : out_read_inc;
+      end else begin
+        if (s0_valid_q) begin
+          out_flit_ptr_q <= (out_flit_ptr_q == OUT_LAST) ? {OUT_IDX_W{1'b0}} :
+                            out_flit_ptr_q + 1'b1;
+        end
+        if (crc_live_s2_q) begin
+          out_crc_ptr_q <= (out_crc_ptr_q == OUT_LAST) ? {OUT_IDX_W{1'b0}} : out_crc_ptr_q + 1'b1;
+        end
+        if (tx_take) begin
+          out_read_ptr_q <= out_read_inc;
+        end
       end
       out_count_q <= out_count_next;
       out_valid_q <= (out_count_next != {OCC_W{1'b0}});
@@ -278,7 +306,7 @@ module dsl_tx_rply (
     if (s0_valid_q) begin
       out_flit_q[out_flit_ptr_q] <= {ins_body, ins_hdr};
     end
-    if (crc_valid) begin
+    if (crc_live_s2_q) begin
       out_crc_q[out_crc_ptr_q] <= crc_value;
     end
   end
@@ -318,14 +346,28 @@ module dsl_tx_rply (
   wire tmr_run = (outstanding != {SEQ_W{1'b0}}) & state_up_q & ~retrain_req_q;
   wire tmr_restart = progress | start | lnk_resume | ~tmr_run;
 
+  // Resume: replay from the oldest unacknowledged flit in the cycle the
+  // request clears, so no new DATA overtakes it
+  wire rply_active_d = lnk_loss ? 1'b0 : lnk_resume ? remain : start ? ~to_retrain :
+                       act_after_sel & ~(catch_up & ~remain);
+  wire retrain_req_d = ~lnk_loss & ~lnk_resume & (retrain_req_q | (start & to_retrain));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rply_active_q <= 1'b0;
+      retrain_req_q <= 1'b0;
+    end else begin
+      rply_active_q <= rply_active_d;
+      retrain_req_q <= retrain_req_d;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_seq_q    <= {SEQ_W{1'b0}};
       ack_seq_q     <= {SEQ_W{1'b0}};
       read_seq_q    <= {SEQ_W{1'b0}};
-      rply_active_q <= 1'b0;
       rply_fails_q  <= {FAIL_W{1'b0}};
-      retrain_req_q <= 1'b0;
       ack_valid_q   <= 1'b0;
       ack_value_q   <= SEQ_LAST;
       ack_nak_q     <= 1'b0;
@@ -337,9 +379,7 @@ module dsl_tx_rply (
       next_seq_q    <= {SEQ_W{1'b0}};
       ack_seq_q     <= {SEQ_W{1'b0}};
       read_seq_q    <= {SEQ_W{1'b0}};
-      rply_active_q <= 1'b0;
       rply_fails_q  <= {FAIL_W{1'b0}};
-      retrain_req_q <= 1'b0;
       ack_valid_q   <= 1'b0;
       ack_nak_q     <= 1'b0;
       tmr_q         <= {TMR_W{1'b0}};
@@ -359,28 +399,21 @@ module dsl_tx_rply (
       end
       ack_seq_q <= ack_new;
 
-      // Resume: replay from the oldest unacknowledged flit in the cycle
-      // the request clears, so no new DATA overtakes it
+      // Replay start, resume and retrain request
       evt_replay_q <= 1'b0;
       evt_retrain_q <= 1'b0;
       if (lnk_resume) begin
-        retrain_req_q <= 1'b0;
-        rply_fails_q  <= {FAIL_W{1'b0}};
-        rply_active_q <= remain;
-        read_seq_q    <= ack_new;
+        rply_fails_q <= {FAIL_W{1'b0}};
+        read_seq_q   <= ack_new;
       end else if (start & to_retrain) begin
-        retrain_req_q <= 1'b1;
         rply_fails_q  <= fails_base;
-        rply_active_q <= 1'b0;
         evt_retrain_q <= 1'b1;
       end else if (start) begin
-        rply_fails_q  <= fails_inc;
-        rply_active_q <= 1'b1;
-        read_seq_q    <= ack_new;
-        evt_replay_q  <= 1'b1;
+        rply_fails_q <= fails_inc;
+        read_seq_q   <= ack_new;
+        evt_replay_q <= 1'b1;
       end else begin
-        rply_fails_q  <= fails_base;
-        rply_active_q <= act_after_sel & ~(catch_up & ~remain);
+        rply_fails_q <= fails_base;
         if (catch_up) begin
           read_seq_q <= ack_new;
         end else if (sel_rply) begin
@@ -394,7 +427,7 @@ module dsl_tx_rply (
       end else if (tmr_q != {TMR_W{1'b1}}) begin
         tmr_q <= tmr_q + 1'b1;
       end
-      tmr_expire_q <= ~tmr_restart & (tmr_q >= cfg_replay_tmo);
+      tmr_expire_q <= ~tmr_restart & (tmr_q >= replay_tmo_q);
     end
   end
 
@@ -409,25 +442,55 @@ module dsl_tx_rply (
   wire ack_count_hit = ({{(SEQ_W - 8) {1'b0}}, cfg_ack_count} <= ack_unsent);
   wire ack_timer_hit = (cfg_ack_timer <= ack_age_q);
 
+  // Next state of the select inputs
+  wire state_up_d = (lnk_ctrl_q0[CQ_STATE_LSB+:LST_W] == LST_UP);
+  wire ctrl_seen_d = lnk_rply_ctrl_valid & ~sel_ctrl;
+  wire nak_pend_d = ~lnk_loss & (chk_rply_nak_req | (nak_pend_q & ~sel_nak));
+  wire [OCC_W-1:0] occ_d = lnk_loss ? {{(OCC_W - 1) {1'b0}}, out_keep} :
+                           occ_q + {{(OCC_W - 1) {1'b0}}, sel_any} -
+                           {{(OCC_W - 1) {1'b0}}, tx_take};
+
+  // Readies for the next cycle. lnk_up is taken as it is now, which only
+  // errs at a loss, and dsl_tx_pack holds its valid low from the loss on.
+  // The credit is the compare of occ_d written out, so the select decision
+  // enters it late.
+  wire own_ok_d = lnk_up & pcs_locked;
+  wire data_ok_d = own_ok_d & state_up_d & ~retrain_req_d & ~lnk_loss;
+  wire credit_ok_d = lnk_loss | (occ_q < OCC_LIMIT - 1'b1) |
+                     ((occ_q == OCC_LIMIT - 1'b1) & (tx_take | ~sel_any)) |
+                     ((occ_q == OCC_LIMIT) & tx_take & ~sel_any);
+  wire nak_first_d = nak_pend_d & own_ok_d;
+  wire window_ok_d = ~window_full & ~(window_last & sel_new);
+  wire pack_ready_d = credit_ok_d & ~nak_first_d & ~ctrl_seen_d & ~rply_active_d & data_ok_d &
+                      window_ok_d;
+  wire ctrl_ready_d = credit_ok_d & ~nak_first_d & ctrl_seen_d;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      locked_q    <= 1'b0;
-      state_up_q  <= 1'b0;
-      ctrl_seen_q <= 1'b0;
-      tx_hold_q   <= 1'b0;
-      nak_pend_q  <= 1'b0;
-      ack_req_q   <= 1'b0;
-      ack_last_q  <= SEQ_LAST;
-      ack_age_q   <= {AGE_W{1'b0}};
-      ack_force_q <= 1'b0;
-      keep_q      <= {KEEP_W{1'b0}};
-      occ_q       <= {OCC_W{1'b0}};
+      locked_q     <= 1'b0;
+      state_up_q   <= 1'b0;
+      ctrl_seen_q  <= 1'b0;
+      tx_hold_q    <= 1'b0;
+      nak_pend_q   <= 1'b0;
+      ack_req_q    <= 1'b0;
+      ack_last_q   <= SEQ_LAST;
+      ack_age_q    <= {AGE_W{1'b0}};
+      ack_force_q  <= 1'b0;
+      keep_q       <= {KEEP_W{1'b0}};
+      occ_q        <= {OCC_W{1'b0}};
+      pack_ready_q <= 1'b0;
+      ctrl_ready_q <= 1'b0;
+      replay_tmo_q <= {TMR_W{1'b0}};
     end else begin
-      locked_q    <= pcs_locked;
-      state_up_q  <= (lnk_ctrl_q0[CQ_STATE_LSB+:LST_W] == LST_UP);
-      ctrl_seen_q <= lnk_rply_ctrl_valid & ~sel_ctrl;
-      tx_hold_q   <= pcs_tx_valid & ~pcs_tx_ready;
-      occ_q       <= occ_q + {{(OCC_W - 1) {1'b0}}, sel_any} - {{(OCC_W - 1) {1'b0}}, tx_take};
+      locked_q     <= pcs_locked;
+      replay_tmo_q <= cfg_replay_tmo;
+      state_up_q   <= state_up_d;
+      ctrl_seen_q  <= ctrl_seen_d;
+      tx_hold_q    <= pcs_tx_valid & ~pcs_tx_ready;
+      occ_q        <= occ_d;
+      nak_pend_q   <= nak_pend_d;
+      pack_ready_q <= pack_ready_d;
+      ctrl_ready_q <= ctrl_ready_d;
 
       if (tx_take) begin
         keep_q <= {KEEP_W{1'b0}};
@@ -436,18 +499,11 @@ module dsl_tx_rply (
       end
 
       if (lnk_loss) begin
-        nak_pend_q  <= 1'b0;
         ack_req_q   <= 1'b0;
         ack_last_q  <= SEQ_LAST;
         ack_age_q   <= {AGE_W{1'b0}};
         ack_force_q <= 1'b0;
       end else begin
-        if (chk_rply_nak_req) begin
-          nak_pend_q <= 1'b1;
-        end else if (sel_nak) begin
-          nak_pend_q <= 1'b0;
-        end
-
         // Every flit carries the ack of its insertion cycle
         if (s0_valid_q) begin
           ack_last_q <= chk_rply_rx_ack;
@@ -467,6 +523,8 @@ module dsl_tx_rply (
   end
 
   // Only the checker reads these
-  wire unused_ok = &{1'b0, lnk_ctrl_q0[CQ_TYPE_LSB+:4], crc_side, ram_rdata[FLIT_W-1:RW_SEQ_LSB]};
+  wire unused_ok = &{
+      1'b0, lnk_ctrl_q0[CQ_TYPE_LSB+:4], crc_valid, crc_side, ram_rdata[FLIT_W-1:RW_SEQ_LSB]
+  };
 
 endmodule

@@ -24,11 +24,16 @@ module dsl_tx_rply_chk (
     input logic          locked,
     input logic          sel_new,
     input logic          sel_rply,
+    input logic          sel_ctrl,
+    input logic          sel_nak,
+    input logic          sel_ackf,
+    input logic          sel_idle,
     input logic          sel_any,
     input logic          s0_valid,
     input logic          s0_rply,
     input logic [   9:0] s0_seq,
     input logic [   9:0] ram_seq,
+    input logic          crc_raw_s1,
     input logic          crc_s1,
     input logic          crc_s2,
     input logic          crc_valid,
@@ -124,12 +129,42 @@ module dsl_tx_rply_chk (
   // --------------------------------------------------------------------------
   // DATA only in UP with the peer known UP and no retrain pending
   // --------------------------------------------------------------------------
+  // The registered ready can still be high in the cycle of a loss. A body
+  // handed over then is dropped by the flush.
   assert property (@(posedge clk) disable iff (!checking)
-                   sel_new || sel_rply |-> lnk_up && state_up && locked && !retrain_req)
+                   sel_rply || sel_new && !lnk_loss |->
+                   lnk_up && state_up && locked && !retrain_req)
   else $error("dsl_tx_rply: DATA selected while the link does not allow it");
 
-  assert property (@(posedge clk) disable iff (!checking) pack_rply_ready |-> lnk_up && state_up)
+  assert property (@(posedge clk) disable iff (!checking)
+                   pack_rply_valid && pack_rply_ready && !lnk_loss |-> lnk_up && state_up)
   else $error("dsl_tx_rply: body accepted while the link does not allow DATA");
+
+  // --------------------------------------------------------------------------
+  // Registered readies
+  // --------------------------------------------------------------------------
+  // A ready seen high is a grant: the body is taken in that cycle, so the
+  // select conditions must already hold.
+  assert property (@(posedge clk) disable iff (!checking)
+                   pack_rply_ready |-> occ < DEPTH && state_up && locked && !retrain_req &&
+                   !rply_active && outstanding < WINDOW && !lnk_rply_ctrl_ready)
+  else $error("dsl_tx_rply: pack_rply_ready granted while new DATA cannot be selected");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_rply_ctrl_ready |-> occ < DEPTH)
+  else $error("dsl_tx_rply: lnk_rply_ctrl_ready granted without a FIFO credit");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   pack_rply_valid && pack_rply_ready |-> sel_new)
+  else $error("dsl_tx_rply: granted DATA body not selected");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   lnk_rply_ctrl_valid && lnk_rply_ctrl_ready |-> sel_ctrl)
+  else $error("dsl_tx_rply: granted CTRL body not selected");
+
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(
+      {sel_new, sel_rply, sel_ctrl, sel_nak, sel_ackf, sel_idle}
+  ))
+  else $error("dsl_tx_rply: two flits selected in one cycle");
 
   // --------------------------------------------------------------------------
   // Credit-gated pipeline and output FIFO
@@ -141,8 +176,12 @@ module dsl_tx_rply_chk (
   assert property (@(posedge clk) disable iff (!checking) occ <= DEPTH)
   else $error("dsl_tx_rply: more flits in flight than FIFO entries");
 
-  assert property (@(posedge clk) disable iff (!checking) crc_valid |-> out_count < DEPTH)
+  assert property (@(posedge clk) disable iff (!checking) crc_s2 |-> out_count < DEPTH)
   else $error("dsl_tx_rply: output FIFO overflow");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   (!crc_s1 || crc_raw_s1) && (!crc_s2 || crc_valid))
+  else $error("dsl_tx_rply: CRC stage marked live without a CRC in it");
 
   assert property (@(posedge clk) disable iff (!checking) out_valid == (out_count != 3'd0))
   else $error("dsl_tx_rply: output FIFO valid flag differs from its count");
@@ -175,6 +214,90 @@ module dsl_tx_rply_chk (
   assert property (@(posedge clk) disable iff (!checking) sel_any |-> occ < DEPTH)
   else $error("dsl_tx_rply: flit selected without a FIFO credit");
 
+  // --------------------------------------------------------------------------
+  // Loss flush
+  // --------------------------------------------------------------------------
+  // Only the flit waiting at pcs_tx survives a loss, and all three pointers
+  // and the counts are realigned at that edge.
+  logic out_keep;
+  assign out_keep = pcs_tx_valid && !pcs_tx_ready;
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   lnk_loss |=> !s0_valid && !crc_s1 && !crc_s2)
+  else $error("dsl_tx_rply: select or CRC stage still live after a loss");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_loss |=> out_count == 3'($past(
+      out_keep
+  )) && occ == out_count)
+  else $error("dsl_tx_rply: %0d FIFO entries left after a loss", out_count);
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   lnk_loss |=> out_flit_ptr == out_crc_ptr &&
+                   flit_span == out_count && crc_span == out_count)
+  else
+    $error(
+        "dsl_tx_rply: pointers not realigned at a loss (flit %0d, CRC %0d, read %0d)",
+        out_flit_ptr,
+        out_crc_ptr,
+        out_read_ptr
+    );
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   lnk_loss && out_keep |=> out_read_ptr == $past(
+      out_read_ptr
+  ))
+  else $error("dsl_tx_rply: waiting flit moved by a loss");
+
+  // Session tags. Every flit and every CRC is stamped with the session in
+  // which it was selected, and the flit kept at a loss is stamped again. A
+  // flit or CRC of an earlier session reaching pcs_tx is an error.
+  logic [7:0] session;
+  logic [7:0] tag_s0;
+  logic [7:0] tag_s1;
+  logic [7:0] tag_s2;
+  logic [7:0] flit_tag[5];
+  logic [7:0] crc_tag [5];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      session <= session + 8'd1;
+    end else begin
+      if (lnk_loss) begin
+        session <= session + 8'd1;
+      end
+      if (sel_any) begin
+        tag_s0 <= session;
+      end
+      if (s0_valid) begin
+        tag_s1 <= tag_s0;
+      end
+      tag_s2 <= tag_s1;
+      if (s0_valid && !lnk_loss) begin
+        flit_tag[out_flit_ptr] <= tag_s0;
+      end
+      if (crc_s2 && !lnk_loss) begin
+        crc_tag[out_crc_ptr] <= tag_s2;
+      end
+      if (lnk_loss && out_keep) begin
+        flit_tag[out_read_ptr] <= session + 8'd1;
+        crc_tag[out_read_ptr]  <= session + 8'd1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   pcs_tx_valid |-> flit_tag[out_read_ptr] == session &&
+                   crc_tag[out_read_ptr] == session)
+  else
+    $error(
+        "dsl_tx_rply: flit of session %0d with the CRC of session %0d presented in session %0d",
+        flit_tag[out_read_ptr],
+        crc_tag[out_read_ptr],
+        session
+    );
+
+  cover property (@(posedge clk) lnk_loss && out_keep);
+  cover property (@(posedge clk) lnk_loss && out_count > 3'd1);
   cover property (@(posedge clk) sel_rply && sel_any);
   cover property (@(posedge clk) outstanding == WINDOW);
   cover property (@(posedge clk) sel_new && next_seq == 10'd1023);
@@ -202,13 +325,18 @@ bind dsl_tx_rply dsl_tx_rply_chk u_dsl_tx_rply_chk (
     .locked             (locked_q),
     .sel_new            (sel_new),
     .sel_rply           (sel_rply),
+    .sel_ctrl           (sel_ctrl),
+    .sel_nak            (sel_nak),
+    .sel_ackf           (sel_ackf),
+    .sel_idle           (sel_idle),
     .sel_any            (sel_any),
     .s0_valid           (s0_valid_q),
     .s0_rply            (s0_rply_q),
     .s0_seq             (s0_seq_q),
     .ram_seq            (ram_rdata[979:970]),
-    .crc_s1             (u_crc.valid_s1),
-    .crc_s2             (u_crc.valid_s2),
+    .crc_raw_s1         (u_crc.valid_s1),
+    .crc_s1             (crc_live_s1_q),
+    .crc_s2             (crc_live_s2_q),
     .crc_valid          (crc_valid),
     .out_flit_ptr       (out_flit_ptr_q),
     .out_crc_ptr        (out_crc_ptr_q),

@@ -41,9 +41,7 @@ LNK_TESTS = [
 
 # A name leaves this list once its case passes. A listed case that passes is
 # reported as XPASS and fails the run.
-EXPECTED_FAIL = {
-    "loss_full_fifo": "DATA flits queued in the output FIFO still leave after a loss",
-}
+EXPECTED_FAIL = {}
 
 
 def marked(names):
