@@ -561,19 +561,31 @@ Design
 
 dsl_tx_rply selects one flit per cycle (urgent CTRL, replay, forced ack, new DATA, idle), holds
 it in the select register, inserts the header with the current ack one stage later, computes the
-CRC in two stages and places the flit in a five-entry output FIFO in front of pcs_tx. The FIFO
-depth is set by the credit loop of select, insertion, two CRC stages and one FIFO entry. The
-replay SRAM (256 x 1024 bits, four fakeram7_256x256 macros) is written by new DATA and read by
-replay, never both in a cycle.
+CRC in two stages and places the flit in a five-entry output FIFO in front of pcs_tx. The replay
+SRAM (256 x 1024 bits, four fakeram7_256x256 macros) is written by new DATA and read by replay,
+never both in a cycle.
+
+A flit is presented at pcs_tx exactly 3 rising edges after its select edge. Counting the cycle in
+which it is selected as the first, it is presented in the fourth cycle and can be taken at the
+end of that cycle. The stages are given in the following table, with E0 the select edge.
+
+=========  =====================  ==============================================================
+Edge       Stage                  Action
+=========  =====================  ==============================================================
+E0         Select                 Flit chosen, select register loaded, replay SRAM read
+E0 + 1     Insertion              Header and ack inserted, flit written into the FIFO, CRC
+                                  stage 1 loaded
+E0 + 2     CRC stage 2            CRC partials combined
+E0 + 3     Presentation           CRC written into the FIFO, entry counted, pcs_tx_valid high
+=========  =====================  ==============================================================
+
+Output FIFO
+===========
 
 Before the rework the whole 992-bit flit travelled through both CRC stages next to the CRC
 partials, so 1,984 bits of flops only delayed the flit by two cycles before the FIFO copied it.
-
-Change
-======
-
-The flit is written into the output FIFO at the insertion stage, in the cycle in which the CRC
-stages take it. Its CRC is written two cycles later into a narrow array of its own, at a
+The flit is now written into the output FIFO at the insertion stage, in the cycle in which the
+CRC stages take it. Its CRC is written two cycles later into a narrow array of its own, at a
 separate write pointer. An entry is presented at pcs_tx once its CRC is written, so the flit
 reaches pcs_tx in the same cycle as before. The registers are given in the following table.
 
@@ -586,38 +598,130 @@ Output FIFO flits         5 x 1024    5 x 992      One write port (insertion), o
 Output FIFO CRCs          in the      5 x 32       One write port (CRC stage 2), one read port
                           above
 FIFO pointers and count   10          13           Flit, CRC and read pointers, entry count
+CRC live flags            0           2            Cleared by a loss, see the loss flush
 ========================  ==========  ===========  ==============================================
 
-The credit count (flits from select to pcs_tx at most five) already keeps the insertion slot
-clear of every unsent entry, so no new stall or check is added to the select stage. The lock
-hold rule at pcs_tx is unchanged.
+The credit count (flits from select to pcs_tx at most five) keeps the insertion slot clear of
+every unsent entry, so no stall or check is needed at the insertion stage. A flit that is
+presented stays presented when pcs_locked falls, but no new flit is started without lock.
+
+Registered readies
+==================
+
+pack_rply_ready and lnk_rply_ctrl_ready are driven by flops. Between two partitions the sender is
+given two fifths of the cycle and the receiver three fifths, so no time is left for a path from
+an input port to an output port. Each ready is computed at the end of the cycle before from the
+next state of the select stage: the credit count, the pending NAK, the CTRL flit waiting, the
+replay and retrain flags, the link state, the lock and the window. A ready that is high is
+therefore a grant, and a body offered with it is selected in that cycle. NAK, replay, forced ack
+and idle flits take the slot when no granted body is offered, in the previous order. A new DATA
+flit that takes the slot of a forced ack carries that ack in its header.
+
+Only lnk_up is taken from the current cycle instead of the next. It falls only together with
+lnk_loss, and dsl_tx_pack holds pack_rply_valid low while lnk_up is low, so no DATA body is
+offered in the cycle of a loss. A body that another source hands over in that cycle is dropped
+by the loss flush. When the link goes UP, the ready rises one cycle after lnk_up.
+
+The credit term is exact. It is the compare of the next credit count written out per count
+value, so the selection of the current cycle enters it through one gate and not through the
+adder. A credit withheld while pcs_tx stalls with four flits in flight would cost a cycle of DATA
+when pcs_tx_ready returns, because a flit selected then is presented only in its fourth cycle.
+
+On an idle link both readies are high before a body arrives, so a DATA body is selected at the
+first edge at which it is valid. The share of dsl_tx_rply in the AR-to-flit latency therefore
+stays at 4 cycles. cfg_replay_tmo is registered before the replay timer compare, which delays a
+change of the timeout by one cycle.
+
+Loss flush
+==========
+
+A loss discards the replay contents and restarts the sequence numbers at 0. In the same edge the
+output path is flushed. Only the flit waiting at pcs_tx in the loss cycle (pcs_tx_valid high and
+pcs_tx_ready low) is kept, because a presented flit must stay valid until it is taken. Every
+other flit selected before the loss edge is dropped, so no DATA flit of the old session starts
+after the loss and the link sends only the PARAM flits of dsl_lnk. The handling of each stage at
+the loss edge is given in the following table.
+
+================================  ==============================================================
+Flit at the loss edge             Handling
+================================  ==============================================================
+Selected in the loss cycle        Dropped. The select register is not loaded. Only a CTRL body
+                                  can be selected then, because lnk_up is low.
+In the select register            Dropped. Its flit may still be written into a free FIFO slot,
+                                  which the realigned pointers never read.
+In CRC stage 1 or 2               Dropped. The live flags next to the valid bits of dsl_crc32
+                                  are cleared, so neither CRC is written.
+In the FIFO, not presented        Dropped
+Presented and taken at the edge   Leaves as usual
+Presented and waiting             Kept. It leaves with its own CRC when pcs_tx_ready rises.
+================================  ==============================================================
+
+The flit and CRC write pointers are set to the entry after the read pointer. The read pointer
+stays on a kept flit and otherwise moves on by one. The FIFO count and the credit count are set
+to one when a flit is kept and to zero otherwise. All of this happens at the loss edge, so a CRC
+computed before the loss never lands on a flit of the new session, and the first flit selected
+after the loss is written at the new write pointer with its own CRC.
 
 Results
 =======
 
 The flop bits measured with the coarse Yosys count are given in the following table.
 
-===============  ========  ========  ========
-Unit             Budget    Before    After
-===============  ========  ========  ========
-dsl_tx_rply      8,000     8,493     6,511
-dsl_rx_chk       4,500     4,388     4,388
-dsl_lnk          1,000     358       358
+===============  ========  ========  ========  ==========
+Unit             Budget    Before    FIFO      Readies
+                           rework    rework    and flush
+===============  ========  ========  ========  ==========
+dsl_tx_rply      8,000     8,493     6,513     6,533
+dsl_rx_chk       4,500     4,388     4,388     4,388
+dsl_lnk          1,000     358       358       358
 and dsl_crd
-===============  ========  ========  ========
+===============  ========  ========  ========  ==========
 
-The select-to-pcs_tx latency stays at four cycles, so the AR-to-flit path keeps its 12 cycles
-against the limit of 14. No table, tag or field was reduced. The FIFO flit array (4,960 bits) is
-listed in the elaboration staging file in place of the old 5,120-bit FIFO memory.
+The two readies, the two CRC live flags and the registered replay timeout (16 bits) add 20
+flops. No table, tag or field was reduced. The FIFO flit array (4,960 bits) is listed in the
+elaboration staging file in place of the old 5,120-bit FIFO memory.
+
+The setup slack of dsl_tx_rply synthesized alone, at the slow corner before placement and with
+the partition port budgets of syn/constraints.sdc (make synth-units), is given in the following
+table. Every path must leave 520 ps.
+
+=============================================  ==========  ==========
+Path                                           Before      After
+=============================================  ==========  ==========
+lnk_up to pack_rply_ready (port to port)       -227.5      none
+lnk_up to lnk_rply_ctrl_ready (port to port)   -196.8      none
+pack_rply_ready flop to its port               none        587.0
+lnk_rply_ctrl_ready flop to its port           none        587.8
+chk_rply_rx_ack to the pack_rply_ready flop    none        571.5
+chk_rply_rx_ack to the ctrl ready flop         none        644.7
+cfg_replay_tmo to tmr_expire_q                 512.5       none
+Worst path into tmr_expire_q                   512.5       920.4
+Worst path into the replay SRAM pins           586.0       855.0
+Worst path of the unit                         -227.5      571.5
+=============================================  ==========  ==========
+
+The worst path after the change runs from chk_rply_rx_ack through the ack compare of the idle
+flit selection and the credit into the pack_rply_ready flop.
 
 Checks
 ======
 
-The bound checker of dsl_tx_rply checks that the credit count equals the flits in insertion,
-the CRC stages and the FIFO, that no CRC is written into a full FIFO, that the flit and CRC write
-pointers stay exactly as far ahead of the read pointer as there are flits behind them, and that
-the valid flag matches the count. The link unit tests (replay and link-state cases) run on the
-changed unit.
+The bound checker of dsl_tx_rply checks that the credit count equals the flits in insertion, the
+live CRC stages and the FIFO, that no CRC is written into a full FIFO, that the flit and CRC
+write pointers stay exactly as far ahead of the read pointer as there are flits behind them, and
+that the valid flag matches the count. For the readies it checks that a granted ready finds its
+select conditions true, that a granted body is selected, that the two readies are never high
+together and that at most one flit is selected per cycle. At a loss it checks that the select
+register and both CRC stages are empty after the edge, that the FIFO holds only the waiting
+flit, that all pointers are realigned and that a waiting flit keeps its read pointer. Every flit
+and every CRC is stamped in the checker with the session in which it was selected, and a flit or
+CRC of an earlier session presented at pcs_tx is an error.
+
+The link unit tests (test_link.py, test_rply_review.py and test_rply_flush.py under dv/unit/link)
+run on the changed unit. test_rply_flush.py loss_flush_sweep places a loss on every cycle from
+the select of ten DATA flits with CTRL flits between them, with pcs_tx_ready high, briefly low and
+low past the loss. ready_from_flops checks that both readies change only at a rising edge, and
+offer_to_pcs_latency checks the 4-cycle share on an idle link.
 
 ===========================================================================
 Receive unpacker storage

@@ -375,3 +375,51 @@ described in the Design Description.
      - No fault. dsl_mgt, dsl_ib_exe and dsl_ob_trk write the message in its valid cycle. The
        plan names all three consumers.
      - Top-level management and random_traffic.
+
+===========================
+Transmit FIFO review
+===========================
+
+The output FIFO of dsl_tx_rply (section Link-layer transmit storage of the Design Description)
+was reviewed after its RTL change. The review worked its cases in simulation on the changed
+unit, and the cases are kept in dv/unit/link/rply_review_tests.py and run by
+test_rply_review.py. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 30 23
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - dsl_tx_rply. The link is UP, end A is offered 12 DATA bodies and pcs_tx_ready is held low
+       for 40 cycles from the insertion edge of the first flit, so seq 0 waits at pcs_tx and seq
+       1 to 4 wait in the FIFO. A loss 12 or more cycles later moves the link to PARAM. When
+       ready returns, seq 1 to 4 of the old session leave in PARAM with good CRCs, and a peer
+       still in RETRAIN would accept a DATA flit whose seq matches.
+     - Medium
+     - At a loss only the flit waiting at pcs_tx is kept. The select register, both CRC stages
+       and every other FIFO entry are dropped, and the flit, CRC and read pointers, the FIFO
+       count and the credit count are realigned at the loss edge. The checker asserts the
+       realignment and stamps every flit and CRC with the session in which it was selected.
+     - Unit test_rply_review.py loss_full_fifo and loss_while_crc_pending, test_rply_flush.py
+       loss_flush_sweep.
+   * - 2
+     - dsl_tx_rply. The select-to-pcs_tx latency was described in cycles without saying which
+       cycle is counted first.
+     - Minor
+     - The Design Description states that a flit is presented 3 rising edges after its select
+       edge, in the fourth cycle when the select cycle is counted as the first.
+     - Unit test_rply_review.py select_to_pcs_latency.
+   * - 3
+     - dsl_tx_rply. Four questions were worked through. pcs_tx_ready falls in the select,
+       insertion or CRC cycle of a flit. A NAK arrives while a CRC is pending. A replay starts in
+       the cycle of a new DATA write. The unit is reset with the FIFO full.
+     - None
+     - No fault. Every case passes.
+     - Unit test_rply_review.py ready_drop_sweep, ready_random_toggle and
+       full_rate_after_stall (ready), nak_while_crc_pending (NAK), timer_replay_on_write
+       (replay start), reset_full_fifo, reset_full_fifo_quiet and reset_crc_pending (reset).
