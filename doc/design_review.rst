@@ -400,7 +400,7 @@ test_rply_review.py. The findings are listed in the following table.
        1 to 4 wait in the FIFO. A loss 12 or more cycles later moves the link to PARAM. When
        ready returns, seq 1 to 4 of the old session leave in PARAM with good CRCs, and a peer
        still in RETRAIN would accept a DATA flit whose seq matches.
-     - Medium
+     - Major
      - At a loss only the flit waiting at pcs_tx is kept. The select register, both CRC stages
        and every other FIFO entry are dropped, and the flit, CRC and read pointers, the FIFO
        count and the credit count are realigned at the loss edge. The checker asserts the
