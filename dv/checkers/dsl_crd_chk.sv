@@ -26,6 +26,9 @@ module dsl_crd_chk (
     input logic [2:0] unpk_crd_msg,
     input logic [2:0] free,
     input logic [8:0] tx_count          [3],
+    input logic [2:0] consume_q,
+    input logic [2:0] some_q,
+    input logic [2:0] more_q,
     input logic [8:0] occupied          [3],
     input logic [8:0] pending           [3]
 );
@@ -55,6 +58,12 @@ module dsl_crd_chk (
 
   // Session bookkeeping: the peer's advertisement, messages sent against it
   // and credits it returned; likewise for this side's own advertisement
+  // Credits held, the counter less the consume still in flight
+  int held[3];
+  for (genvar h = 0; h < 3; h++) begin : g_held
+    assign held[h] = int'(tx_count[h]) - int'(consume_q[h]);
+  end
+
   int session_adv[3];
   int consumed[3];
   int returned[3];
@@ -112,20 +121,37 @@ module dsl_crd_chk (
     assert property (@(posedge clk) disable iff (!armed) pack_crd_consume[v] |-> crd_pack_avail[v])
     else $error("dsl_crd: VC %0d consumed a credit it does not have", v + 1);
 
-    assert property (@(posedge clk) disable iff (!armed) crd_pack_avail[v] == (tx_count[v] != 0))
+    assert property (@(posedge clk) disable iff (!armed) pack_crd_consume[v] |-> held[v] >= 1)
+    else $error("dsl_crd: VC %0d sent without a credit", v + 1);
+
+    assert property (@(posedge clk) disable iff (!armed) crd_pack_avail[v] == (held[v] > 0))
     else $error("dsl_crd: VC %0d avail flag disagrees with its counter", v + 1);
 
+    assert property (@(posedge clk) disable iff (!armed) consume_q[v] |-> tx_count[v] != 9'd0)
+    else $error("dsl_crd: VC %0d consume in flight without a credit", v + 1);
+
     assert property (@(posedge clk) disable iff (!armed)
-                     in_session |-> int'(tx_count[v]) <= session_adv[v])
+                     some_q[v] == (tx_count[v] != 9'd0) && more_q[v] == (tx_count[v] > 9'd1))
+    else $error("dsl_crd: VC %0d count flags disagree with its counter", v + 1);
+
+    assert property (@(posedge clk) disable iff (!armed)
+                     in_session |-> held[v] <= session_adv[v])
     else $error("dsl_crd: VC %0d holds more credits than the peer advertised", v + 1);
 
     assert property (@(posedge clk) disable iff (!armed)
-                     in_session |->
-                     int'(tx_count[v]) + consumed[v] - returned[v] == session_adv[v])
+                     in_session |-> held[v] + consumed[v] - returned[v] == session_adv[v])
     else $error("dsl_crd: VC %0d transmit credits not conserved", v + 1);
 
-    assert property (@(posedge clk) disable iff (!armed) !in_session |-> tx_count[v] == 9'd0)
+    assert property (@(posedge clk) disable iff (!armed)
+                     !in_session |-> tx_count[v] == 9'd0 && !consume_q[v])
     else $error("dsl_crd: VC %0d credits outside a session", v + 1);
+
+    // Last credit taken in the cycle a return arrives, and back-to-back starts
+    cover property (@(posedge clk) disable iff (!armed)
+                    held[v] == 1 && pack_crd_consume[v] && unpk_crd_ret_valid &&
+                    unpk_crd_ret_vc == 2'(v + 1));
+    cover property (@(posedge clk) disable iff (!armed)
+                    held[v] == 2 && pack_crd_consume[v] ##1 pack_crd_consume[v]);
 
     // Receive slots
     assert property (@(posedge clk) disable iff (!armed) int'(occupied[v]) <= CAPACITY[v])
@@ -200,6 +226,9 @@ bind dsl_crd dsl_crd_chk u_dsl_crd_chk (
     .unpk_crd_msg      (unpk_crd_msg),
     .free              (free),
     .tx_count          (tx_count_q),
+    .consume_q         (consume_q),
+    .some_q            (some_q),
+    .more_q            (more_q),
     .occupied          (occupied_q),
     .pending           (pending_q)
 );

@@ -41,6 +41,9 @@ class CrdBench:
         self.take_rate = 0.5
         self.return_rate = 0.3
         self.frees_forced = set()
+        # Scripted consumes and return of the next cycle, None for random
+        self.consume_forced = None
+        self.return_forced = None
         # Peer state
         self.peer_credits = {vc: 0 for vc in VCS}
         self.peer_returns = deque()
@@ -91,18 +94,33 @@ class CrdBench:
         expected = model.outputs()
 
         # Inputs of this cycle
-        consume = {
-            vc
-            for vc in VCS
-            if self.lnk_up and expected["avail"][vc] and rng.random() < self.consume_rate
-        }
+        if self.consume_forced is not None:
+            consume = set(self.consume_forced)
+            for vc in consume:
+                if not expected["avail"][vc]:
+                    raise AssertionError(
+                        f"cycle {self.cycle}: script starts {NAMES[vc]} without a credit"
+                    )
+        else:
+            consume = {
+                vc
+                for vc in VCS
+                if self.lnk_up and expected["avail"][vc] and rng.random() < self.consume_rate
+            }
         for vc in consume:
             self.owed[vc] += 1
         # Credits of an earlier session never come back
         if self.loss:
             self.owed = {vc: 0 for vc in VCS}
         ret = None
-        if self.lnk_up and not self.loss and rng.random() < self.return_rate:
+        if self.return_forced is not None:
+            # A scripted return is for a message sent in an earlier cycle
+            vc, count = self.return_forced
+            if count > self.owed[vc] - (vc in consume):
+                raise AssertionError(f"cycle {self.cycle}: script returns credits not owed")
+            self.owed[vc] -= count
+            ret = self.return_forced
+        elif self.lnk_up and not self.loss and rng.random() < self.return_rate:
             owing = [vc for vc in VCS if self.owed[vc] > 0]
             if owing:
                 vc = rng.choice(owing)
@@ -157,6 +175,8 @@ class CrdBench:
         self.loss = False
         self.capture = False
         self.peer_adv = None
+        self.consume_forced = None
+        self.return_forced = None
 
     def compare(self, expected):
         dut = self.dut
@@ -184,7 +204,7 @@ class CrdBench:
             )
 
     # Link events
-    async def link_up(self):
+    async def link_up(self, peer_adv=None):
         """Loss, capture in PARAM, then the peer's advertisement at UP. The
         peer's own credits come from this side's capture."""
         self.lnk_up = 0
@@ -196,7 +216,9 @@ class CrdBench:
         for vc in VCS:
             self.peer_credits[vc] = self.model.adv[vc]
         await self.cycles(self.rng.randint(0, 5))
-        self.peer_adv = {vc: self.rng.randint(1, CAPACITY[vc]) for vc in VCS}
+        if peer_adv is None:
+            peer_adv = {vc: self.rng.randint(1, CAPACITY[vc]) for vc in VCS}
+        self.peer_adv = dict(peer_adv)
         self.owed = {vc: 0 for vc in VCS}
         self.lnk_up = 1
         await self.cycle_once()
@@ -299,3 +321,71 @@ async def large_returns(dut):
     bench.check_conservation()
     if any(bench.model.pending[vc] for vc in VCS):
         raise AssertionError("pending returns left after returning them all")
+
+
+# Credits of one VC around the registered consume: per cycle, whether a
+# message starts, the credits returned, and the credits held afterwards
+LAST_CREDIT_SCRIPT = (
+    (True, 0, 1),
+    (True, 1, 1),  # last credit taken as one returns
+    (True, 1, 1),  # again in the next cycle
+    (True, 0, 0),
+    (False, 0, 0),
+    (False, 2, 2),
+    (True, 0, 1),  # back-to-back at two left
+    (True, 0, 0),
+    (False, 1, 1),  # return while the last start is in flight
+    (True, 0, 0),
+    (False, 1, 1),
+    (True, 0, 0),
+    (False, 0, 0),
+)
+
+
+@watchdog(20000)
+async def last_credit(dut):
+    """A start at one credit left in the cycle a credit returns, back-to-back
+    starts at one and two credits left, and a return while a start is in
+    flight, for each VC alone and then for all three at once."""
+    bench = CrdBench(dut, "last")
+    await bench.start()
+    bench.consume_rate = 0.0
+    bench.return_rate = 0.0
+    bench.msg_rate = 0.0
+    bench.free_rate = 0.0
+    bench.take_rate = 0.0
+    await bench.link_up({vc: 2 for vc in VCS})
+
+    async def run(vcs, return_vc):
+        held = {vc: bench.model.tx[vc] for vc in VCS}
+        for step, (start, returned, after) in enumerate(LAST_CREDIT_SCRIPT):
+            bench.consume_forced = set(vcs) if start else set()
+            bench.return_forced = (return_vc, returned) if returned else None
+            await bench.cycle_once()
+            for vc in VCS:
+                if vc in vcs and start:
+                    held[vc] -= 1
+                if returned and vc == return_vc:
+                    held[vc] += returned
+                want = after if vc == return_vc else held[vc]
+                if bench.model.tx[vc] != want:
+                    raise AssertionError(
+                        f"step {step}: {NAMES[vc]} model holds {bench.model.tx[vc]}, "
+                        f"script expects {want}"
+                    )
+        # The flag of the next cycle is checked in this last idle cycle
+        await bench.cycle_once()
+
+    for vc in VCS:
+        await run({vc}, vc)
+        # Refill to two for the next VC
+        bench.return_forced = (vc, 2)
+        await bench.cycle_once()
+
+    # All three start together, REQ gets the returns and the others start
+    # with eight credits, so every VC takes its last credit in the same cycle
+    await bench.link_up({1: 2, 2: 8, 3: 8})
+    await run(set(VCS), 1)
+    for vc in VCS:
+        if bench.model.tx[vc] != 0:
+            raise AssertionError(f"{NAMES[vc]} model holds {bench.model.tx[vc]} at the end")
