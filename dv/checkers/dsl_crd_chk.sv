@@ -166,6 +166,10 @@ module dsl_crd_chk (
                      int'(pending[v]) + int'(occupied[v]) <= CAPACITY[v])
     else $error("dsl_crd: VC %0d advertises or returns more than its capacity", v + 1);
 
+    assert property (@(posedge clk) disable iff (!armed)
+                     !captured |-> occupied[v] == 9'd0 && pending[v] == 9'd0 && adv[v] == 9'd0)
+    else $error("dsl_crd: VC %0d slots in use before the first capture", v + 1);
+
     // Free slots = advertised - received + returned + pending, within an epoch
     assert property (@(posedge clk) disable iff (!armed)
                      captured |->
