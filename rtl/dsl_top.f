@@ -32,6 +32,7 @@ rtl/dsl_tx_pack_queue.v
 rtl/dsl_tx_pack_rsp.v
 rtl/dsl_tx_pack_mgt.v
 rtl/dsl_tx_pack_fill.v
+rtl/dsl_tx_pack_rot.v
 rtl/dsl_tx_pack_place.v
 rtl/dsl_rx_unpk.v
 rtl/dsl_rx_unpk_pos.v

@@ -103,6 +103,7 @@ module dsl_tx_pack (
   wire                    sent_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                    advance;
+  wire                    skid_full;
   wire [      PK_VCS-1:0] release_valid;
 
   // Streams
@@ -114,11 +115,15 @@ module dsl_tx_pack (
   wire                    plan_rsp_cont;
   wire [MGT_STREAM_W-1:0] mgt_slot0;
   wire [MGT_STREAM_W-1:0] mgt_slot1;
+  wire [REQ_PLACED_W-1:0] req_placed;
+  wire [RSP_PLACED_W-1:0] rsp_placed;
+  wire [MGT_PLACED_W-1:0] mgt_placed;
 
   // Loss clean-up: the requests placed but not yet sent whole go first,
   // then every staged and queued request, one drop per cycle
   assign req_drop_grant = !sent_valid;
   assign drain_done = req_empty && !sent_valid;
+  assign advance = plan_valid && !skid_full;
   assign fill_enable = lnk_up && !lnk_loss && !drain_q && (!plan_valid || advance);
   assign release_valid = advance ? plan_start : {PK_VCS{1'b0}};
   assign sent_pop = (pack_rply_valid && pack_rply_ready && out_req_done) || (drain_q && sent_valid);
@@ -288,6 +293,45 @@ module dsl_tx_pack (
   );
 
   // --------------------------------------------------------------------------
+  // Rotators
+  // --------------------------------------------------------------------------
+  dsl_tx_pack_rot #(
+      .STREAM_W(REQ_STREAM_W),
+      .MAX_POS (PK_SHIFT_Q - 1),
+      .SLOTS   (2)
+  ) u_req_rot (
+      .start (plan_start[PK_REQ]),
+      .slot  (plan_slot[PK_REQ]),
+      .pos   (plan_pos[PK_REQ*POS_W+:POS_W]),
+      .slots ({req_slot1, req_slot0}),
+      .placed(req_placed)
+  );
+
+  dsl_tx_pack_rot #(
+      .STREAM_W(RSP_STREAM_W),
+      .MAX_POS (PK_SHIFT_Q),
+      .SLOTS   (1)
+  ) u_rsp_rot (
+      .start (plan_start[PK_RSP]),
+      .slot  (plan_slot[PK_RSP]),
+      .pos   (plan_pos[PK_RSP*POS_W+:POS_W]),
+      .slots (rsp_slot),
+      .placed(rsp_placed)
+  );
+
+  dsl_tx_pack_rot #(
+      .STREAM_W(MGT_STREAM_W),
+      .MAX_POS (PK_SHIFT_Q),
+      .SLOTS   (2)
+  ) u_mgt_rot (
+      .start (plan_start[PK_MGT]),
+      .slot  (plan_slot[PK_MGT]),
+      .pos   (plan_pos[PK_MGT*POS_W+:POS_W]),
+      .slots ({mgt_slot1, mgt_slot0}),
+      .placed(mgt_placed)
+  );
+
+  // --------------------------------------------------------------------------
   // Placement and output
   // --------------------------------------------------------------------------
   dsl_tx_pack_place u_place (
@@ -296,9 +340,6 @@ module dsl_tx_pack (
       .flush        (lnk_loss),
       .lnk_up       (lnk_up),
       .plan_valid   (plan_valid),
-      .plan_start   (plan_start),
-      .plan_pos     (plan_pos),
-      .plan_slot    (plan_slot),
       .plan_spill   (plan_spill),
       .plan_spill_vc(plan_spill_vc),
       .plan_cvc     (plan_cvc),
@@ -306,13 +347,11 @@ module dsl_tx_pack (
       .plan_req_done(plan_req_done),
       .plan_rsp_done(plan_rsp_done),
       .plan_rsp_cont(plan_rsp_cont),
-      .req_slot0    (req_slot0),
-      .req_slot1    (req_slot1),
-      .rsp_slot     (rsp_slot),
+      .req_placed   (req_placed),
+      .rsp_placed   (rsp_placed),
+      .mgt_placed   (mgt_placed),
       .rsp_staged   (rsp_staged),
-      .mgt_slot0    (mgt_slot0),
-      .mgt_slot1    (mgt_slot1),
-      .advance      (advance),
+      .skid_full    (skid_full),
       .out_valid    (pack_rply_valid),
       .out_ready    (pack_rply_ready),
       .out_body     (pack_rply_body),

@@ -1,5 +1,5 @@
 // ============================================================================
-// dsl_tx_pack_place.v : segment rotators, continuation and body output
+// dsl_tx_pack_place.v : segment merge, continuation and body output
 // ============================================================================
 
 module dsl_tx_pack_place (
@@ -8,9 +8,6 @@ module dsl_tx_pack_place (
     input  wire          flush,
     input  wire          lnk_up,
     input  wire          plan_valid,
-    input  wire [   2:0] plan_start,
-    input  wire [  11:0] plan_pos,
-    input  wire [   2:0] plan_slot,
     input  wire          plan_spill,
     input  wire [   1:0] plan_spill_vc,
     input  wire [   1:0] plan_cvc,
@@ -18,13 +15,11 @@ module dsl_tx_pack_place (
     input  wire          plan_req_done,
     input  wire          plan_rsp_done,
     input  wire          plan_rsp_cont,
-    input  wire [2431:0] req_slot0,
-    input  wire [2431:0] req_slot1,
-    input  wire [2111:0] rsp_slot,
+    input  wire [3263:0] req_placed,
+    input  wire [3007:0] rsp_placed,
+    input  wire [1215:0] mgt_placed,
     input  wire          rsp_staged,
-    input  wire [ 319:0] mgt_slot0,
-    input  wire [ 319:0] mgt_slot1,
-    output wire          advance,
+    output wire          skid_full,
     output wire          out_valid,
     input  wire          out_ready,
     output wire [ 959:0] out_body,
@@ -40,54 +35,29 @@ module dsl_tx_pack_place (
   `include "dsl_tx_pack.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer SHIFT_Q = BODY_QUANTA - 1;
-  // A request header never starts past quantum 13
-  localparam integer REQ_X_W = REQ_STREAM_W + (SHIFT_Q - 1) * QUANT_W;
-  localparam integer RSP_X_W = RSP_STREAM_W + SHIFT_Q * QUANT_W;
-  localparam integer MGT_X_W = MGT_STREAM_W + SHIFT_Q * QUANT_W;
   localparam integer OUT_W = BODY_W + VC_W + CCNT_W + 2;
-
-  // --------------------------------------------------------------------------
-  // Rotators, one per VC
-  // --------------------------------------------------------------------------
-  // Each stream is zero past its message, so segments merge by OR. The part
-  // shifted beyond the body is the remainder of a message that spills.
-  wire [REQ_STREAM_W-1:0] req_stream;
-  wire [RSP_STREAM_W-1:0] rsp_stream;
-  wire [MGT_STREAM_W-1:0] mgt_stream;
-  wire [     REQ_X_W-1:0] req_placed;
-  wire [     RSP_X_W-1:0] rsp_placed;
-  wire [     MGT_X_W-1:0] mgt_placed;
-  wire [      QPOS_W+5:0] req_shift;
-  wire [      QPOS_W+5:0] rsp_shift;
-  wire [      QPOS_W+5:0] mgt_shift;
-
-  assign req_stream = plan_start[PK_REQ] ? (plan_slot[PK_REQ] ? req_slot1 : req_slot0) :
-      {REQ_STREAM_W{1'b0}};
-  assign rsp_stream = plan_start[PK_RSP] ? rsp_slot : {RSP_STREAM_W{1'b0}};
-  assign mgt_stream = plan_start[PK_MGT] ? (plan_slot[PK_MGT] ? mgt_slot1 : mgt_slot0) :
-      {MGT_STREAM_W{1'b0}};
-
-  assign req_shift = {plan_pos[PK_REQ*POS_W+:POS_W], 6'd0};
-  assign rsp_shift = {plan_pos[PK_RSP*POS_W+:POS_W], 6'd0};
-  assign mgt_shift = {plan_pos[PK_MGT*POS_W+:POS_W], 6'd0};
-
-  assign req_placed = {{((SHIFT_Q - 1) * QUANT_W) {1'b0}}, req_stream} << req_shift;
-  assign rsp_placed = {{(SHIFT_Q * QUANT_W) {1'b0}}, rsp_stream} << rsp_shift;
-  assign mgt_placed = {{(SHIFT_Q * QUANT_W) {1'b0}}, mgt_stream} << mgt_shift;
 
   // --------------------------------------------------------------------------
   // Continuation register
   // --------------------------------------------------------------------------
+  // Each placed stream is zero past its message, so segments merge by OR.
+  // The part beyond the body is the remainder of a message that spills.
   reg  [CONT_W-1:0] cont_q;
   reg  [CONT_W-1:0] cont_spill;
   wire [BODY_W-1:0] body;
+  wire              advance;
 
   always @(*) begin
     case (plan_spill_vc)
       VC_REQ:  cont_spill = req_placed[BODY_W+:CONT_W];
-      VC_RSP:  cont_spill = {{(CONT_W - (RSP_X_W - BODY_W)) {1'b0}}, rsp_placed[RSP_X_W-1:BODY_W]};
-      default: cont_spill = {{(CONT_W - (MGT_X_W - BODY_W)) {1'b0}}, mgt_placed[MGT_X_W-1:BODY_W]};
+      VC_RSP: begin
+        cont_spill = {{(CONT_W - (RSP_PLACED_W - BODY_W)) {1'b0}},
+                      rsp_placed[RSP_PLACED_W-1:BODY_W]};
+      end
+      default: begin
+        cont_spill = {{(CONT_W - (MGT_PLACED_W - BODY_W)) {1'b0}},
+                      mgt_placed[MGT_PLACED_W-1:BODY_W]};
+      end
     endcase
   end
 
@@ -116,7 +86,10 @@ module dsl_tx_pack_place (
   wire [OUT_W-1:0] in_data;
   wire             out_load;
 
+  // The parent forms its own advance from skid_full, so its copy stays off
+  // the fanout tree of the wide enables here
   assign advance  = plan_valid && !skid_valid_q;
+  assign skid_full = skid_valid_q;
   assign in_data  = {plan_rsp_done, plan_req_done, plan_ccnt, plan_cvc, body};
   assign out_load = !out_valid_q || (out_ready && lnk_up);
 

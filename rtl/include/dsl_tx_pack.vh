@@ -26,6 +26,12 @@ localparam integer REQ_STREAM_W = REQ_STREAM_Q * QUANT_W;
 localparam integer RSP_STREAM_W = RSP_STREAM_Q * QUANT_W;
 localparam integer MGT_STREAM_W = MGT_STREAM_Q * QUANT_W;
 
+// Streams after the rotators. A request header never starts past quantum 13.
+localparam integer PK_SHIFT_Q = BODY_QUANTA - 1;
+localparam integer REQ_PLACED_W = REQ_STREAM_W + (PK_SHIFT_Q - 1) * QUANT_W;
+localparam integer RSP_PLACED_W = RSP_STREAM_W + PK_SHIFT_Q * QUANT_W;
+localparam integer MGT_PLACED_W = MGT_STREAM_W + PK_SHIFT_Q * QUANT_W;
+
 // A request starts at quantum 13 at the latest, so at most 36 quanta remain
 localparam integer CONT_Q = REQ_STREAM_Q - REQ_HDR_QUANTA;
 localparam integer CONT_W = CONT_Q * QUANT_W;

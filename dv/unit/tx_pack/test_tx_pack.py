@@ -17,6 +17,7 @@ SOURCES = [
     "rtl/dsl_tx_pack_rsp.v",
     "rtl/dsl_tx_pack_mgt.v",
     "rtl/dsl_tx_pack_fill.v",
+    "rtl/dsl_tx_pack_rot.v",
     "rtl/dsl_tx_pack_place.v",
     "rtl/dsl_tx_pack.v",
 ]
