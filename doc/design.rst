@@ -468,34 +468,38 @@ by the placement stage in the cycle after every management start.
 Read latency and the pipeline
 =============================
 
-The register file returns read data in the cycle after the read, valid in that cycle only. The
-queue reads its head entry in every cycle in which it holds one, at the address the head pointer
-will have after the pop of that cycle, so the head word is present at the read port in every
-cycle and a pop can take place in every cycle. Nothing copies the head into flops. A slot loads
-the header from the read port in the cycle of the pop, and a write request issues its SRAM read
-with the line index from the same port.
+The register file returns read data in the cycle after the read, valid in that cycle only. Its
+address, enable and write data come straight from flops, because the macros are placed away
+from most of their drivers. A push is held in a write register for one cycle and written from
+there. The read port fetches, in every cycle, the word after the head of the next cycle, so that
+after a pop the new head is at the read port. Without a pop the head stays in a 134-bit head
+register, which also takes the new head from the write register when it was pushed one cycle
+earlier and so is not in the register file yet. A pop can therefore take place in every cycle. A
+slot loads the header from the queue head in the cycle of the pop, and a write request issues
+its SRAM read with the line index from the same head.
 
 The queue rules are listed in the following table.
 
 ======================  =========================================================================
 Case                    Behaviour
 ======================  =========================================================================
-Push and pop in one     Both take place. The count is unchanged, the pop takes the head, and the
-cycle                   read in that cycle addresses the next entry if it was written in an
-                        earlier cycle. When the pop leaves only the word pushed in the same
-                        cycle, no read is issued and that word is presented two cycles after its
-                        push, as for a push to an empty queue.
-Push to an empty queue  The word is written at the end of the cycle, read in the next cycle and
-                        presented in the cycle after that (two cycles from push to pop).
+Push and pop in one     Both take place. The count is unchanged and the pop takes the head. The
+cycle                   next head comes from the read port, or from the write register when it
+                        was pushed in the cycle before. When the pop leaves only the word pushed
+                        in the same cycle, that word is presented two cycles after its push, as
+                        for a push to an empty queue.
+Push to an empty queue  The word is held in the write register in the next cycle, copied from
+                        there into the head register and presented in the cycle after that (two
+                        cycles from push to pop).
 Full                    push_ready is low while six words are stored, from the registered count.
                         A pop in the same cycle frees the word for the next cycle, not this one.
 Empty                   No read is issued. A read request (no line) offered while the queue and
                         the target slot are empty bypasses the register file into the slot.
-Read of the word being  Cannot occur. The word read is always one written in an earlier cycle,
-written                 and the write pointer differs from it because a push is refused when
-                        full. The bound checker asserts it.
-Reset                   Pointers, count and head valid reset. The file contents are never read
-                        before they are written.
+Read of the word being  Cannot occur. A read is issued only for a word written in an earlier
+written                 cycle, and the write register holds a different word because a push is
+                        refused when full. The bound checker asserts it.
+Reset                   Pointers, count, head valid and the port enables reset. The file
+                        contents are never read before they are written.
 Link loss               The queue is not flushed. During the clean-up every queued request
                         passes through a slot, has its line read and freed, and is dropped with
                         its tag, one per cycle, as before the rework.
@@ -545,12 +549,35 @@ in the loss cycle, so one presented then is dropped and counted by dsl_ib_exe.
 Timing
 ======
 
-The credit loop runs from the avail register of dsl_crd through the eight-way selection of the
-precomputed fill decisions to pack_crd_consume, and back through the consume select of the
-counters of dsl_crd to their zero test. The stall from dsl_tx_rply reaches only the output
-register enable, and the continuation and plan registers are enabled from the skid valid
-register. The response path reads lnk_up and lnk_loss unregistered (both are registers of
-dsl_lnk), so a response presented while the link was down is seen in the first cycle of UP.
+The credit loop is cut at dsl_crd. The packer's start decision (pack_crd_consume) is registered
+in dsl_crd and taken off the counter one cycle later, so no path runs from the decision into the
+counters. The avail flag offered to the packer is the counter less the start still in flight. It
+is formed from two flags registered with the counter (more than zero and more than one
+credits) and the registered start, so it is exact in every cycle and a VC can start in every
+flit down to its last credit. A credit returned in a cycle is counted from the next cycle, as
+before. The flags and avail are given in the following table.
+
+==============  ==============  ===============  ===========================================
+Count above 0   Count above 1   Start in flight  avail
+==============  ==============  ===============  ===========================================
+No              No              No               Low
+Yes             No              No               High (the last credit)
+Yes             No              Yes              Low (the last credit is taken)
+Yes             Yes             Either           High
+==============  ==============  ===============  ===========================================
+
+A loss clears the counter and the start in flight, and the peer's advertisement at UP loads the
+counter and drops a start of that cycle, as before. The behaviour at the ports of dsl_crd is
+unchanged, so credits count exactly as the interface specification states.
+
+In the packer, the decision path runs from the plan, skid and slot registers through the slot
+state of the request queue and the eight-way selection of the precomputed fill decisions to
+pack_crd_consume. The packer forms its own advance from the plan valid and skid full registers,
+so the path does not pass through the fanout tree of the wide continuation enables inside
+dsl_tx_pack_place. The stall from dsl_tx_rply reaches only the output register enable, and the
+continuation and plan registers are enabled from the skid valid register. The response path
+reads lnk_up and lnk_loss unregistered (both are registers of dsl_lnk), so a response presented
+while the link was down is seen in the first cycle of UP.
 
 ===========================================================================
 Link-layer transmit storage

@@ -21,7 +21,8 @@ module dsl_tx_pack_queue_chk #(
     input logic                   we,
     input logic [ ADDR_WIDTH-1:0] waddr,
     input logic                   re,
-    input logic [ ADDR_WIDTH-1:0] raddr
+    input logic [ ADDR_WIDTH-1:0] raddr,
+    input logic                   head_from_rf
 );
 
   logic reset_seen;
@@ -79,6 +80,11 @@ module dsl_tx_pack_queue_chk #(
   assert property (@(posedge clk) disable iff (!armed) !(we && re && waddr == raddr))
   else $error("dsl_tx_pack_queue: register file read of the word being written");
 
+  assert property (@(posedge clk) disable iff (!armed) pop_valid && head_from_rf |-> $past(
+      re
+  ))
+  else $error("dsl_tx_pack_queue: head taken from the read port without a read");
+
   assert property (@(posedge clk) disable iff (!armed)
                    pop_valid && !pop_ready |=> pop_valid && $stable(
       pop_data
@@ -101,18 +107,19 @@ bind dsl_tx_pack_queue dsl_tx_pack_queue_chk #(
     .ADDR_WIDTH (ADDR_WIDTH),
     .COUNT_WIDTH(COUNT_WIDTH)
 ) u_dsl_tx_pack_queue_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(push_valid),
-    .push_ready(push_ready),
-    .push_data (push_data),
-    .pop_valid (pop_valid),
-    .pop_ready (pop_ready),
-    .pop_data  (pop_data),
-    .count     (count),
-    .empty     (empty),
-    .we        (push),
-    .waddr     (wr_ptr_q),
-    .re        (read_next),
-    .raddr     (rd_ptr_next)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid  (push_valid),
+    .push_ready  (push_ready),
+    .push_data   (push_data),
+    .pop_valid   (pop_valid),
+    .pop_ready   (pop_ready),
+    .pop_data    (pop_data),
+    .count       (count),
+    .empty       (empty),
+    .we          (rf_we_q),
+    .waddr       (rf_waddr_q),
+    .re          (rf_re_q),
+    .raddr       (rf_raddr_q),
+    .head_from_rf(head_from_rf_q)
 );
