@@ -160,15 +160,18 @@ module dsl_tx_pack (
   // Requests whose first quantum is placed, until their last quantum leaves.
   // A body completes at most one request and bodies leave in order, so four
   // entries cover the plan, skid and output registers and one in progress.
+  // The push comes from the start register one cycle after the claim, which
+  // keeps the claim off the entry enables. The body that completes the
+  // request leaves two cycles after the claim at the earliest.
   dsl_fifo #(
       .WIDTH(TAG_W + 1),
       .DEPTH(4)
   ) u_sent (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(claim[PK_REQ]),
+      .push_valid(pack_trk_start),
       .push_ready(sent_push_ready),
-      .push_data ({req_write, req_tag}),
+      .push_data ({pack_trk_start_write, pack_trk_start_tag}),
       .pop_valid (sent_valid),
       .pop_ready (sent_pop),
       .pop_data  (sent_head),
