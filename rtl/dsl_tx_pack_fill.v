@@ -94,38 +94,51 @@ module dsl_tx_pack_fill (
   wire [ END_W-1:0] end_pos   [  0:SETS-1];
   wire [  SETS-1:0] end_over;
   wire [  SETS-1:0] end_fits  [0:PK_VCS-1];
-  wire [ END_W-1:0] pair_len;
+  wire [ END_W-1:0] req_mgt_len;
+  wire [ END_W-1:0] rsp_len_x;
 
   assign base_pos = (cont_rem_q >= BODY_LEN) ? LAST_POS : cont_rem_q[QPOS_W-1:0];
   assign cont_done = ((cont_rem_q != {REM_W{1'b0}}) && (cont_rem_q <= BODY_LEN)) ?
       ({{(PK_VCS - 1) {1'b0}}, 1'b1} << (cont_vc_q - 2'd1)) : {PK_VCS{1'b0}};
-  assign pair_len = {1'b0, len[PK_REQ]} + {1'b0, len[PK_RSP]};
+  assign req_mgt_len = {1'b0, len[PK_REQ]} + {1'b0, len[PK_MGT]};
+  assign rsp_len_x = {1'b0, len[PK_RSP]};
 
+  // A presented response gives its length late from the port. Sets with the
+  // response are therefore formed from the other members first, and the
+  // length is compared against the limits left, not added before a compare.
   genvar y, f;
   generate
     for (y = 0; y < SETS; y = y + 1) begin : g_end
-      wire [END_W-1:0] set_len;
-      if (y == 0) begin : g_none
-        assign set_len = {END_W{1'b0}};
-      end else if (y == 1) begin : g_req
-        assign set_len = {1'b0, len[PK_REQ]};
-      end else if (y == 2) begin : g_rsp
-        assign set_len = {1'b0, len[PK_RSP]};
-      end else if (y == 3) begin : g_req_rsp
-        assign set_len = pair_len;
-      end else if (y == 4) begin : g_mgt
-        assign set_len = {1'b0, len[PK_MGT]};
-      end else if (y == 5) begin : g_req_mgt
-        assign set_len = {1'b0, len[PK_REQ]} + {1'b0, len[PK_MGT]};
-      end else if (y == 6) begin : g_rsp_mgt
-        assign set_len = {1'b0, len[PK_RSP]} + {1'b0, len[PK_MGT]};
-      end else begin : g_all
-        assign set_len = pair_len + {1'b0, len[PK_MGT]};
+      wire [END_W-1:0] early_len;
+      wire [END_W-1:0] early_pos;
+      if ((y & 5) == 0) begin : g_none
+        assign early_len = {END_W{1'b0}};
+      end else if ((y & 5) == 1) begin : g_req
+        assign early_len = {1'b0, len[PK_REQ]};
+      end else if ((y & 5) == 4) begin : g_mgt
+        assign early_len = {1'b0, len[PK_MGT]};
+      end else begin : g_req_mgt
+        assign early_len = req_mgt_len;
       end
-      assign end_pos[y]  = {{(END_W - QPOS_W) {1'b0}}, base_pos} + set_len;
-      assign end_over[y] = (end_pos[y] > {1'b0, BODY_LEN});
-      for (f = 0; f < PK_VCS; f = f + 1) begin : g_fit
-        assign end_fits[f][y] = (end_pos[y] <= {{(END_W - QPOS_W) {1'b0}}, fit_last[f]});
+      assign early_pos = {{(END_W - QPOS_W) {1'b0}}, base_pos} + early_len;
+
+      if ((y & 2) == 0) begin : g_early
+        assign end_pos[y]  = early_pos;
+        assign end_over[y] = (end_pos[y] > {1'b0, BODY_LEN});
+        for (f = 0; f < PK_VCS; f = f + 1) begin : g_fit
+          assign end_fits[f][y] = (end_pos[y] <= {{(END_W - QPOS_W) {1'b0}}, fit_last[f]});
+        end
+      end else begin : g_late
+        wire [END_W-1:0] over_room;
+        assign over_room   = {1'b0, BODY_LEN} - early_pos;
+        assign end_pos[y]  = early_pos + rsp_len_x;
+        assign end_over[y] = (early_pos > {1'b0, BODY_LEN}) || (rsp_len_x > over_room);
+        for (f = 0; f < PK_VCS; f = f + 1) begin : g_fit
+          wire [END_W-1:0] fit_room;
+          assign fit_room = {{(END_W - QPOS_W) {1'b0}}, fit_last[f]} - early_pos;
+          assign end_fits[f][y] = (early_pos <= {{(END_W - QPOS_W) {1'b0}}, fit_last[f]}) &&
+              (rsp_len_x <= fit_room);
+        end
       end
     end
   endgenerate
