@@ -145,6 +145,8 @@ module dsl_tx_pack_req (
   wire                    claim_fire;
   wire [    PK_SLOTS-1:0] holds_data;
   wire [    PK_SLOTS-1:0] leaving;
+  wire [    PK_SLOTS-1:0] placed_out;
+  wire                    head_copy;
   wire                    data_free;
   wire                    copy_valid;
   wire                    copy_slot;
@@ -178,10 +180,13 @@ module dsl_tx_pack_req (
           ((state_q[s] == SLOT_READY) || (state_q[s] == SLOT_CLAIMED));
       assign leaving[s] = ((state_q[s] == SLOT_CLAIMED) &&
           (flush || (release_valid && (release_slot == s)))) || (drop_fire && (head_ptr_q == s));
+      assign placed_out[s] = ((state_q[s] == SLOT_CLAIMED) && release_valid &&
+          (release_slot == s)) || (drop_fire && (head_ptr_q == s));
     end
   endgenerate
 
   assign data_free = ((~holds_data | leaving) == {PK_SLOTS{1'b1}});
+  assign head_copy = copy_valid && ((~holds_data | placed_out) == {PK_SLOTS{1'b1}});
   assign copy_valid = read_pipe1_q || held_q;
   assign copy_slot = read_pipe1_q ? read_pipe1_slot_q : held_slot_q;
   assign copy_fire = copy_valid && data_free;
@@ -338,8 +343,10 @@ module dsl_tx_pack_req (
   // reads the slot one cycle after the claim. The read pipeline flag stands
   // in for the data valid input, which arrives exactly two cycles after the
   // read, so the port stays out of the fill decision.
+  // No claim is made in a loss cycle, so the flag leaves the flush out and
+  // the lnk_loss input stays off the fill decision.
   assign head_ready = (state_q[head_ptr_q] == SLOT_READY) ||
-      ((state_q[head_ptr_q] == SLOT_WAIT) && copy_fire && (copy_slot == head_ptr_q));
+      ((state_q[head_ptr_q] == SLOT_WAIT) && head_copy && (copy_slot == head_ptr_q));
   assign head_len = len_q[head_ptr_q];
   assign head_slot = head_ptr_q;
   assign head_tag = hdr_q[head_ptr_q][RQ_TAG_LSB+:TAG_W];
