@@ -572,12 +572,57 @@ unchanged, so credits count exactly as the interface specification states.
 
 In the packer, the decision path runs from the plan, skid and slot registers through the slot
 state of the request queue and the eight-way selection of the precomputed fill decisions to
-pack_crd_consume. The packer forms its own advance from the plan valid and skid full registers,
-so the path does not pass through the fanout tree of the wide continuation enables inside
-dsl_tx_pack_place. The stall from dsl_tx_rply reaches only the output register enable, and the
-continuation and plan registers are enabled from the skid valid register. The response path
-reads lnk_up and lnk_loss unregistered (both are registers of dsl_lnk), so a response presented
-while the link was down is seen in the first cycle of UP.
+pack_crd_consume. Four measures keep it short, as listed in the following table.
+
+=============================  ================================================================
+Measure                        Effect
+=============================  ================================================================
+Local advance                  The packer forms its own advance from the plan valid and skid
+                               full registers, so the path does not pass through the fanout
+                               tree of the wide continuation enables inside dsl_tx_pack_place.
+Head ready without the flush   No claim is made in a loss cycle, so the ready flag of the
+                               request head leaves the flush out, and lnk_loss no longer runs
+                               through the line copy logic of the request slots.
+Response length compared late  Sets with the presented response form the position of their
+                               other members first, and the response length from the port is
+                               compared against the room left instead of being added first.
+Sent queue pushed a cycle      The sent-request queue is pushed from the start register, so the
+later                          claim does not drive its entry enables. The body that completes
+                               a request leaves two cycles after the claim at the earliest.
+=============================  ================================================================
+
+The stall from dsl_tx_rply reaches only the output register enable, and the continuation and
+plan registers are enabled from the skid valid register. The response path reads lnk_up and
+lnk_loss unregistered (both are registers of dsl_lnk), so a response presented while the link
+was down is seen in the first cycle of UP.
+
+Layout partitions
+=================
+
+dsl_tx_pack is larger than one layout partition. The segment rotators, one per VC, are therefore
+instances of dsl_tx_pack_rot of their own next to dsl_tx_pack_place, which keeps the merge, the
+continuation and the output pair. Each rotator selects the started slot of its VC and shifts it
+to its start position, and the placed streams meet only in the merge. The proposed partitions
+are given in the following table, with the cells of each instance from the hierarchical
+synthesis of the unit alone (make synth-units). Every instance is in exactly one partition.
+
+==========================  ==============================================  ==========
+Partition                   Instances                                       Cells
+==========================  ==============================================  ==========
+Request slots               u_req (with u_queue and its three register      @REQ@
+                            file macros)
+Response lane               u_rsp, u_rsp_rot                                @RSPL@
+Request rotator             u_req_rot, u_mgt_rot                            @ROT@
+Placement and control       u_place, u_fill, u_mgt, u_sent and the logic    @CTL@
+                            of dsl_tx_pack itself
+==========================  ==============================================  ==========
+
+The response lane keeps the 2,112-bit slot next to its rotator. The request rotator takes the
+two request slots (2 x 2,432 bits) from the request slots partition, and each rotator hands a
+placed stream to the placement partition. These buses are registered on the sending side, and
+the rotators hold no registers, so a path from a slot or plan register through a rotator into the
+continuation or output registers crosses two partition boundaries. The partitions were not laid
+out, and their timing alone with port budgets was not run.
 
 ===========================================================================
 Link-layer transmit storage
