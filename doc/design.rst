@@ -47,15 +47,15 @@ Unit                 Budget    Flops     Cells     Slack (ps)
 ===================  ========  ========  ========  ============
 dsl_ob_axi              9,000     8,884    46,543        1070.5
 dsl_ob_trk             12,000    11,154    91,973          84.3
-dsl_tx_pack            11,000     9,729   146,987         181.5
+dsl_tx_pack            11,000    10,006   145,551         304.3
 dsl_tx_rply             8,000     6,513    41,467         928.5
 dsl_rx_chk              4,500     4,388    23,280        1303.1
 dsl_rx_unpk             7,000     7,099   108,643         810.2
 dsl_ib_exe             12,000    11,827    73,782         290.3
 dsl_mgt                 2,500     1,710     9,385        1084.1
 dsl_csr                 8,000     7,777    70,756         734.7
-dsl_lnk and dsl_crd     1,000       311     3,383         889.3
-Sum of the units       75,000    69,392   616,199              
+dsl_lnk and dsl_crd     1,000       317     3,376         928.7
+Sum of the units       75,000    69,675   614,756              
 ===================  ========  ========  ========  ============
 
 The sections below give the storage of each reworked unit: what is kept where, how the read
@@ -393,7 +393,7 @@ response lines of dsl_ib_exe) and in the request queue, which was a flop FIFO of
 The rework keeps one line register per traffic class in the packer and uses the output register
 of the sending unit as the stage ahead of it, moves the request queue into a register file, and
 keeps the continuation and the output pair in flops, because each of them is read and written
-every cycle at full rate. The measured total is 9,747 flop bits.
+every cycle at full rate. The total measured by make synth-units is 10,006 flops.
 
 Storage after the rework
 ========================
@@ -403,8 +403,11 @@ The storage of each block after the rework is given in the following table.
 =====================  =======================  ========================  ===================
 Block                  Before                   After                     Flop bits after
 =====================  =======================  ========================  ===================
-Request queue          dsl_fifo, 6 x 134 flops  dsl_rf_1r1w, 6 x 134, 3   11 (pointers, count,
-                                                x fakeregfile_32x46       head valid, full)
+Request queue          dsl_fifo, 6 x 134 flops  dsl_rf_1r1w, 6 x 134, 3   288 (pointers,
+                                                x fakeregfile_32x46,      count, flags, port
+                                                head and write            registers, 134-bit
+                                                registers                 head and write
+                                                                          registers)
 Request slots          2 x (128 header + 6      2 x (128 + 6 + 6 + line   2,600
                        line + 6 len + 2304      flag), one 2,304-bit
                        data) + control          line register
@@ -418,7 +421,7 @@ Output and skid        2 x 971                  2 x 972 (response done    1,946
                                                 bit)
 Sent-request queue     4 x 9 flops              Unchanged                 45
 Clean-up and events    Drop and drain           Plus the flush count      15
-Total                  14,964                                             9,747 (measured)
+Total                  14,964                                             10,006 (measured)
 =====================  =======================  ========================  ===================
 
 What moves or goes
@@ -609,13 +612,17 @@ synthesis of the unit alone (make synth-units). Every instance is in exactly one
 ==========================  ==============================================  ==========
 Partition                   Instances                                       Cells
 ==========================  ==============================================  ==========
-Request slots               u_req (with u_queue and its three register      @REQ@
+Request slots               u_req (with u_queue and its three register      44,005
                             file macros)
-Response lane               u_rsp, u_rsp_rot                                @RSPL@
-Request rotator             u_req_rot, u_mgt_rot                            @ROT@
-Placement and control       u_place, u_fill, u_mgt, u_sent and the logic    @CTL@
+Response lane               u_rsp, u_rsp_rot                                45,561
+Request rotator             u_req_rot, u_mgt_rot                            29,824
+Placement and control       u_place, u_fill, u_mgt, u_sent and the logic    26,161
                             of dsl_tx_pack itself
+Total                       dsl_tx_pack                                     145,551
 ==========================  ==============================================  ==========
+
+Synthesis flattens u_mgt and u_sent into dsl_tx_pack, so their cells are counted with its own
+logic.
 
 The response lane keeps the 2,112-bit slot next to its rotator. The request rotator takes the
 two request slots (2 x 2,432 bits) from the request slots partition, and each rotator hands a
