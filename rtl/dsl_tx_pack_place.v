@@ -49,14 +49,16 @@ module dsl_tx_pack_place (
 
   always @(*) begin
     case (plan_spill_vc)
-      VC_REQ:  cont_spill = req_placed[BODY_W+:CONT_W];
+      VC_REQ: cont_spill = req_placed[BODY_W+:CONT_W];
       VC_RSP: begin
-        cont_spill = {{(CONT_W - (RSP_PLACED_W - BODY_W)) {1'b0}},
-                      rsp_placed[RSP_PLACED_W-1:BODY_W]};
+        cont_spill = {
+          {(CONT_W - (RSP_PLACED_W - BODY_W)) {1'b0}}, rsp_placed[RSP_PLACED_W-1:BODY_W]
+        };
       end
       default: begin
-        cont_spill = {{(CONT_W - (MGT_PLACED_W - BODY_W)) {1'b0}},
-                      mgt_placed[MGT_PLACED_W-1:BODY_W]};
+        cont_spill = {
+          {(CONT_W - (MGT_PLACED_W - BODY_W)) {1'b0}}, mgt_placed[MGT_PLACED_W-1:BODY_W]
+        };
       end
     endcase
   end
@@ -88,10 +90,10 @@ module dsl_tx_pack_place (
 
   // The parent forms its own advance from skid_full, so its copy stays off
   // the fanout tree of the wide enables here
-  assign advance  = plan_valid && !skid_valid_q;
+  assign advance   = plan_valid && !skid_valid_q;
   assign skid_full = skid_valid_q;
-  assign in_data  = {plan_rsp_done, plan_req_done, plan_ccnt, plan_cvc, body};
-  assign out_load = !out_valid_q || (out_ready && lnk_up);
+  assign in_data   = {plan_rsp_done, plan_req_done, plan_ccnt, plan_cvc, body};
+  assign out_load  = !out_valid_q || (out_ready && lnk_up);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

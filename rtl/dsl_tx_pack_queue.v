@@ -163,7 +163,7 @@ module dsl_tx_pack_queue #(
     end
   end
 
-  assign head = head_from_rf_q ? rf_rdata : head_q;
+  assign head       = head_from_rf_q ? rf_rdata : head_q;
 
   assign push_ready = !full_q;
   assign pop_valid  = head_valid_q;
