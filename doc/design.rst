@@ -47,15 +47,15 @@ Unit                 Budget    Flops     Cells     Slack (ps)
 ===================  ========  ========  ========  ============
 dsl_ob_axi              9,000     8,884    46,543        1070.5
 dsl_ob_trk             12,000    11,154    91,973          84.3
-dsl_tx_pack            11,000     9,729   146,987         181.5
+dsl_tx_pack            11,000    10,006   145,551         304.3
 dsl_tx_rply             8,000     6,513    41,467         928.5
 dsl_rx_chk              4,500     4,388    23,280        1303.1
 dsl_rx_unpk             7,000     7,099   108,643         810.2
 dsl_ib_exe             12,000    11,827    73,782         290.3
 dsl_mgt                 2,500     1,838     9,696         907.3
 dsl_csr                 8,000     7,777    70,756         734.7
-dsl_lnk and dsl_crd     1,000       311     3,383         889.3
-Sum of the units       75,000    69,520   616,510              
+dsl_lnk and dsl_crd     1,000       317     3,376         928.7
+Sum of the units       75,000    69,803   615,067              
 ===================  ========  ========  ========  ============
 
 The sections below give the storage of each reworked unit: what is kept where, how the read
@@ -393,7 +393,7 @@ response lines of dsl_ib_exe) and in the request queue, which was a flop FIFO of
 The rework keeps one line register per traffic class in the packer and uses the output register
 of the sending unit as the stage ahead of it, moves the request queue into a register file, and
 keeps the continuation and the output pair in flops, because each of them is read and written
-every cycle at full rate. The measured total is 9,747 flop bits.
+every cycle at full rate. The total measured by make synth-units is 10,006 flops.
 
 Storage after the rework
 ========================
@@ -403,8 +403,11 @@ The storage of each block after the rework is given in the following table.
 =====================  =======================  ========================  ===================
 Block                  Before                   After                     Flop bits after
 =====================  =======================  ========================  ===================
-Request queue          dsl_fifo, 6 x 134 flops  dsl_rf_1r1w, 6 x 134, 3   11 (pointers, count,
-                                                x fakeregfile_32x46       head valid, full)
+Request queue          dsl_fifo, 6 x 134 flops  dsl_rf_1r1w, 6 x 134, 3   288 (pointers,
+                                                x fakeregfile_32x46,      count, flags, port
+                                                head and write            registers, 134-bit
+                                                registers                 head and write
+                                                                          registers)
 Request slots          2 x (128 header + 6      2 x (128 + 6 + 6 + line   2,600
                        line + 6 len + 2304      flag), one 2,304-bit
                        data) + control          line register
@@ -418,7 +421,7 @@ Output and skid        2 x 971                  2 x 972 (response done    1,946
                                                 bit)
 Sent-request queue     4 x 9 flops              Unchanged                 45
 Clean-up and events    Drop and drain           Plus the flush count      15
-Total                  14,964                                             9,747 (measured)
+Total                  14,964                                             10,006 (measured)
 =====================  =======================  ========================  ===================
 
 What moves or goes
@@ -468,34 +471,38 @@ by the placement stage in the cycle after every management start.
 Read latency and the pipeline
 =============================
 
-The register file returns read data in the cycle after the read, valid in that cycle only. The
-queue reads its head entry in every cycle in which it holds one, at the address the head pointer
-will have after the pop of that cycle, so the head word is present at the read port in every
-cycle and a pop can take place in every cycle. Nothing copies the head into flops. A slot loads
-the header from the read port in the cycle of the pop, and a write request issues its SRAM read
-with the line index from the same port.
+The register file returns read data in the cycle after the read, valid in that cycle only. Its
+address, enable and write data come straight from flops, because the macros are placed away
+from most of their drivers. A push is held in a write register for one cycle and written from
+there. The read port fetches, in every cycle, the word after the head of the next cycle, so that
+after a pop the new head is at the read port. Without a pop the head stays in a 134-bit head
+register, which also takes the new head from the write register when it was pushed one cycle
+earlier and so is not in the register file yet. A pop can therefore take place in every cycle. A
+slot loads the header from the queue head in the cycle of the pop, and a write request issues
+its SRAM read with the line index from the same head.
 
 The queue rules are listed in the following table.
 
 ======================  =========================================================================
 Case                    Behaviour
 ======================  =========================================================================
-Push and pop in one     Both take place. The count is unchanged, the pop takes the head, and the
-cycle                   read in that cycle addresses the next entry if it was written in an
-                        earlier cycle. When the pop leaves only the word pushed in the same
-                        cycle, no read is issued and that word is presented two cycles after its
-                        push, as for a push to an empty queue.
-Push to an empty queue  The word is written at the end of the cycle, read in the next cycle and
-                        presented in the cycle after that (two cycles from push to pop).
+Push and pop in one     Both take place. The count is unchanged and the pop takes the head. The
+cycle                   next head comes from the read port, or from the write register when it
+                        was pushed in the cycle before. When the pop leaves only the word pushed
+                        in the same cycle, that word is presented two cycles after its push, as
+                        for a push to an empty queue.
+Push to an empty queue  The word is held in the write register in the next cycle, copied from
+                        there into the head register and presented in the cycle after that (two
+                        cycles from push to pop).
 Full                    push_ready is low while six words are stored, from the registered count.
                         A pop in the same cycle frees the word for the next cycle, not this one.
 Empty                   No read is issued. A read request (no line) offered while the queue and
                         the target slot are empty bypasses the register file into the slot.
-Read of the word being  Cannot occur. The word read is always one written in an earlier cycle,
-written                 and the write pointer differs from it because a push is refused when
-                        full. The bound checker asserts it.
-Reset                   Pointers, count and head valid reset. The file contents are never read
-                        before they are written.
+Read of the word being  Cannot occur. A read is issued only for a word written in an earlier
+written                 cycle, and the write register holds a different word because a push is
+                        refused when full. The bound checker asserts it.
+Reset                   Pointers, count, head valid and the port enables reset. The file
+                        contents are never read before they are written.
 Link loss               The queue is not flushed. During the clean-up every queued request
                         passes through a slot, has its line read and freed, and is dropped with
                         its tag, one per cycle, as before the rework.
@@ -545,12 +552,84 @@ in the loss cycle, so one presented then is dropped and counted by dsl_ib_exe.
 Timing
 ======
 
-The credit loop runs from the avail register of dsl_crd through the eight-way selection of the
-precomputed fill decisions to pack_crd_consume, and back through the consume select of the
-counters of dsl_crd to their zero test. The stall from dsl_tx_rply reaches only the output
-register enable, and the continuation and plan registers are enabled from the skid valid
-register. The response path reads lnk_up and lnk_loss unregistered (both are registers of
-dsl_lnk), so a response presented while the link was down is seen in the first cycle of UP.
+The credit loop is cut at dsl_crd. The packer's start decision (pack_crd_consume) is registered
+in dsl_crd and taken off the counter one cycle later, so no path runs from the decision into the
+counters. The avail flag offered to the packer is the counter less the start still in flight. It
+is formed from two flags registered with the counter (more than zero and more than one
+credits) and the registered start, so it is exact in every cycle and a VC can start in every
+flit down to its last credit. A credit returned in a cycle is counted from the next cycle, as
+before. The flags and avail are given in the following table.
+
+==============  ==============  ===============  ===========================================
+Count above 0   Count above 1   Start in flight  avail
+==============  ==============  ===============  ===========================================
+No              No              No               Low
+Yes             No              No               High (the last credit)
+Yes             No              Yes              Low (the last credit is taken)
+Yes             Yes             Either           High
+==============  ==============  ===============  ===========================================
+
+A loss clears the counter and the start in flight, and the peer's advertisement at UP loads the
+counter and drops a start of that cycle, as before. The behaviour at the ports of dsl_crd is
+unchanged, so credits count exactly as the interface specification states.
+
+In the packer, the decision path runs from the plan, skid and slot registers through the slot
+state of the request queue and the eight-way selection of the precomputed fill decisions to
+pack_crd_consume. Four measures keep it short, as listed in the following table.
+
+=============================  ================================================================
+Measure                        Effect
+=============================  ================================================================
+Local advance                  The packer forms its own advance from the plan valid and skid
+                               full registers, so the path does not pass through the fanout
+                               tree of the wide continuation enables inside dsl_tx_pack_place.
+Head ready without the flush   No claim is made in a loss cycle, so the ready flag of the
+                               request head leaves the flush out, and lnk_loss no longer runs
+                               through the line copy logic of the request slots.
+Response length compared late  Sets with the presented response form the position of their
+                               other members first, and the response length from the port is
+                               compared against the room left instead of being added first.
+Sent queue pushed a cycle      The sent-request queue is pushed from the start register, so the
+later                          claim does not drive its entry enables. The body that completes
+                               a request leaves two cycles after the claim at the earliest.
+=============================  ================================================================
+
+The stall from dsl_tx_rply reaches only the output register enable, and the continuation and
+plan registers are enabled from the skid valid register. The response path reads lnk_up and
+lnk_loss unregistered (both are registers of dsl_lnk), so a response presented while the link
+was down is seen in the first cycle of UP.
+
+Layout partitions
+=================
+
+dsl_tx_pack is larger than one layout partition. The segment rotators, one per VC, are therefore
+instances of dsl_tx_pack_rot of their own next to dsl_tx_pack_place, which keeps the merge, the
+continuation and the output pair. Each rotator selects the started slot of its VC and shifts it
+to its start position, and the placed streams meet only in the merge. The proposed partitions
+are given in the following table, with the cells of each instance from the hierarchical
+synthesis of the unit alone (make synth-units). Every instance is in exactly one partition.
+
+==========================  ==============================================  ==========
+Partition                   Instances                                       Cells
+==========================  ==============================================  ==========
+Request slots               u_req (with u_queue and its three register      44,005
+                            file macros)
+Response lane               u_rsp, u_rsp_rot                                45,561
+Request rotator             u_req_rot, u_mgt_rot                            29,824
+Placement and control       u_place, u_fill, u_mgt, u_sent and the logic    26,161
+                            of dsl_tx_pack itself
+Total                       dsl_tx_pack                                     145,551
+==========================  ==============================================  ==========
+
+Synthesis flattens u_mgt and u_sent into dsl_tx_pack, so their cells are counted with its own
+logic.
+
+The response lane keeps the 2,112-bit slot next to its rotator. The request rotator takes the
+two request slots (2 x 2,432 bits) from the request slots partition, and each rotator hands a
+placed stream to the placement partition. These buses are registered on the sending side, and
+the rotators hold no registers, so a path from a slot or plan register through a rotator into the
+continuation or output registers crosses two partition boundaries. The partitions were not laid
+out, and their timing alone with port budgets was not run.
 
 ===========================================================================
 Link-layer transmit storage
