@@ -344,6 +344,12 @@ at only after it has been taken, so each credit is backed by exactly one tag. A 
 its completion, and a response for it meanwhile finds it not outstanding and counts as stale.
 QUARANTINE = 0 sets age 3 at every completion.
 
+After reset a 16-bit counter runs until it reaches the current QUARANTINE, and until then the
+admission of both intake slices is held, so no tag of either class is handed out and the pieces
+wait in their slices. The per-tag state stays FREE during this wait, so a response finds its
+tag not outstanding and is counted as stale. The counter stops once the wait has ended, so a
+later change of QUARANTINE only affects the quarantine of completed tags.
+
 Separate read and write intake
 ==============================
 

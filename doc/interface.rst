@@ -1087,10 +1087,23 @@ dropped and counted as stale. A QUARANTINE of 0 disables the quarantine. The qua
 longer than the fabric's message lifetime, so a late response can neither complete a reused tag
 nor meet a wrapped generation.
 
-Tags leave reset free, with generation 0 and without quarantine. No response to a request sent
-before a reset can arrive afterwards, because the quiet period after reset (section 4.11) is
-longer than the 1,024 cycles in which the peer and the switch port declare the loss, and a loss
-drops every response of the old session (section 4.10).
+Tags leave reset quarantined, with generation 0. A peer that has not yet declared the loss can
+still answer a request sent before the reset, and that response could otherwise match a tag of
+the new session with the same index and generation. No read or write tag is therefore handed out
+until QUARANTINE cycles have passed since the release of reset. The reset value of 4,096 cycles
+is chosen longer than the fabric's message lifetime, and software can lengthen the wait by
+writing QUARANTINE before it ends, because the count is compared against the current value. A
+QUARANTINE of 0 ends the wait at once.
+
+The wait is timed as follows. Edge 1 is the first rising edge of clk with rst_n high, and Q is the
+value of QUARANTINE in the cycle before an edge. The quarantine ends at the first edge n for which
+n - 1 is at least Q, and pieces are taken for tag allocation from edge n + 1 on. A piece that
+waits at that time is presented to tx_pack in the cycle after edge n + 1, with tag 0 and
+generation 0 of its class. Until then pieces wait for a tag, as when every tag is held, and this
+includes pieces that fail locally (section 5.3), which are answered only after the wait. A
+response that arrives during the wait finds no outstanding tag. It is dropped, counted on
+CNT_TRK_STALE (trk_evt_stale) and raises the STALE interrupt class, and its credit is returned as
+for every response.
 
 Inbound execution
 =================
@@ -1430,7 +1443,8 @@ An access in the first cycle after reset is handled as follows.
 * AXI5 subordinate: AWREADY, WREADY and ARREADY are low in that cycle. A request presented in it
   is accepted one cycle later and answered with DECERR, because every outbound window is
   disabled at reset (section 5.3). Once software has enabled a window, a request that hits it
-  before the link is UP gets SLVERR.
+  before the link is UP gets SLVERR. Both answers come after the reset quarantine of the tags
+  (section 5.8).
 * AXI5 manager: nothing is issued until the link has been UP and a peer has sent a request.
 * PCS: pcs_enable rises because LINK_CTRL.EN resets to 1, and no flit is sent before the end
   of the quiet period. A node therefore brings its link up without local software, and a

@@ -248,7 +248,8 @@ The registers are listed in the following table. n is the notification entry
      - QUARANTINE
      - RW
      - 0x0000_1000
-     - Clock cycles a timed-out or aborted tag stays off the free list
+     - Clock cycles a timed-out or aborted tag stays off the free list, and after reset before
+       the first tag is handed out
    * - 0x020C
      - REPLAY_TMO
      - RW

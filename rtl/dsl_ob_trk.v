@@ -224,10 +224,13 @@ module dsl_ob_trk (
   wire            w_avail_free;
   wire            w_avail_quar;
 
+  reg             boot_done_q;
+
   wire            wr_atomic = wr[WR_W-1];
   wire            wr_needs_r = wr_atomic & wr[PC_ATOP_LSB+5];
-  wire            rd_ok = rd_valid & (rcredit_q > ATOMIC_RTAGS);
-  wire            wr_ok = wr_valid & (wcredit_q != 0) & (~wr_needs_r | (rcredit_q != 0));
+  wire            rd_ok = rd_valid & boot_done_q & (rcredit_q > ATOMIC_RTAGS);
+  wire            wr_ok = wr_valid & boot_done_q & (wcredit_q != 0) &
+      (~wr_needs_r | (rcredit_q != 0));
   wire            pick_write = wr_ok & (~rd_ok | prefer_write_q);
   wire            s1_valid;
   wire            s1_ready;
@@ -263,6 +266,24 @@ module dsl_ob_trk (
       if (s1_take) begin
         prefer_write_q <= ~pick_write;
       end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reset quarantine
+  // --------------------------------------------------------------------------
+  // A peer may still answer a request of the session before the reset, so
+  // every tag stays quarantined until QUARANTINE cycles have passed. The live
+  // register is compared, so software can lengthen the wait before it ends.
+  reg [15:0] boot_cnt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boot_cnt_q  <= 16'd0;
+      boot_done_q <= 1'b0;
+    end else if (!boot_done_q) begin
+      boot_cnt_q  <= boot_cnt_q + 16'd1;
+      boot_done_q <= (boot_cnt_q >= cfg_quarantine);
     end
   end
 

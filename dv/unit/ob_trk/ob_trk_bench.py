@@ -127,7 +127,9 @@ class Bench:
     # ------------------------------------------------------------------------
     # Setup
     # ------------------------------------------------------------------------
-    async def start(self, tmo_tick=0, abort_bound=0, quarantine=0):
+    async def start(self, tmo_tick=0, abort_bound=0, quarantine=0, clock=True):
+        """Configure and reset. A bench that follows another on the same
+        unit passes clock=False, so the running clock is kept."""
         dut = self.dut
         dut.cfg_node_id.value = NODE_ID
         dut.cfg_id_set.value = self.id_set
@@ -150,7 +152,10 @@ class Bench:
         dut.unpk_trk_valid.value = 0
         dut.unpk_trk_hdr.value = 0
         dut.unpk_trk_data.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        else:
+            await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)

@@ -173,6 +173,21 @@ def response_header(opcode, dst, src, tag, gen, status, offset, nq):
 
 
 # ----------------------------------------------------------------------------
+# Reset quarantine
+# ----------------------------------------------------------------------------
+def reset_quarantine_end(quarantine_before):
+    """Edge at which the reset quarantine ends. Edge 1 is the first rising
+    edge of clk with rst_n high, and quarantine_before(n) is the QUARANTINE
+    value held in the cycle before edge n. The quarantine ends at the first
+    edge n with n - 1 >= QUARANTINE, and pieces are taken for tag allocation
+    from edge n + 1 on."""
+    edge = 1
+    while edge - 1 < quarantine_before(edge):
+        edge += 1
+    return edge
+
+
+# ----------------------------------------------------------------------------
 # Per-ID order
 # ----------------------------------------------------------------------------
 class OrderModel:

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from ob_trk_bench import NODE_ID, Bench, watchdog
-from ob_trk_model import SLVERR, decode_request
+from ob_trk_model import SLVERR, decode_request, reset_quarantine_end
 
 IDS_MANY = list(range(0, 256, 7))
 PLAIN_READ_TAGS = 252
@@ -577,6 +577,125 @@ async def quarantine(dut):
     assert bench.timeout_seen == len(bench.lost), f"{bench.timeout_seen} timeouts"
     assert bench.stale_seen >= len(bench.lost)
     assert reuse_checked[0] > 20, f"only {reuse_checked[0]} quarantined tags were reused"
+
+
+# ----------------------------------------------------------------------------
+# Reset quarantine
+# ----------------------------------------------------------------------------
+# A piece offered in the first cycle after reset reaches the request output
+# two cycles later when no quarantine holds it
+FIRST_PIECE_CYCLE = 3
+
+
+def offer_pieces(bench, count):
+    """Reads and writes of several IDs and destinations, one piece each."""
+    for k in range(count):
+        bench.add(bench.maker.burst(k % 3 != 0, IDS_MANY[k], DSTS[k % 4], 7, 1,
+                                    line_source=bench.take_line))
+
+
+def quarantine_schedule(changes):
+    """QUARANTINE held before each edge, from (bench cycle, value) pairs in
+    the order they are driven. A value driven at the falling edge of cycle c
+    is held from edge c + 1 on."""
+    def before(edge):
+        value = changes[0][1]
+        for cycle, new_value in changes:
+            if cycle < edge:
+                value = new_value
+        return value
+    return before
+
+
+async def run_quarantine(bench, changes, count, clock):
+    """Reset, offer pieces from the first cycle, apply the QUARANTINE changes
+    and return the cycle of the first request."""
+    bench.req_ready_prob = 1.0
+    bench.piece_prob = 1.0
+    await bench.start(quarantine=changes[0][1], clock=clock)
+    offer_pieces(bench, count)
+    pending = list(changes[1:])
+    while not bench.taken:
+        await bench.step()
+        while pending and pending[0][0] == bench.cycle:
+            bench.dut.cfg_quarantine.value = pending.pop(0)[1]
+        assert bench.cycle < 5000, "no request after the quarantine"
+    return bench.taken[0].cycle
+
+
+@watchdog(20000)
+async def reset_quarantine(dut):
+    """Reads and writes of one session are left unanswered across a reset.
+    Their responses arrive during the reset quarantine of the next session
+    and are dropped as stale, although the first tags handed out afterwards
+    carry the same index, generation and destination. No piece takes a tag
+    before the quarantine ends."""
+    quarantine_cycles = 400
+    old = Bench(dut, "rq-old")
+    old.hold_responses = True
+    old.req_ready_prob = 1.0
+    old.piece_prob = 1.0
+    await old.start(quarantine=quarantine_cycles)
+    offer_pieces(old, 12)
+    await old.run(quarantine_cycles + 100)
+    assert old.requests == 12, f"{old.requests} requests of the first session"
+    held = list(old.taken)
+
+    bench = Bench(dut, "rq-new")
+    bench.req_ready_prob = 1.0
+    bench.piece_prob = 1.0
+    bench.r_ready_prob = 1.0
+    bench.b_ready_prob = 1.0
+    bench.rsp_prob = 0.0
+    await bench.start(quarantine=quarantine_cycles, clock=False)
+    offer_pieces(bench, 12)
+    end = reset_quarantine_end(lambda edge: quarantine_cycles)
+    rng = bench.rng
+    late = list(held)
+    while bench.cycle < end:
+        await bench.step()
+        assert not bench.taken, f"request in cycle {bench.cycle}, quarantine ends at edge {end}"
+        # Old responses spread over the quarantine
+        if late and bench.cycle % 25 == 10 and bench.cycle < end - 10:
+            request = late.pop(0)
+            data = rng.getrandbits(2048) if request.piece.returns_data else 0
+            bench.send_response(request, data=data)
+            bench.stale_sent += 1
+    assert not late, f"{len(late)} old responses were not sent"
+    await bench.step()
+    assert bench.taken and bench.taken[0].cycle == end + 1, (
+        f"first request in cycle {bench.taken[0].cycle if bench.taken else None}, "
+        f"expected {end + 1}"
+    )
+    old_keys = {(r.read_tag, r.tag, r.gen, r.piece.dst) for r in held}
+    await bench.run(40)
+    new_keys = {(r.read_tag, r.tag, r.gen, r.piece.dst) for r in bench.taken}
+    assert old_keys & new_keys, "no new tag would have matched an old response"
+    assert bench.stale_seen == len(held), f"{bench.stale_seen} stale of {len(held)} old responses"
+    bench.rsp_prob = 1.0
+    await bench.drain()
+
+
+@watchdog(30000)
+async def reset_quarantine_change(dut):
+    """Software lengthens the reset quarantine before it ends, shortens it
+    below the cycles already passed, and clears it. Each time the first
+    request leaves in the cycle the specification gives."""
+    cases = [
+        ("lengthen", [(0, 600), (100, 900)]),
+        ("shorten", [(0, 1000), (300, 200)]),
+        ("zero", [(0, 0)]),
+    ]
+    for index, (name, changes) in enumerate(cases):
+        bench = Bench(dut, f"rq-{name}")
+        bench.rsp_prob = 1.0
+        bench.rsp_delay = (2, 20)
+        first = await run_quarantine(bench, changes, 9, clock=index == 0)
+        end = reset_quarantine_end(quarantine_schedule(changes))
+        expect = max(end + 1, FIRST_PIECE_CYCLE)
+        cocotb.log.info("%s: first request in cycle %d, expected %d", name, first, expect)
+        assert first == expect, f"{name}: first request in cycle {first}, expected {expect}"
+        await bench.drain()
 
 
 # ----------------------------------------------------------------------------

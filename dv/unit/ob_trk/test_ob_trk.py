@@ -40,6 +40,8 @@ TESTS = [
     "writes_while_rready_low",
     "reads_while_bready_low",
     "quarantine_exhaustion",
+    "reset_quarantine",
+    "reset_quarantine_change",
 ]
 
 
