@@ -219,18 +219,19 @@ module dsl_ob_trk (
   reg  [ TAG_W:0] rcredit_q;
   reg  [ TAG_W:0] wcredit_q;
   reg             prefer_write_q;
+  reg             boot_done_q;
   wire            r_avail_free;
   wire            r_avail_quar;
   wire            w_avail_free;
   wire            w_avail_quar;
 
-  reg             boot_done_q;
-
+  // Nothing is admitted during the reset quarantine
+  wire            rd_open = rd_valid & boot_done_q;
+  wire            wr_open = wr_valid & boot_done_q;
   wire            wr_atomic = wr[WR_W-1];
   wire            wr_needs_r = wr_atomic & wr[PC_ATOP_LSB+5];
-  wire            rd_ok = rd_valid & boot_done_q & (rcredit_q > ATOMIC_RTAGS);
-  wire            wr_ok = wr_valid & boot_done_q & (wcredit_q != 0) &
-      (~wr_needs_r | (rcredit_q != 0));
+  wire            rd_ok = rd_open & (rcredit_q > ATOMIC_RTAGS);
+  wire            wr_ok = wr_open & (wcredit_q != 0) & (~wr_needs_r | (rcredit_q != 0));
   wire            pick_write = wr_ok & (~rd_ok | prefer_write_q);
   wire            s1_valid;
   wire            s1_ready;
@@ -593,7 +594,6 @@ module dsl_ob_trk (
 
   wire                 line_wr_valid;
   wire [    TAG_W-1:0] line_wr_tag;
-  wire                 line_wr_hold;
 
   dsl_ob_trk_tags u_rtags (
       .clk             (clk),
@@ -741,7 +741,6 @@ module dsl_ob_trk (
       .cmp_quar         (cmp_quar),
       .line_wr_valid    (line_wr_valid),
       .line_wr_tag      (line_wr_tag),
-      .line_wr_hold     (line_wr_hold),
       .crd_free         (trk_crd_free),
       .evt_stale        (trk_evt_stale),
       .evt_timeout      (trk_evt_timeout),
@@ -766,7 +765,6 @@ module dsl_ob_trk (
       .line_wr_valid    (line_wr_valid),
       .line_wr_tag      (line_wr_tag),
       .line_wr_data     (unpk_trk_data),
-      .line_wr_hold     (line_wr_hold),
       .dlv_valid        (rdlv_valid),
       .dlv_tag          (rdlv_tag),
       .dlv_ready        (rdlv_ready),

@@ -36,8 +36,8 @@ module dsl_ob_trk_cmp (
     input  wire       wtmo_abort,
     output wire       wtmo_grant,
 
-    // Tag lookups. Source and pairing come from the record files one cycle
-    // after the tag.
+    // Tag lookups. Generation, source and pairing come from the record files
+    // one cycle after the tag.
     output wire       rlook_valid,
     output wire [7:0] rlook_tag,
     input  wire       rlook_outstanding,
@@ -59,10 +59,9 @@ module dsl_ob_trk_cmp (
     output wire [1:0] cmp_status,
     output wire       cmp_quar,
 
-    // Reorder line write, in the cycle of the response
+    // Reorder line write, decided in the cycle of the response
     output wire       line_wr_valid,
     output wire [7:0] line_wr_tag,
-    output wire       line_wr_hold,
 
     // Events
     output wire crd_free,
@@ -204,8 +203,6 @@ module dsl_ob_trk_cmp (
   reg m_wpair_q;
   reg m_rout_q;
   reg m_wout_q;
-  reg [GEN_W-1:0] m_rgen_q;
-  reg [GEN_W-1:0] m_wgen_q;
   reg [GEN_W-1:0] m_rsp_gen_q;
   reg [NODE_W-1:0] m_rsp_src_q;
   reg m_rsp_rd_q;
@@ -239,8 +236,6 @@ module dsl_ob_trk_cmp (
     m_wpair_q <= wpair_s1;
     m_rout_q <= rout_s1;
     m_wout_q <= wout_s1;
-    m_rgen_q <= rlook_gen;
-    m_wgen_q <= wlook_gen;
     m_rsp_gen_q <= rsp_hdr[RS_GEN_LSB+:GEN_W];
     m_rsp_src_q <= rsp_hdr[MQ_SRC_LSB+:NODE_W];
     m_rsp_rd_q <= (rsp_opc == OPC_RD_RSP);
@@ -260,8 +255,8 @@ module dsl_ob_trk_cmp (
 
   wire [TAG_W-1:0] m_wtag = m_wpair_q ? rlook_pair : m_wtag_q;
 
-  wire rsp_rmatch = m_rout & (m_rgen_q == m_rsp_gen_q) & (rlook_src == m_rsp_src_q);
-  wire rsp_wmatch = m_wout & (m_wgen_q == m_rsp_gen_q) & (wlook_src == m_rsp_src_q);
+  wire rsp_rmatch = m_rout & (rlook_gen == m_rsp_gen_q) & (rlook_src == m_rsp_src_q);
+  wire rsp_wmatch = m_wout & (wlook_gen == m_rsp_gen_q) & (wlook_src == m_rsp_src_q);
   wire rsp_rok = m_rsp_q & rsp_rmatch &
       ((m_rsp_rd_q & ~rlook_atomic) | (m_rsp_atm_q & rlook_atomic));
   wire rsp_wok = m_rsp_q & rsp_wmatch & m_rsp_wr_q;
@@ -276,8 +271,9 @@ module dsl_ob_trk_cmp (
   // --------------------------------------------------------------------------
   // Reorder line write
   // --------------------------------------------------------------------------
-  // The line is written in stage 1 straight from the rx_unpk output register,
-  // before gen and src are compared. Writing any outstanding tag is safe: a
+  // The write is decided in stage 1 and registered in the R generator, so the
+  // line lands in stage 2, before gen and src are compared and before any
+  // commit of the tag. Writing any outstanding tag is safe: a
   // mismatching response only lands in a line whose own response has not
   // committed, and that response writes it again. A tag completing in stage 2
   // or in the write stage is no longer outstanding and keeps its line.
@@ -286,7 +282,6 @@ module dsl_ob_trk_cmp (
   assign line_wr_valid = rsp_has_line & (rsp_hdr[RS_STAT_LSB+:2] == AXI_RESP_OKAY) & rout_s1 &
       ~(cmp_rvalid_s2 & (m_rtag_q == rsp_tag));
   assign line_wr_tag = rsp_tag;
-  assign line_wr_hold = rsp_has_line;
 
   // --------------------------------------------------------------------------
   // Tag state write stage

@@ -17,11 +17,10 @@ module dsl_ob_trk_rgen (
     input  wire       info_wr_last,
     output wire       info_wr_ready,
 
-    // Response data from the receive side
+    // Response data from the receive side, written one cycle later
     input wire          line_wr_valid,
     input wire [   7:0] line_wr_tag,
     input wire [2047:0] line_wr_data,
-    input wire          line_wr_hold,
 
     // Deliverable read tags
     input  wire       dlv_valid,
@@ -149,6 +148,11 @@ module dsl_ob_trk_rgen (
   wire                   r1_spare;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Registered line write
+  reg                    lw_valid_q;
+  reg  [      TAG_W-1:0] lw_tag_q;
+  reg  [     LINE_W-1:0] lw_data_q;
+
   wire                   info_issue;
   wire                   r0_move;
   wire                   beat_fire;
@@ -272,7 +276,7 @@ module dsl_ob_trk_rgen (
   assign spec_slot = spec_ok_q & out_valid_q &
       ((beat_fire & (out_cnt_q == 8'd1)) | (~beat_fire & (out_cnt_q == 8'd0)));
 
-  assign issue = r1_valid_q & ~land_q & ~line_wr_hold & (out_free | spec_slot);
+  assign issue = r1_valid_q & ~land_q & ~lw_valid_q & (out_free | spec_slot);
 
   assign stat_tag = r1_tag_q;
 
@@ -311,6 +315,28 @@ module dsl_ob_trk_rgen (
   end
 
   // --------------------------------------------------------------------------
+  // Line write register
+  // --------------------------------------------------------------------------
+  // The macros sit away from the match logic, so the write is registered and
+  // reaches them one cycle after the response. The tag stays outstanding
+  // until its commit one cycle later still, so no read of the line can come
+  // first.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lw_valid_q <= 1'b0;
+    end else begin
+      lw_valid_q <= line_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (line_wr_valid) begin
+      lw_tag_q  <= line_wr_tag;
+      lw_data_q <= line_wr_data;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // RAMs
   // --------------------------------------------------------------------------
   dsl_ram_1p #(
@@ -335,11 +361,11 @@ module dsl_ob_trk_rgen (
       .MACRO    ("fakeram7_256x256")
   ) u_line_ram (
       .clk   (clk),
-      .en    (line_wr_valid | issue),
-      .we    (line_wr_valid),
-      .addr  (line_wr_valid ? line_wr_tag : r1_tag_q),
+      .en    (lw_valid_q | issue),
+      .we    (lw_valid_q),
+      .addr  (lw_valid_q ? lw_tag_q : r1_tag_q),
       .col_we({(LINE_W / 256) {1'b1}}),
-      .wdata (line_wr_data),
+      .wdata (lw_data_q),
       .rdata (line_rdata)
   );
 

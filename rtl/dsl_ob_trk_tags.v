@@ -21,7 +21,7 @@ module dsl_ob_trk_tags #(
     input wire       pre_valid,
     input wire [7:0] pre_id,
 
-    // Response match lookup, record one cycle after the tag
+    // Response match lookup, record and generation one cycle after the tag
     input  wire               look_valid,
     input  wire [        7:0] look_tag,
     output wire               look_outstanding,
@@ -82,7 +82,8 @@ module dsl_ob_trk_tags #(
   // --------------------------------------------------------------------------
   localparam integer NUM_TAGS = NUM_RTAGS;
   localparam integer NUM_IDS = 1 << AXI_SID_W;
-  localparam integer REC_W = NODE_W + EXTRA_W;
+  localparam integer REC_W = GEN_W + NODE_W + EXTRA_W;
+  localparam integer RING_W = GEN_W + TAG_W;
   localparam [TAG_W-1:0] LAST_TAG = {TAG_W{1'b1}};
 
   // A completed tag keeps its status in the low two bits
@@ -127,9 +128,8 @@ module dsl_ob_trk_tags #(
   // --------------------------------------------------------------------------
   // Only the bits that several ports see in one cycle are flops. tail_live
   // marks the tail of a list that has not been popped, last the tag that the
-  // per-ID tail points at.
+  // per-ID tail points at. The generation travels with the tag instead.
   reg     [    TS_W-1:0] state_q         [0:NUM_TAGS-1];
-  reg     [   GEN_W-1:0] gen_q           [0:NUM_TAGS-1];
   reg     [   AGE_W-1:0] age_q           [0:NUM_TAGS-1];
   reg     [NUM_TAGS-1:0] is_head_q;
   reg     [NUM_TAGS-1:0] tail_live_q;
@@ -160,11 +160,18 @@ module dsl_ob_trk_tags #(
   wire    [   TAG_W-1:0] prom_next;
   wire                   prom_push;
 
+  // Free stage, one cycle for the generation read
+  reg                    rel_valid_q;
+  reg     [   TAG_W-1:0] rel_tag_q;
+  wire    [   GEN_W-1:0] rel_gen;
+
   // Rings
   wire                   free_head_valid;
   wire    [   TAG_W-1:0] free_head;
+  wire    [   GEN_W-1:0] free_head_gen;
   wire                   quar_head_valid;
   wire    [   TAG_W-1:0] quar_head;
+  wire    [   GEN_W-1:0] quar_head_gen;
   reg                    quar_ready_q;
   wire                   quar_expired;
   wire                   free_to_quar;
@@ -203,7 +210,7 @@ module dsl_ob_trk_tags #(
   assign take_fresh  = ~quar_ready_q & fresh_active_q;
   assign alloc_valid = quar_ready_q | fresh_active_q | free_head_valid;
   assign alloc_tag   = take_quar ? quar_head : (take_fresh ? fresh_tag_q : free_head);
-  assign alloc_gen   = gen_q[alloc_tag];
+  assign alloc_gen   = take_quar ? quar_head_gen : (take_fresh ? {GEN_W{1'b0}} : free_head_gen);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,6 +313,8 @@ module dsl_ob_trk_tags #(
   // --------------------------------------------------------------------------
   // Records
   // --------------------------------------------------------------------------
+  // The generation of a tag changes only at its completion, so the one it was
+  // handed out with is the one a response must carry
   dsl_rf_1r1w #(
       .WIDTH(REC_W),
       .DEPTH(NUM_TAGS),
@@ -315,28 +324,58 @@ module dsl_ob_trk_tags #(
       .we   (alloc_fire),
       .waddr(alloc_tag),
       .wmask({REC_W{1'b1}}),
-      .wdata({alloc_extra, alloc_src}),
+      .wdata({alloc_gen, alloc_extra, alloc_src}),
       .re   (look_valid),
       .raddr(look_tag),
       .rdata(rec_rdata)
   );
 
   assign look_outstanding = is_out(state_q[look_tag]);
-  assign look_gen = gen_q[look_tag];
   assign look_src = rec_rdata[NODE_W-1:0];
-  assign look_extra = rec_rdata[REC_W-1:NODE_W];
+  assign look_extra = rec_rdata[NODE_W+:EXTRA_W];
+  assign look_gen = rec_rdata[REC_W-1-:GEN_W];
 
-  assign stat_status = state_q[stat_tag][1:0];
+  // Every tag completes once between allocation and free, so the generation
+  // it returns to the rings with is the allocated one plus one. A tag is
+  // never freed in the cycle it is allocated.
+  dsl_rf_1r1w #(
+      .WIDTH(GEN_W),
+      .DEPTH(NUM_TAGS),
+      .MACRO("fakeregfile_128x64")
+  ) u_gen_file (
+      .clk  (clk),
+      .we   (alloc_fire),
+      .waddr(alloc_tag),
+      .wmask({GEN_W{1'b1}}),
+      .wdata(alloc_gen + 1'b1),
+      .re   (free_valid),
+      .raddr(free_tag),
+      .rdata(rel_gen)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid_q <= 1'b0;
+    end else begin
+      rel_valid_q <= free_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    rel_tag_q <= free_tag;
+  end
+
+  assign stat_status  = state_q[stat_tag][1:0];
 
   // --------------------------------------------------------------------------
   // Rings
   // --------------------------------------------------------------------------
   // A tag completed by a timeout or an abort goes to the quarantine ring
   // until its age has advanced twice more
-  assign free_to_quar = free_valid & ~age_q[free_tag][1];
+  assign free_to_quar = rel_valid_q & ~age_q[rel_tag_q][1];
   assign quar_expired = quar_head_valid & (age_q[quar_head] >= AGE_QUAR_DONE);
-  assign avail_free = free_valid & ~free_to_quar;
-  assign avail_quar = quar_expired & ~quar_ready_q;
+  assign avail_free   = rel_valid_q & ~free_to_quar;
+  assign avail_quar   = quar_expired & ~quar_ready_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,24 +387,28 @@ module dsl_ob_trk_tags #(
     end
   end
 
-  dsl_ob_trk_ring u_free_ring (
+  dsl_ob_trk_ring #(
+      .WIDTH(RING_W)
+  ) u_free_ring (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(free_valid & ~free_to_quar),
-      .push_data (free_tag),
+      .push_valid(rel_valid_q & ~free_to_quar),
+      .push_data ({rel_gen, rel_tag_q}),
       .pop_valid (free_head_valid),
       .pop_ready (alloc_fire & ~take_fresh & ~take_quar),
-      .pop_data  (free_head)
+      .pop_data  ({free_head_gen, free_head})
   );
 
-  dsl_ob_trk_ring u_quar_ring (
+  dsl_ob_trk_ring #(
+      .WIDTH(RING_W)
+  ) u_quar_ring (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(free_to_quar),
-      .push_data (free_tag),
+      .push_data ({rel_gen, rel_tag_q}),
       .pop_valid (quar_head_valid),
       .pop_ready (alloc_fire & take_quar),
-      .pop_data  (quar_head)
+      .pop_data  ({quar_head_gen, quar_head})
   );
 
   dsl_ob_trk_ring u_done_ring (
@@ -411,7 +454,6 @@ module dsl_ob_trk_tags #(
     if (!rst_n) begin
       for (i = 0; i < NUM_TAGS; i = i + 1) begin
         state_q[i] <= TS_FREE;
-        gen_q[i]   <= {GEN_W{1'b0}};
         age_q[i]   <= {AGE_W{1'b0}};
       end
       is_head_q   <= {NUM_TAGS{1'b0}};
@@ -447,7 +489,6 @@ module dsl_ob_trk_tags #(
       // Completion
       if (cmp_valid) begin
         state_q[cmp_tag] <= done_state(cmp_status);
-        gen_q[cmp_tag]   <= gen_q[cmp_tag] + 1'b1;
         age_q[cmp_tag]   <= (cmp_quar && quar_enable) ? {AGE_W{1'b0}} : AGE_MAX;
       end
 
