@@ -37,7 +37,10 @@ module dsl_ob_trk_chk (
     input logic          local_push_valid,
     input logic          local_push_ready,
     input logic          s2_fire,
-    input logic          s2_local
+    input logic          s2_local,
+    input logic          boot_done,
+    input logic          line_wr_q,
+    input logic [   2:0] line_wr_state
 );
 
   // Outputs held until taken
@@ -106,6 +109,17 @@ module dsl_ob_trk_chk (
   assert property (@(posedge clk) disable iff (!rst_n) s1_take && !pick_write |-> rcredit > 9'd4)
   else $error("ob_trk: read piece admitted into the tags kept for atomics");
 
+  // Every tag is quarantined until the reset quarantine ends
+  assert property (@(posedge clk) disable iff (!rst_n) !boot_done |-> !s1_take && !s2_fire)
+  else $error("ob_trk: tag handed out during the reset quarantine");
+  assert property (@(posedge clk) disable iff (!rst_n) boot_done |=> boot_done)
+  else $error("ob_trk: reset quarantine started again");
+
+  // The registered line write still finds its tag outstanding
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   line_wr_q |-> line_wr_state inside {3'd1, 3'd2, 3'd3, 3'd5})
+  else $error("ob_trk: registered line write for a tag that is not outstanding");
+
 endmodule
 
 bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
@@ -140,7 +154,10 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .local_push_valid    (u_cmp.local_valid),
     .local_push_ready    (u_cmp.local_ready),
     .s2_fire             (s2_fire),
-    .s2_local            (s2_local)
+    .s2_local            (s2_local),
+    .boot_done           (boot_done_q),
+    .line_wr_q           (u_rgen.lw_valid_q),
+    .line_wr_state       (u_rtags.state_q[u_rgen.lw_tag_q])
 );
 
 // ----------------------------------------------------------------------------
@@ -304,6 +321,151 @@ bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
 );
 
 // ----------------------------------------------------------------------------
+// Tag life cycle
+// ----------------------------------------------------------------------------
+// Shadow sets follow every push and pop of the free and quarantine rings, the
+// fresh counter and the release stage, so each tag can be placed in exactly
+// one of free, outstanding, completed and quarantined.
+module dsl_ob_trk_tags_life_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] state       [256],
+    input logic       alloc_fire,
+    input logic [7:0] alloc_tag,
+    input logic [3:0] alloc_gen,
+    input logic       take_fresh,
+    input logic       take_quar,
+    input logic       fresh_active,
+    input logic [7:0] fresh_tag,
+    input logic       cmp_valid,
+    input logic [7:0] cmp_tag,
+    input logic       free_valid,
+    input logic [7:0] free_tag,
+    input logic       rel_valid,
+    input logic [7:0] rel_tag,
+    input logic       free_push,
+    input logic       quar_push
+);
+
+  localparam logic [2:0] TS_FREE = 3'd0;
+
+  function automatic logic is_out(logic [2:0] value);
+    return value inside {3'd1, 3'd2, 3'd3, 3'd5};
+  endfunction
+
+  function automatic logic is_done(logic [2:0] value);
+    return value inside {3'd4, 3'd6, 3'd7};
+  endfunction
+
+  logic [255:0] in_free_q;
+  logic [255:0] in_quar_q;
+  logic [255:0] held_q;
+  logic [255:0] done_once_q;
+  logic [  3:0] gen_q       [256];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_free_q   <= '0;
+      in_quar_q   <= '0;
+      held_q      <= '0;
+      done_once_q <= '0;
+      for (int t = 0; t < 256; t++) begin
+        gen_q[t] <= '0;
+      end
+    end else begin
+      if (free_push) begin
+        in_free_q[rel_tag] <= 1'b1;
+      end
+      if (quar_push) begin
+        in_quar_q[rel_tag] <= 1'b1;
+      end
+      if (alloc_fire && !take_fresh) begin
+        if (take_quar) begin
+          in_quar_q[alloc_tag] <= 1'b0;
+        end else begin
+          in_free_q[alloc_tag] <= 1'b0;
+        end
+      end
+      if (cmp_valid) begin
+        done_once_q[cmp_tag] <= 1'b1;
+        gen_q[cmp_tag]       <= gen_q[cmp_tag] + 4'd1;
+      end
+      if (free_valid) begin
+        held_q[free_tag] <= 1'b0;
+      end
+      if (alloc_fire) begin
+        held_q[alloc_tag]      <= 1'b1;
+        done_once_q[alloc_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // Free tags are on the free ring, untouched by the fresh counter or in
+  // the release stage, quarantined ones on the quarantine ring. A tag that
+  // is outstanding or completed is on none of them.
+  logic [255:0] misplaced;
+  int           first_misplaced;
+
+  always_comb begin
+    first_misplaced = -1;
+    for (int t = 255; t >= 0; t--) begin
+      automatic int places = int'(in_free_q[t]) + int'(in_quar_q[t]) +
+          int'(fresh_active && t >= int'(fresh_tag)) + int'(rel_valid && rel_tag == t[7:0]);
+      automatic int kinds = int'(state[t] == TS_FREE) + int'(is_out(state[t])) +
+          int'(is_done(state[t]));
+      misplaced[t] = (kinds != 1) || (places != int'(state[t] == TS_FREE));
+      if (misplaced[t]) begin
+        first_misplaced = t;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) misplaced == '0)
+  else
+    $error(
+        "ob_trk tags: tag %0d not in exactly one of free, outstanding, completed, quarantined",
+        first_misplaced
+    );
+
+  // Never handed out twice
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !held_q[alloc_tag])
+  else $error("ob_trk tags: tag %0d handed out while held", alloc_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> held_q[free_tag])
+  else $error("ob_trk tags: tag %0d freed while not held", free_tag);
+
+  // Each generation completes at most once, and the next one is handed out
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> !done_once_q[cmp_tag])
+  else $error("ob_trk tags: tag %0d completed twice in one generation", cmp_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> held_q[cmp_tag])
+  else $error("ob_trk tags: tag %0d completed while not held", cmp_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> alloc_gen == gen_q[alloc_tag])
+  else $error("ob_trk tags: tag %0d handed out with generation %0d, expected %0d", alloc_tag,
+              alloc_gen, gen_q[alloc_tag]);
+
+endmodule
+
+bind dsl_ob_trk_tags dsl_ob_trk_tags_life_chk u_dsl_ob_trk_tags_life_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .state       (state_q),
+    .alloc_fire  (alloc_fire),
+    .alloc_tag   (alloc_tag),
+    .alloc_gen   (alloc_gen),
+    .take_fresh  (take_fresh),
+    .take_quar   (take_quar),
+    .fresh_active(fresh_active_q),
+    .fresh_tag   (fresh_tag_q),
+    .cmp_valid   (cmp_valid),
+    .cmp_tag     (cmp_tag),
+    .free_valid  (free_valid),
+    .free_tag    (free_tag),
+    .rel_valid   (rel_valid_q),
+    .rel_tag     (rel_tag_q),
+    .free_push   (rel_valid_q & ~free_to_quar),
+    .quar_push   (free_to_quar)
+);
+
+// ----------------------------------------------------------------------------
 // R generator
 // ----------------------------------------------------------------------------
 module dsl_ob_trk_rgen_chk (
@@ -311,14 +473,14 @@ module dsl_ob_trk_rgen_chk (
     input logic rst_n,
     input logic issue,
     input logic info_issue,
-    input logic line_wr_valid,
+    input logic line_wr_q,
     input logic info_wr_q,
     input logic land_q,
     input logic capture
 );
 
   // Writes own the ports
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !line_wr_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !line_wr_q)
   else $error("ob_trk rgen: line read issued against a receive-side write");
   assert property (@(posedge clk) disable iff (!rst_n) info_issue |-> !info_wr_q)
   else $error("ob_trk rgen: information read issued against an allocation write");
@@ -350,7 +512,7 @@ bind dsl_ob_trk_rgen dsl_ob_trk_rgen_chk u_dsl_ob_trk_rgen_chk (
     .rst_n        (rst_n),
     .issue        (issue),
     .info_issue   (info_issue),
-    .line_wr_valid(line_wr_valid),
+    .line_wr_q    (lw_valid_q),
     .info_wr_q    (wb_write),
     .land_q       (land_q),
     .capture      (capture)
