@@ -19,7 +19,8 @@ platform's one-read one-write macros (fakeregfile_128x64, fakeregfile_64x64 and
 fakeregfile_32x46). A flop array has at most one write port and one read port, and only a few
 bits per entry (valid, state, age, abort epoch, generation) are seen by several ports in one
 cycle. One register holds each 2,048-bit line between two units, and the receiving unit writes it
-into its memory in the cycle it is presented. The flops that stay are pipeline and staging
+into its memory in the cycle it is presented. The response line is the exception, because
+dsl_ob_trk registers it once more next to its reorder SRAM for timing. The flops that stay are pipeline and staging
 registers read and written every cycle.
 
 The macros of each unit are listed in the following table.
@@ -29,7 +30,8 @@ Unit           Macros
 =============  ===========================================================================
 dsl_ob_axi     9 x fakeram7_64x256 (outbound write lines)
 dsl_ob_trk     8 x fakeram7_256x256 (reorder lines), 1 x fakeram7_256x32 (read information),
-               30 x fakeregfile_128x64 (tag records, order links, per-ID tails, tag rings)
+               34 x fakeregfile_128x64 (tag records, generations, order links, per-ID tails,
+               tag rings)
 dsl_tx_pack    3 x fakeregfile_32x46 (request queue)
 dsl_tx_rply    4 x fakeram7_256x256 (replay)
 dsl_ib_exe     18 x fakeram7_64x256 (inbound lines), 2 x fakeram7_128x64 (slot headers),
@@ -185,7 +187,6 @@ Field           Bits   Use
 state           3      FREE, NEW (allocated, not started), SENT, ABT0, ABT1 (outstanding with
                        an abort deadline of epoch 0 or 1), DONE_OKAY, DONE_SLVERR,
                        DONE_DECERR
-gen             4      Generation, incremented at completion
 age             2      Timeout age while SENT, quarantine age while DONE or FREE
 is_head         1      The tag is the head of its per-ID list
 tail_live       1      The tag is the tail of its list and has not been popped
@@ -197,6 +198,14 @@ bit are gone. The abort epoch is also folded into the state, because a deadline 
 an outstanding tag. The per-ID list valid bit (256 IDs x 1 bit per class) also stays in flops,
 set at allocation and cleared at retire.
 
+The 4-bit generation is not kept per tag in flops. A tag completes exactly once between its
+allocation and its free, so the generation it is handed out with is the one a response must
+carry, and the next use gets that value plus one. The generation travels with the tag instead:
+it is written into the tag's record at allocation, where the match stage reads it with the
+source, and the incremented value is written into a generation file at allocation and read back
+when the tag is freed. The free and quarantine rings carry it with the tag index, and the fresh
+counter hands out generation 0.
+
 Register files
 ==============
 
@@ -207,24 +216,27 @@ fakeregfile_128x64 column, and the padding of the column is unused.
 ===================  ======  =====  ============================  ============================
 File                 Width   Depth  Write                         Read
 ===================  ======  =====  ============================  ============================
-Read record          19      256    Read-tag allocation (src,     Match stage 1 (response,
+Read record          23      256    Read-tag allocation (src,     Match stage 1 (response,
                                     atomic flag, paired write     drop or sweep tag)
-                                    tag)
-Write record         10      256    Write-tag allocation (src)    Match stage 1
+                                    tag, generation)
+Write record         14      256    Write-tag allocation (src,    Match stage 1
+                                    generation)
+Generation (x2)      4       256    Allocation (next generation)  Free of the tag
 Write info           9       256    Write-tag allocation (AXI     B delivery (dlv pop)
                                     ID, last piece)
 Order next (x2)      8       256    Append, at the old tail       Delivery pop of the tag
 Per-ID tail (x2)     8       256    Allocation, at the AXI ID     Intake, when the piece
                                                                   enters stage 2
-Free ring (x2)       8       256    Free of a tag                 Ring prefetch
-Quarantine ring      8       256    Free of a timed-out or        Ring prefetch
+Free ring (x2)       12      256    Release of a tag (index,      Ring prefetch
+                                    generation)
+Quarantine ring      12      256    Release of a timed-out or     Ring prefetch
 (x2)                                aborted tag
 Done ring (x2)       8       256    Completion of a list head     Ring prefetch
 Promoted ring (x2)   8       256    Promotion of a completed      Ring prefetch
                                     successor
 ===================  ======  =====  ============================  ============================
 
-This makes 15 files of 30 fakeregfile_128x64 macros, which hold about 34 Kbit in 240 Kbit of
+This makes 17 files of 34 fakeregfile_128x64 macros, which hold about 42 Kbit in 272 Kbit of
 macro (the write record carries nine unused bits so that both classes share one tag-table
 module). The files cannot be merged, because each pair has either a different write event or a
 different read event in the same cycle. Folding several entries into one 64-bit word would halve
@@ -249,6 +261,10 @@ absorbs it as follows.
   popped tag in the pop cycle is forwarded.
 * The write info is read when a write tag is popped for delivery and used in the B piece stage,
   with a holding register while B is stalled.
+* The generation of a freed tag is read in the free cycle. The tag moves to a release stage and
+  is pushed with its generation into the free or quarantine ring in the next cycle, and its
+  credit is given then. A tag is never freed in the cycle it is allocated, so the generation
+  file never reads the word it writes.
 
 Rings and one pop per cycle
 ===========================
@@ -303,14 +319,18 @@ The following also stay in flops: one 2048-bit R output register (the line is re
 beats are taken from it, because a beat-by-beat read would need three port accesses per line),
 the input slices and stage-2 registers of the intake, the per-ID worst write status (256 x 2,
 one read and one write per cycle), the drop and local completion FIFOs, the ring buffers and
-pointers, and the tick, quarantine and abort timers. The response line is written into the
-reorder SRAM in match stage 1 directly from the output register of rx_unpk, so the tracker's
-2048-bit copy is removed.
+pointers, and the tick, quarantine and abort timers. The response line has one more register,
+the line write register next to the reorder SRAM, so that the address, enable and write data of
+the eight macros leave flops through one two-way multiplexer.
 
-A response line is written in stage 1 when the tag is outstanding, the status is OKAY and no
-completion of the tag is in stage 2 or in the state write stage. The write happens before gen
-and src are compared. A mismatching response can only overwrite the line of a tag whose own
-response has not committed yet, and that response writes the line again when it arrives.
+A response line is captured from the output register of rx_unpk in match stage 1 and written
+into the reorder SRAM in stage 2. It is captured when the tag is outstanding, the status is OKAY
+and no completion of the tag is in stage 2 or in the state write stage. The write happens before
+gen and src are compared. A mismatching response can only overwrite the line of a tag whose own
+response has not committed yet, and that response writes the line again when it arrives. The
+commit of the response itself is written into the tag state one cycle after the line, so the R
+generator cannot read the line before it is written. Line reads wait while the write register
+holds a line, as they waited for the receive-side write before.
 
 Link-loss abort
 ===============
@@ -706,9 +726,9 @@ memory or capture it in that cycle. This is the same guarantee as before in ever
 be relied on, because two deliveries of one VC can already follow each other in consecutive
 cycles (one short message per flit). With the single register, the value can also change in
 the cycle after a delivery without a new delivery, when the next message of the VC starts in
-the flit that completed the previous one. The consumers that drop their copies (dsl_ib_exe for
-the request line and mask, dsl_ob_trk for the response line) must therefore write their SRAM in
-the valid cycle, not one cycle later. dsl_mgt is bound by the same rule for unpk_mgt_msg, which
+the flit that completed the previous one. dsl_ib_exe, which drops its copy of the request line
+and mask, must therefore write its SRAM in the valid cycle, not one cycle later, and dsl_ob_trk
+captures the response line into its line write register in the valid cycle. dsl_mgt is bound by the same rule for unpk_mgt_msg, which
 it already meets by writing the message into its entry table when unpk_mgt_valid is high.
 
 Sinking and latency

@@ -88,6 +88,9 @@ class Bench:
         self.allow_local = False
         self.r_ready_force = None
         self.b_ready_force = None
+        # Called in each cycle before the peer's own response, returns True
+        # when it has driven a response itself
+        self.peer_hook = None
         self.lnk_up = 1
         self.id_set = 1
 
@@ -421,6 +424,8 @@ class Bench:
 
         # Responses
         dut.unpk_trk_valid.value = 0
+        if self.peer_hook is not None and self.peer_hook():
+            return
         if rng.random() >= self.rsp_prob:
             return
         if self.answered and rng.random() < self.stale_prob:

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from ob_trk_bench import NODE_ID, Bench, watchdog
-from ob_trk_model import SLVERR, decode_request, reset_quarantine_end
+from ob_trk_model import OKAY, SLVERR, decode_request, reset_quarantine_end
 
 IDS_MANY = list(range(0, 256, 7))
 PLAIN_READ_TAGS = 252
@@ -577,6 +577,167 @@ async def quarantine(dut):
     assert bench.timeout_seen == len(bench.lost), f"{bench.timeout_seen} timeouts"
     assert bench.stale_seen >= len(bench.lost)
     assert reuse_checked[0] > 20, f"only {reuse_checked[0]} quarantined tags were reused"
+
+
+# ----------------------------------------------------------------------------
+# Registered line write and tag release
+# ----------------------------------------------------------------------------
+@watchdog(40000)
+async def line_write_neighbours(dut):
+    """Responses for one tag in neighbouring cycles, around the registered
+    reorder line write: a wrong generation or source right before the
+    matching response, and repeats of a committed response one to four
+    cycles after it, each with other data. Only the matching response's line
+    reaches R, and every other response is stale."""
+    bench = Bench(dut, "neighbours")
+    bench.rsp_prob = 0.0
+    bench.req_ready_prob = 1.0
+    bench.r_ready_prob = 0.9
+    bench.error_status_prob = 0.0
+    await bench.start()
+    rng = bench.rng
+    plan = {}
+    free_cycle = [0]
+    patterns = ["gen", "src", "repeat1", "repeat2", "repeat3", "repeat4"]
+    counts = dict.fromkeys(patterns, 0)
+
+    def schedule(request):
+        pattern = rng.choice(patterns)
+        counts[pattern] += 1
+        start = max(free_cycle[0], bench.cycle + rng.randrange(1, 4))
+        data = rng.getrandbits(2048) if request.piece.returns_data else 0
+        other = rng.getrandbits(2048) if request.piece.returns_data else 0
+        if pattern in ("gen", "src"):
+            plan[start] = ("wrong", request, other, pattern)
+            plan[start + 1] = ("match", request, data, None)
+            free_cycle[0] = start + 2
+        else:
+            gap = int(pattern[-1])
+            plan[start] = ("match", request, data, None)
+            plan[start + gap] = ("repeat", request, other, None)
+            free_cycle[0] = start + gap + 1
+
+    def hook():
+        action = plan.pop(bench.cycle, None)
+        if action is None:
+            return False
+        kind, request, data, how = action
+        if kind == "wrong":
+            if how == "gen":
+                bench.send_response(request, data=data, gen_delta=rng.randrange(1, 16))
+            else:
+                bench.send_response(request, data=data, src_delta=rng.randrange(1, 1024))
+        elif kind == "match":
+            bench.send_response(request, data=data)
+            bench.complete(request, OKAY, data)
+        else:
+            bench.send_response(request, data=data)
+            bench.stale_sent += 1
+        return True
+
+    bench.peer_hook = hook
+    feed, made = feeder(bench, 400, ids=IDS_MANY[:6], dsts=DSTS, write_prob=0.2,
+                        atomic_prob=0.1, err_prob=0.0, narrow_prob=0.3, wrap_prob=0.1)
+    seen = 0
+    for _ in range(30000):
+        feed()
+        await bench.step()
+        for request in bench.taken[seen:]:
+            bench.responses.remove(request)
+            schedule(request)
+        seen = len(bench.taken)
+        if made[0] >= 400 and not bench.pending_pieces and bench.driving is None and \
+                not plan:
+            break
+    assert not plan, f"{len(plan)} planned responses were not sent"
+    assert min(counts.values()) > 20, f"patterns not all exercised: {counts}"
+    await bench.drain()
+
+
+@watchdog(60000)
+async def stale_at_release(dut):
+    """Nearly every read tag is held, so a tag released by the last R beat of
+    its piece is handed out again within a few cycles. A repeat of its old
+    response arrives in the release cycle or one to three cycles later, so
+    it meets the tag free, in the release stage or outstanding under the
+    next generation. Every repeat is stale, and each piece returns the data
+    of its own response."""
+    held_tags = PLAIN_READ_TAGS - 6
+    bench = Bench(dut, "release")
+    bench.req_ready_prob = 1.0
+    bench.piece_prob = 1.0
+    bench.r_ready_force = 1
+    bench.rsp_prob = 1.0
+    bench.rsp_delay = (1, 6)
+    bench.error_status_prob = 0.0
+    await bench.start()
+    rng = bench.rng
+
+    # Tags held to the end
+    for k in range(held_tags):
+        bench.add(bench.maker.burst(False, 0x30, DSTS[k % 4], 7, 1))
+    held = []
+    while len(held) < held_tags:
+        await bench.step()
+        for request in bench.taken[len(held):]:
+            bench.responses.remove(request)
+            held.append(request)
+        assert bench.cycle < 3000, f"only {len(held)} held reads were issued"
+
+    # Pieces whose last beat is accepted in this cycle release their tags at
+    # the next edge
+    released = []
+    model_beat = bench.model.r_beat
+
+    def r_beat(rid, data, resp, last, allow_local):
+        piece = bench.model.reads[rid][0]
+        ends = piece.next_beat == piece.beats_m1
+        model_beat(rid, data, resp, last, allow_local)
+        if ends:
+            released.append(piece)
+
+    bench.model.r_beat = r_beat
+    requests = {}
+    plan = {}
+    offsets = [0, 0, 0, 0]
+    reused = [0]
+
+    def hook():
+        for request in bench.taken[len(held) + len(requests):]:
+            requests[id(request.piece)] = request
+        for piece in released:
+            request = requests.get(id(piece))
+            offset = rng.randrange(4)
+            if request is not None and bench.cycle + offset not in plan:
+                plan[bench.cycle + offset] = request
+                offsets[offset] += 1
+        released.clear()
+        request = plan.pop(bench.cycle, None)
+        if request is None:
+            return False
+        current = bench.outstanding[True].get(request.tag)
+        if current is not None and current is not request:
+            reused[0] += 1
+        bench.send_response(request, data=rng.getrandbits(2048))
+        bench.stale_sent += 1
+        return True
+
+    bench.peer_hook = hook
+    feed, made = feeder(bench, 600, ids=[0x41, 0x42], dsts=DSTS, write_prob=0.0,
+                        atomic_prob=0.0, err_prob=0.0, narrow_prob=0.5, wrap_prob=0.1)
+    for _ in range(40000):
+        feed()
+        await bench.step()
+        if made[0] >= 600 and not bench.pending_pieces and bench.driving is None and \
+                not plan and len(bench.model.reads.get(0x41, [])) == 0 and \
+                len(bench.model.reads.get(0x42, [])) == 0:
+            break
+    cocotb.log.info("repeats at release offsets %s, %d met the next use", offsets, reused[0])
+    assert min(offsets) > 20, f"release offsets not all exercised: {offsets}"
+    assert reused[0] > 20, f"only {reused[0]} repeats met a reused tag"
+    bench.peer_hook = None
+    bench.responses.extend(held)
+    await bench.drain()
 
 
 # ----------------------------------------------------------------------------

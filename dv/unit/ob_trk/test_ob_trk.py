@@ -42,6 +42,8 @@ TESTS = [
     "quarantine_exhaustion",
     "reset_quarantine",
     "reset_quarantine_change",
+    "line_write_neighbours",
+    "stale_at_release",
 ]
 
 
