@@ -656,57 +656,59 @@ async def line_write_neighbours(dut):
 
 @watchdog(60000)
 async def stale_at_release(dut):
-    """Nearly every read tag is held, so a tag released by the last R beat of
-    its piece is handed out again within a few cycles. A repeat of its old
-    response arrives in the release cycle or one to three cycles later, so
-    it meets the tag free, in the release stage or outstanding under the
-    next generation. Every repeat is stale, and each piece returns the data
-    of its own response."""
-    held_tags = PLAIN_READ_TAGS - 6
+    """Plain reads hold every read tag open to them, so only the four read
+    tags kept for data atomics circulate, and a tag released by the R beat
+    of an atomic is handed out again to the next waiting atomic within a few
+    cycles. A repeat of its old response arrives in the release cycle or one
+    to three cycles later, so it meets the tag in release, free or
+    outstanding under the next generation. Every repeat is stale, and each
+    atomic returns the data of its own response."""
+    count = 500
     bench = Bench(dut, "release")
     bench.req_ready_prob = 1.0
     bench.piece_prob = 1.0
     bench.r_ready_force = 1
+    bench.b_ready_force = 1
     bench.rsp_prob = 1.0
-    bench.rsp_delay = (1, 6)
+    bench.rsp_delay = (1, 4)
     bench.error_status_prob = 0.0
     await bench.start()
     rng = bench.rng
 
-    # Tags held to the end
-    for k in range(held_tags):
+    # Read tags held to the end
+    for k in range(PLAIN_READ_TAGS):
         bench.add(bench.maker.burst(False, 0x30, DSTS[k % 4], 7, 1))
     held = []
-    while len(held) < held_tags:
+    while len(held) < PLAIN_READ_TAGS:
         await bench.step()
         for request in bench.taken[len(held):]:
             bench.responses.remove(request)
             held.append(request)
         assert bench.cycle < 3000, f"only {len(held)} held reads were issued"
 
-    # Pieces whose last beat is accepted in this cycle release their tags at
-    # the next edge
+    # Atomics whose R beat is accepted in this cycle release their read tags
+    # at the next edge
     released = []
     model_beat = bench.model.r_beat
 
     def r_beat(rid, data, resp, last, allow_local):
-        piece = bench.model.reads[rid][0]
-        ends = piece.next_beat == piece.beats_m1
+        released.append(bench.model.reads[rid][0])
         model_beat(rid, data, resp, last, allow_local)
-        if ends:
-            released.append(piece)
 
     bench.model.r_beat = r_beat
     requests = {}
     plan = {}
     offsets = [0, 0, 0, 0]
     reused = [0]
+    seen = [len(held)]
 
     def hook():
-        for request in bench.taken[len(held) + len(requests):]:
-            requests[id(request.piece)] = request
+        for request in bench.taken[seen[0]:]:
+            if request.read_tag:
+                requests[id(request.piece)] = request
+        seen[0] = len(bench.taken)
         for piece in released:
-            request = requests.get(id(piece))
+            request = requests.pop(id(piece), None)
             offset = rng.randrange(4)
             if request is not None and bench.cycle + offset not in plan:
                 plan[bench.cycle + offset] = request
@@ -723,18 +725,21 @@ async def stale_at_release(dut):
         return True
 
     bench.peer_hook = hook
-    feed, made = feeder(bench, 600, ids=[0x41, 0x42], dsts=DSTS, write_prob=0.0,
-                        atomic_prob=0.0, err_prob=0.0, narrow_prob=0.5, wrap_prob=0.1)
+    made = 0
     for _ in range(40000):
-        feed()
+        if made < count and len(bench.pending_pieces) < 4 and bench.lines_needed(1):
+            atop = rng.choice([0x20 | rng.randrange(8), 0x30, 0x31])
+            bench.add(bench.maker.atomic(made, DSTS[made % 4], atop, rng.randrange(0, 6),
+                                         line_source=bench.take_line))
+            made += 1
         await bench.step()
-        if made[0] >= 600 and not bench.pending_pieces and bench.driving is None and \
-                not plan and len(bench.model.reads.get(0x41, [])) == 0 and \
-                len(bench.model.reads.get(0x42, [])) == 0:
+        if made >= count and not bench.pending_pieces and bench.driving is None and \
+                not plan and not requests:
             break
     cocotb.log.info("repeats at release offsets %s, %d met the next use", offsets, reused[0])
+    assert not requests, f"{len(requests)} atomics never returned their R beat"
     assert min(offsets) > 20, f"release offsets not all exercised: {offsets}"
-    assert reused[0] > 20, f"only {reused[0]} repeats met a reused tag"
+    assert reused[0] > 50, f"only {reused[0]} repeats met a reused tag"
     bench.peer_hook = None
     bench.responses.extend(held)
     await bench.drain()
