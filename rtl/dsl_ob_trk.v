@@ -549,8 +549,10 @@ module dsl_ob_trk (
   wire                 wlook_outstanding;
   wire [    GEN_W-1:0] wlook_gen;
   wire [   NODE_W-1:0] wlook_src;
-  // The write class keeps no pairing
+  wire                 rsp_routstanding;
+  // Only read tags hold lines, and the write class keeps no pairing
   /* verilator lint_off UNUSEDSIGNAL */
+  wire                 rsp_woutstanding;
   wire [          8:0] wlook_extra;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                 pre_valid = s1_valid & s1_ready;
@@ -613,6 +615,8 @@ module dsl_ob_trk (
       .look_gen        (rlook_gen),
       .look_src        (rlook_src),
       .look_extra      ({rlook_atomic, rlook_pair}),
+      .rsp_tag         (unpk_trk_hdr[RS_TAG_LSB+:TAG_W]),
+      .rsp_outstanding (rsp_routstanding),
       .cmp_valid       (rcmp_valid),
       .cmp_tag         (rcmp_tag),
       .cmp_status      (cmp_status),
@@ -663,6 +667,8 @@ module dsl_ob_trk (
       .look_gen        (wlook_gen),
       .look_src        (wlook_src),
       .look_extra      (wlook_extra),
+      .rsp_tag         (unpk_trk_hdr[RS_TAG_LSB+:TAG_W]),
+      .rsp_outstanding (rsp_woutstanding),
       .cmp_valid       (wcmp_valid),
       .cmp_tag         (wcmp_tag),
       .cmp_status      (cmp_status),
@@ -728,6 +734,7 @@ module dsl_ob_trk (
       .rlook_src        (rlook_src),
       .rlook_atomic     (rlook_atomic),
       .rlook_pair       (rlook_pair),
+      .rsp_routstanding (rsp_routstanding),
       .wlook_valid      (wlook_valid),
       .wlook_tag        (wlook_tag),
       .wlook_outstanding(wlook_outstanding),

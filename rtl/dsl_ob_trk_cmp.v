@@ -45,6 +45,7 @@ module dsl_ob_trk_cmp (
     input  wire [9:0] rlook_src,
     input  wire       rlook_atomic,
     input  wire [7:0] rlook_pair,
+    input  wire       rsp_routstanding,
     output wire       wlook_valid,
     output wire [7:0] wlook_tag,
     input  wire       wlook_outstanding,
@@ -277,10 +278,13 @@ module dsl_ob_trk_cmp (
   // mismatching response only lands in a line whose own response has not
   // committed, and that response writes it again. A tag completing in stage 2
   // or in the write stage is no longer outstanding and keeps its line.
-  wire rsp_has_line = sel_rsp & ((rsp_opc == OPC_RD_RSP) | look_rsp_atm);
+  // The tag state is looked up straight from the response header, apart from
+  // the source selection, so the response valid only enters at the end
+  wire rsp_has_line = (rsp_opc == OPC_RD_RSP) | look_rsp_atm;
+  wire rsp_rout = rsp_routstanding & ~(cw_rvalid_q & (cw_rtag_q == rsp_tag));
 
-  assign line_wr_valid = rsp_has_line & (rsp_hdr[RS_STAT_LSB+:2] == AXI_RESP_OKAY) & rout_s1 &
-      ~(cmp_rvalid_s2 & (m_rtag_q == rsp_tag));
+  assign line_wr_valid = rsp_valid & rsp_has_line & (rsp_hdr[RS_STAT_LSB+:2] == AXI_RESP_OKAY) &
+      rsp_rout & ~(cmp_rvalid_s2 & (m_rtag_q == rsp_tag));
   assign line_wr_tag = rsp_tag;
 
   // --------------------------------------------------------------------------

@@ -329,11 +329,10 @@ module dsl_ob_trk_rgen (
     end
   end
 
+  // Captured in every cycle, so the late write decision drives no enable
   always @(posedge clk) begin
-    if (line_wr_valid) begin
-      lw_tag_q  <= line_wr_tag;
-      lw_data_q <= line_wr_data;
-    end
+    lw_tag_q  <= line_wr_tag;
+    lw_data_q <= line_wr_data;
   end
 
   // --------------------------------------------------------------------------

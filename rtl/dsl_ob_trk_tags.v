@@ -29,6 +29,10 @@ module dsl_ob_trk_tags #(
     output wire [        9:0] look_src,
     output wire [EXTRA_W-1:0] look_extra,
 
+    // State of the tag of a response, for its line write
+    input  wire [7:0] rsp_tag,
+    output wire       rsp_outstanding,
+
     // Completion
     input wire       cmp_valid,
     input wire [7:0] cmp_tag,
@@ -331,6 +335,7 @@ module dsl_ob_trk_tags #(
   );
 
   assign look_outstanding = is_out(state_q[look_tag]);
+  assign rsp_outstanding = is_out(state_q[rsp_tag]);
   assign look_src = rec_rdata[NODE_W-1:0];
   assign look_extra = rec_rdata[NODE_W+:EXTRA_W];
   assign look_gen = rec_rdata[REC_W-1-:GEN_W];
