@@ -324,8 +324,12 @@ the line write register next to the reorder SRAM, so that the address, enable an
 the eight macros leave flops through one two-way multiplexer.
 
 A response line is captured from the output register of rx_unpk in match stage 1 and written
-into the reorder SRAM in stage 2. It is captured when the tag is outstanding, the status is OKAY
-and no completion of the tag is in stage 2 or in the state write stage. The write happens before
+into the reorder SRAM in stage 2. The write register takes the line in every cycle, so the write
+decision drives no enable of its 2,048 flops. The write is decided when the tag is outstanding,
+the status is OKAY and no completion of the tag is in stage 2 or in the state write stage. The
+read class looks up the state of the response's tag straight from the header, apart from the
+lookup of the selected completion source, so the response valid only enters the decision at its
+last gate. The write happens before
 gen and src are compared. A mismatching response can only overwrite the line of a tag whose own
 response has not committed yet, and that response writes the line again when it arrives. The
 commit of the response itself is written into the tag state one cycle after the line, so the R
@@ -389,21 +393,22 @@ credits and a stalled B channel only write credits.
 Flop count
 ==========
 
-The estimate per block and the measured total (Yosys, coarse, no ABC) are given in the following
-table.
+The estimate per block and the measured total (flow synthesis, make synth-units) are given in
+the following table.
 
 ==========================  ===========
 Block                       Flops
 ==========================  ===========
-Tag state, two classes      6,656
-R generator                 2,400
+Tag state, two classes      4,608
+R generator                 4,457
 Intake, two slices          720
 B generator                 560
-Match and completion        350
-Rings, two classes          560
-Timers, credits, epochs     160
-Estimated total             11,406
-Measured total              11,169
+Match and completion        342
+Rings, two classes          608
+Release stages              18
+Timers, credits, epochs     177
+Estimated total             11,490
+Measured total              MEASURED
 ==========================  ===========
 
 ===========================================================================

@@ -1093,17 +1093,18 @@ the new session with the same index and generation. No read or write tag is ther
 until QUARANTINE cycles have passed since the release of reset. The reset value of 4,096 cycles
 is chosen longer than the fabric's message lifetime, and software can lengthen the wait by
 writing QUARANTINE before it ends, because the count is compared against the current value. A
-QUARANTINE of 0 ends the wait at once.
+QUARANTINE of 0 ends the wait at E2.
 
-The wait is timed as follows. Edge 1 is the first rising edge of clk with rst_n high, and Q is the
-value of QUARANTINE in the cycle before an edge. The quarantine ends at the first edge n for which
-n - 1 is at least Q, and pieces are taken for tag allocation from edge n + 1 on. A piece that
-waits at that time is presented to tx_pack in the cycle after edge n + 1, with tag 0 and
-generation 0 of its class. Until then pieces wait for a tag, as when every tag is held, and this
-includes pieces that fail locally (section 5.3), which are answered only after the wait. A
-response that arrives during the wait finds no outstanding tag. It is dropped, counted on
-CNT_TRK_STALE (trk_evt_stale) and raises the STALE interrupt class, and its credit is returned as
-for every response.
+The wait is timed in the edges E1, E2, ... of the release of reset, where E2 is the first edge at
+which registers leave their reset values. Let Q be the value of QUARANTINE in the cycle before an
+edge. The quarantine ends at the first edge Em for which m - 2 is at least Q, and pieces are
+taken for tag allocation from E(m + 1) on. With QUARANTINE unchanged since reset, m is
+QUARANTINE + 2. A piece that waits at that time is offered to tx_pack in the cycle that begins
+at E(m + 1), with tag 0 and generation 0 of its class. Until then pieces wait for a tag, as when
+every tag is held, and this includes pieces that fail locally (section 5.3), which are answered
+only after the wait. A response that arrives during the wait finds no outstanding tag. It is
+dropped, counted on CNT_TRK_STALE (trk_evt_stale) and raises the STALE interrupt class, and its
+credit is returned as for every response.
 
 Inbound execution
 =================

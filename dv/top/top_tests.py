@@ -804,7 +804,8 @@ async def target_read_stream(dut):
     wire = 40
     env = Env(dut, wire_latency=wire, peer_latency=576 - 2 * wire - 10, axi="cocotbext")
     await env.start()
-    await env.bring_up(names=("a",))
+    # The reset quarantine is shortened, so the stream does not wait for it
+    await env.bring_up(names=("a",), timing={D.REG_QUARANTINE: 400})
     window = peer_window(PEER_NODES[0])
     txns = [env.read("a", remote_of(window, 0x100 * (k % 2048)), 1, 7, axi_id=k % 8) for k in range(1200)]
     await env.cycles(1500)
@@ -826,7 +827,8 @@ async def target_idle_latency(dut):
     at most 14 cycles."""
     env = Env(dut, wire_latency=20)
     await env.start()
-    await env.bring_up()
+    # The reset quarantine is shortened, so the read does not wait for it
+    await env.bring_up(timing={D.REG_QUARANTINE: 400})
     await env.cycles(300)
     a, b = env.sides["a"], env.sides["b"]
     flits_before = len(a.monitor.data_flit_cycles)

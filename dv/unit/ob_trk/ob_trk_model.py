@@ -176,15 +176,16 @@ def response_header(opcode, dst, src, tag, gen, status, offset, nq):
 # Reset quarantine
 # ----------------------------------------------------------------------------
 def reset_quarantine_end(quarantine_before):
-    """Edge at which the reset quarantine ends. Edge 1 is the first rising
-    edge of clk with rst_n high, and quarantine_before(n) is the QUARANTINE
-    value held in the cycle before edge n. The quarantine ends at the first
-    edge n with n - 1 >= QUARANTINE, and pieces are taken for tag allocation
-    from edge n + 1 on."""
-    edge = 1
-    while edge - 1 < quarantine_before(edge):
-        edge += 1
-    return edge
+    """Index m of the edge Em at which the reset quarantine ends. E2 is the
+    first edge at which registers leave their reset values, and
+    quarantine_before(m) is QUARANTINE in the cycle before Em. The quarantine
+    ends at the first Em with m - 2 >= QUARANTINE, and pieces are taken for
+    tag allocation from E(m + 1) on, so a waiting piece is offered to tx_pack
+    in the cycle that begins at E(m + 1)."""
+    m = 2
+    while m - 2 < quarantine_before(m):
+        m += 1
+    return m
 
 
 # ----------------------------------------------------------------------------

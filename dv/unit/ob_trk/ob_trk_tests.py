@@ -748,8 +748,9 @@ async def stale_at_release(dut):
 # ----------------------------------------------------------------------------
 # Reset quarantine
 # ----------------------------------------------------------------------------
-# A piece offered in the first cycle after reset reaches the request output
-# two cycles later when no quarantine holds it
+# Bench cycle c is the falling edge after E(c + 1), the edge naming of the
+# specification. A piece offered in the first cycle after reset reaches the
+# request output two cycles later when no quarantine holds it.
 FIRST_PIECE_CYCLE = 3
 
 
@@ -761,13 +762,13 @@ def offer_pieces(bench, count):
 
 
 def quarantine_schedule(changes):
-    """QUARANTINE held before each edge, from (bench cycle, value) pairs in
-    the order they are driven. A value driven at the falling edge of cycle c
-    is held from edge c + 1 on."""
-    def before(edge):
+    """QUARANTINE held in the cycle before each edge Em, from (bench cycle,
+    value) pairs in the order they are driven. A value driven in bench cycle
+    c is held before E(c + 2) and later edges."""
+    def before(m):
         value = changes[0][1]
         for cycle, new_value in changes:
-            if cycle < edge:
+            if cycle <= m - 2:
                 value = new_value
         return value
     return before
@@ -815,12 +816,12 @@ async def reset_quarantine(dut):
     bench.rsp_prob = 0.0
     await bench.start(quarantine=quarantine_cycles, clock=False)
     offer_pieces(bench, 12)
-    end = reset_quarantine_end(lambda edge: quarantine_cycles)
+    end = reset_quarantine_end(lambda m: quarantine_cycles)
     rng = bench.rng
     late = list(held)
-    while bench.cycle < end:
+    while bench.cycle < end - 1:
         await bench.step()
-        assert not bench.taken, f"request in cycle {bench.cycle}, quarantine ends at edge {end}"
+        assert not bench.taken, f"request in cycle {bench.cycle}, quarantine ends at E{end}"
         # Old responses spread over the quarantine
         if late and bench.cycle % 25 == 10 and bench.cycle < end - 10:
             request = late.pop(0)
@@ -829,10 +830,12 @@ async def reset_quarantine(dut):
             bench.stale_sent += 1
     assert not late, f"{len(late)} old responses were not sent"
     await bench.step()
-    assert bench.taken and bench.taken[0].cycle == end + 1, (
+    assert bench.taken and bench.taken[0].cycle == end, (
         f"first request in cycle {bench.taken[0].cycle if bench.taken else None}, "
-        f"expected {end + 1}"
+        f"expected {end}"
     )
+    first = bench.taken[0]
+    assert (first.tag, first.gen) == (0, 0), f"first tag {first.tag} generation {first.gen}"
     old_keys = {(r.read_tag, r.tag, r.gen, r.piece.dst) for r in held}
     await bench.run(40)
     new_keys = {(r.read_tag, r.tag, r.gen, r.piece.dst) for r in bench.taken}
@@ -858,7 +861,7 @@ async def reset_quarantine_change(dut):
         bench.rsp_delay = (2, 20)
         first = await run_quarantine(bench, changes, 9, clock=index == 0)
         end = reset_quarantine_end(quarantine_schedule(changes))
-        expect = max(end + 1, FIRST_PIECE_CYCLE)
+        expect = max(end, FIRST_PIECE_CYCLE)
         cocotb.log.info("%s: first request in cycle %d, expected %d", name, first, expect)
         assert first == expect, f"{name}: first request in cycle {first}, expected {expect}"
         await bench.drain()
