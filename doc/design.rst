@@ -48,7 +48,7 @@ as external delay by syn/constraints.sdc. The design total is measured by make s
 Unit                 Budget    Flops     Cells     Slack (ps)
 ===================  ========  ========  ========  ============
 dsl_ob_axi              9,000     8,884    46,543        1070.5
-dsl_ob_trk             12,000    11,154    91,973          84.3
+dsl_ob_trk             12,000    11,242    78,538         746.2
 dsl_tx_pack            11,000     9,729   146,987         181.5
 dsl_tx_rply             8,000     6,513    41,467         928.5
 dsl_rx_chk              4,500     4,388    23,280        1303.1
@@ -57,7 +57,7 @@ dsl_ib_exe             12,000    11,827    73,782         290.3
 dsl_mgt                 2,500     1,710     9,385        1084.1
 dsl_csr                 8,000     7,777    70,756         734.7
 dsl_lnk and dsl_crd     1,000       311     3,383         889.3
-Sum of the units       75,000    69,392   616,199              
+Sum of the units       75,000    69,480   602,764              
 ===================  ========  ========  ========  ============
 
 The sections below give the storage of each reworked unit: what is kept where, how the read
@@ -408,8 +408,29 @@ Rings, two classes          608
 Release stages              18
 Timers, credits, epochs     177
 Estimated total             11,490
-Measured total              MEASURED
+Measured total              11,242
 ==========================  ===========
+
+Layout partitions
+=================
+
+dsl_ob_trk is laid out as three partitions of its RTL hierarchy, given in the following table
+with the cells of the flow's hierarchical synthesis (make synth-units). Every instance is in
+exactly one partition, and the parent's own logic is in the core partition. Synthesis flattens
+u_cmp, its FIFOs and the input slices into the parent, so they are counted there.
+
+============  ==============================================================  ========
+Partition     Instances                                                       Cells
+============  ==============================================================  ========
+Read tags     u_rtags with its eight register-file wrappers                     28,486
+Write tags    u_wtags with its eight register-file wrappers                     29,833
+Core          dsl_ob_trk's own logic (u_rd_slice, u_wr_slice, u_cmp with        20,219
+              u_drop_fifo and u_local_fifo), u_abort, u_rgen with u_info_ram
+              and u_line_ram, u_bgen with u_info_file
+============  ==============================================================  ========
+
+Both tag partitions are instances of dsl_ob_trk_tags and share the configuration
+syn/units/dsl_ob_trk_tags.mk.
 
 ===========================================================================
 Transmit packer storage
