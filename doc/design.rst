@@ -430,7 +430,10 @@ Core          dsl_ob_trk's own logic (u_rd_slice, u_wr_slice, u_cmp with        
 ============  ==============================================================  ========
 
 Both tag partitions are instances of dsl_ob_trk_tags and share the configuration
-syn/units/dsl_ob_trk_tags.mk.
+syn/units/dsl_ob_trk_tags.mk. Synthesized alone with 20% of the cycle on every port, a tag
+partition has 28,998 cells, 2,618 flops and 650.7 ps of worst setup slack at the slow corner
+before placement, on the path from look_tag to look_outstanding. The core partition has not been
+synthesized alone, because the flow cannot yet leave the tag instances out as black boxes.
 
 ===========================================================================
 Transmit packer storage
