@@ -15,13 +15,13 @@ Storage overview
 
 Every table larger than 4 Kbit is an ASAP7 SRAM macro behind dsl_ram_1p, and every record that is
 written once and read once later is kept in a register file behind dsl_rf_1r1w, which maps to the
-platform's one-read one-write macros (fakeregfile_128x64, fakeregfile_64x64 and
-fakeregfile_32x46). A flop array has at most one write port and one read port, and only a few
-bits per entry (valid, state, age, abort epoch, generation) are seen by several ports in one
-cycle. One register holds each 2,048-bit line between two units, and the receiving unit writes it
-into its memory in the cycle it is presented. The response line is the exception, because
-dsl_ob_trk registers it once more next to its reorder SRAM for timing. The flops that stay are pipeline and staging
-registers read and written every cycle.
+platform's one-read one-write macros (fakeregfile_128x64, fakeregfile_64x64 and fakeregfile_32x46).
+A flop array has at most one write port and one read port, and only a few bits per entry (valid,
+state, age, abort epoch, generation) are seen by several ports in one cycle. One register holds
+each 2,048-bit line between two units, and the receiving unit writes it into its memory in the
+cycle it is presented. The response line is the exception, because dsl_ob_trk registers it once
+more next to its reorder SRAM for timing. The flops that stay are pipeline and staging registers
+read and written every cycle.
 
 The macros of each unit are listed in the following table.
 
@@ -323,18 +323,17 @@ pointers, and the tick, quarantine and abort timers. The response line has one m
 the line write register next to the reorder SRAM, so that the address, enable and write data of
 the eight macros leave flops through one two-way multiplexer.
 
-A response line is captured from the output register of rx_unpk in match stage 1 and written
-into the reorder SRAM in stage 2. The write register takes the line in every cycle, so the write
-decision drives no enable of its 2,048 flops. The write is decided when the tag is outstanding,
-the status is OKAY and no completion of the tag is in stage 2 or in the state write stage. The
-read class looks up the state of the response's tag straight from the header, apart from the
-lookup of the selected completion source, so the response valid only enters the decision at its
-last gate. The write happens before
-gen and src are compared. A mismatching response can only overwrite the line of a tag whose own
-response has not committed yet, and that response writes the line again when it arrives. The
-commit of the response itself is written into the tag state one cycle after the line, so the R
-generator cannot read the line before it is written. Line reads wait while the write register
-holds a line, as they waited for the receive-side write before.
+A response line is captured from the output register of rx_unpk in match stage 1 and written into
+the reorder SRAM in stage 2. The write register takes the line in every cycle, so the write
+decision drives no enable of its 2,048 flops. The write is decided when the tag is outstanding, the
+status is OKAY and no completion of the tag is in stage 2 or in the state write stage. The read
+class looks up the state of the response's tag straight from the header, apart from the lookup of
+the selected completion source, so the response valid only enters the decision at its last gate.
+The write happens before gen and src are compared. A mismatching response can only overwrite the
+line of a tag whose own response has not committed yet, and that response writes the line again
+when it arrives. The commit of the response itself is written into the tag state one cycle after
+the line, so the R generator cannot read the line before it is written. Line reads wait while the
+write register holds a line, as they waited for the receive-side write before.
 
 Link-loss abort
 ===============
@@ -748,17 +747,17 @@ The checker asserts that one VC never delivers twice at one edge (a_one_delivery
 Output hold and the consumers
 =============================
 
-The internal interface contract is that unpk_exe_data, unpk_exe_mask, unpk_exe_hdr,
-unpk_trk_data, unpk_trk_hdr and unpk_mgt_msg are valid in the cycle in which their valid is
-high, and only in that cycle. A consumer that needs a value later must write it into its
-memory or capture it in that cycle. This is the same guarantee as before in every case that can
-be relied on, because two deliveries of one VC can already follow each other in consecutive
-cycles (one short message per flit). With the single register, the value can also change in
-the cycle after a delivery without a new delivery, when the next message of the VC starts in
-the flit that completed the previous one. dsl_ib_exe, which drops its copy of the request line
-and mask, must therefore write its SRAM in the valid cycle, not one cycle later, and dsl_ob_trk
-captures the response line into its line write register in the valid cycle. dsl_mgt is bound by the same rule for unpk_mgt_msg, which
-it already meets by writing the message into its entry table when unpk_mgt_valid is high.
+The internal interface contract is that unpk_exe_data, unpk_exe_mask, unpk_exe_hdr, unpk_trk_data,
+unpk_trk_hdr and unpk_mgt_msg are valid in the cycle in which their valid is high, and only in that
+cycle. A consumer that needs a value later must write it into its memory or capture it in that
+cycle. This is the same guarantee as before in every case that can be relied on, because two
+deliveries of one VC can already follow each other in consecutive cycles (one short message per
+flit). With the single register, the value can also change in the cycle after a delivery without a
+new delivery, when the next message of the VC starts in the flit that completed the previous one.
+dsl_ib_exe, which drops its copy of the request line and mask, must therefore write its SRAM in the
+valid cycle, not one cycle later, and dsl_ob_trk captures the response line into its line write
+register in the valid cycle. dsl_mgt is bound by the same rule for unpk_mgt_msg, which it already
+meets by writing the message into its entry table when unpk_mgt_valid is high.
 
 Sinking and latency
 ===================
