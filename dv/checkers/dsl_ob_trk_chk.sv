@@ -329,12 +329,18 @@ bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
 module dsl_ob_trk_tags_life_chk (
     input logic       clk,
     input logic       rst_n,
-    input logic [2:0] state       [256],
+    input logic [2:0] state        [256],
     input logic       alloc_fire,
     input logic [7:0] alloc_tag,
     input logic [3:0] alloc_gen,
-    input logic       take_fresh,
-    input logic       take_quar,
+    input logic       free_push,
+    input logic [7:0] free_push_tag,
+    input logic       free_pop,
+    input logic [7:0] free_pop_tag,
+    input logic       quar_push,
+    input logic [7:0] quar_push_tag,
+    input logic       quar_pop,
+    input logic [7:0] quar_pop_tag,
     input logic       fresh_active,
     input logic [7:0] fresh_tag,
     input logic       cmp_valid,
@@ -342,20 +348,10 @@ module dsl_ob_trk_tags_life_chk (
     input logic       free_valid,
     input logic [7:0] free_tag,
     input logic       rel_valid,
-    input logic [7:0] rel_tag,
-    input logic       free_push,
-    input logic       quar_push
+    input logic [7:0] rel_tag
 );
 
   localparam logic [2:0] TS_FREE = 3'd0;
-
-  function automatic logic is_out(logic [2:0] value);
-    return value inside {3'd1, 3'd2, 3'd3, 3'd5};
-  endfunction
-
-  function automatic logic is_done(logic [2:0] value);
-    return value inside {3'd4, 3'd6, 3'd7};
-  endfunction
 
   logic [255:0] in_free_q;
   logic [255:0] in_quar_q;
@@ -373,18 +369,17 @@ module dsl_ob_trk_tags_life_chk (
         gen_q[t] <= '0;
       end
     end else begin
+      if (free_pop) begin
+        in_free_q[free_pop_tag] <= 1'b0;
+      end
+      if (quar_pop) begin
+        in_quar_q[quar_pop_tag] <= 1'b0;
+      end
       if (free_push) begin
-        in_free_q[rel_tag] <= 1'b1;
+        in_free_q[free_push_tag] <= 1'b1;
       end
       if (quar_push) begin
-        in_quar_q[rel_tag] <= 1'b1;
-      end
-      if (alloc_fire && !take_fresh) begin
-        if (take_quar) begin
-          in_quar_q[alloc_tag] <= 1'b0;
-        end else begin
-          in_free_q[alloc_tag] <= 1'b0;
-        end
+        in_quar_q[quar_push_tag] <= 1'b1;
       end
       if (cmp_valid) begin
         done_once_q[cmp_tag] <= 1'b1;
@@ -400,20 +395,20 @@ module dsl_ob_trk_tags_life_chk (
     end
   end
 
-  // Free tags are on the free ring, untouched by the fresh counter or in
-  // the release stage, quarantined ones on the quarantine ring. A tag that
-  // is outstanding or completed is on none of them.
+  // Every state encoding is FREE, outstanding or completed. A FREE tag is in
+  // exactly one place, free (free ring, untouched by the fresh counter, or
+  // in the release stage) or quarantined (quarantine ring), and an
+  // outstanding or completed tag is in none.
   logic [255:0] misplaced;
   int           first_misplaced;
+  int           places;
 
   always_comb begin
     first_misplaced = -1;
     for (int t = 255; t >= 0; t--) begin
-      automatic int places = int'(in_free_q[t]) + int'(in_quar_q[t]) +
-          int'(fresh_active && t >= int'(fresh_tag)) + int'(rel_valid && rel_tag == t[7:0]);
-      automatic int kinds = int'(state[t] == TS_FREE) + int'(is_out(state[t])) +
-          int'(is_done(state[t]));
-      misplaced[t] = (kinds != 1) || (places != int'(state[t] == TS_FREE));
+      places = int'(in_free_q[t]) + int'(in_quar_q[t]);
+      places += int'(fresh_active && t >= int'(fresh_tag)) + int'(rel_valid && rel_tag == t[7:0]);
+      misplaced[t] = places != int'(state[t] == TS_FREE);
       if (misplaced[t]) begin
         first_misplaced = t;
       end
@@ -439,30 +434,39 @@ module dsl_ob_trk_tags_life_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> held_q[cmp_tag])
   else $error("ob_trk tags: tag %0d completed while not held", cmp_tag);
   assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> alloc_gen == gen_q[alloc_tag])
-  else $error("ob_trk tags: tag %0d handed out with generation %0d, expected %0d", alloc_tag,
-              alloc_gen, gen_q[alloc_tag]);
+  else
+    $error(
+        "ob_trk tags: tag %0d handed out with generation %0d, expected %0d",
+        alloc_tag,
+        alloc_gen,
+        gen_q[alloc_tag]
+    );
 
 endmodule
 
 bind dsl_ob_trk_tags dsl_ob_trk_tags_life_chk u_dsl_ob_trk_tags_life_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .state       (state_q),
-    .alloc_fire  (alloc_fire),
-    .alloc_tag   (alloc_tag),
-    .alloc_gen   (alloc_gen),
-    .take_fresh  (take_fresh),
-    .take_quar   (take_quar),
-    .fresh_active(fresh_active_q),
-    .fresh_tag   (fresh_tag_q),
-    .cmp_valid   (cmp_valid),
-    .cmp_tag     (cmp_tag),
-    .free_valid  (free_valid),
-    .free_tag    (free_tag),
-    .rel_valid   (rel_valid_q),
-    .rel_tag     (rel_tag_q),
-    .free_push   (rel_valid_q & ~free_to_quar),
-    .quar_push   (free_to_quar)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .state        (state_q),
+    .alloc_fire   (alloc_fire),
+    .alloc_tag    (alloc_tag),
+    .alloc_gen    (alloc_gen),
+    .free_push    (u_free_ring.push_valid),
+    .free_push_tag(u_free_ring.push_data[7:0]),
+    .free_pop     (u_free_ring.pop_valid && u_free_ring.pop_ready),
+    .free_pop_tag (u_free_ring.pop_data[7:0]),
+    .quar_push    (u_quar_ring.push_valid),
+    .quar_push_tag(u_quar_ring.push_data[7:0]),
+    .quar_pop     (u_quar_ring.pop_valid && u_quar_ring.pop_ready),
+    .quar_pop_tag (u_quar_ring.pop_data[7:0]),
+    .fresh_active (fresh_active_q),
+    .fresh_tag    (fresh_tag_q),
+    .cmp_valid    (cmp_valid),
+    .cmp_tag      (cmp_tag),
+    .free_valid   (free_valid),
+    .free_tag     (free_tag),
+    .rel_valid    (rel_valid_q),
+    .rel_tag      (rel_tag_q)
 );
 
 // ----------------------------------------------------------------------------
@@ -508,12 +512,12 @@ module dsl_ob_trk_rgen_chk (
 endmodule
 
 bind dsl_ob_trk_rgen dsl_ob_trk_rgen_chk u_dsl_ob_trk_rgen_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .issue        (issue),
-    .info_issue   (info_issue),
-    .line_wr_q    (lw_valid_q),
-    .info_wr_q    (wb_write),
-    .land_q       (land_q),
-    .capture      (capture)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .issue     (issue),
+    .info_issue(info_issue),
+    .line_wr_q (lw_valid_q),
+    .info_wr_q (wb_write),
+    .land_q    (land_q),
+    .capture   (capture)
 );
