@@ -15,12 +15,13 @@ Storage overview
 
 Every table larger than 4 Kbit is an ASAP7 SRAM macro behind dsl_ram_1p, and every record that is
 written once and read once later is kept in a register file behind dsl_rf_1r1w, which maps to the
-platform's one-read one-write macros (fakeregfile_128x64, fakeregfile_64x64 and
-fakeregfile_32x46). A flop array has at most one write port and one read port, and only a few
-bits per entry (valid, state, age, abort epoch, generation) are seen by several ports in one
-cycle. One register holds each 2,048-bit line between two units, and the receiving unit writes it
-into its memory in the cycle it is presented. The flops that stay are pipeline and staging
-registers read and written every cycle.
+platform's one-read one-write macros (fakeregfile_128x64, fakeregfile_64x64 and fakeregfile_32x46).
+A flop array has at most one write port and one read port, and only a few bits per entry (valid,
+state, age, abort epoch, generation) are seen by several ports in one cycle. One register holds
+each 2,048-bit line between two units, and the receiving unit writes it into its memory in the
+cycle it is presented. The response line is the exception, because dsl_ob_trk registers it once
+more next to its reorder SRAM for timing. The flops that stay are pipeline and staging registers
+read and written every cycle.
 
 The macros of each unit are listed in the following table.
 
@@ -29,7 +30,8 @@ Unit           Macros
 =============  ===========================================================================
 dsl_ob_axi     9 x fakeram7_64x256 (outbound write lines)
 dsl_ob_trk     8 x fakeram7_256x256 (reorder lines), 1 x fakeram7_256x32 (read information),
-               30 x fakeregfile_128x64 (tag records, order links, per-ID tails, tag rings)
+               34 x fakeregfile_128x64 (tag records, generations, order links, per-ID tails,
+               tag rings)
 dsl_tx_pack    3 x fakeregfile_32x46 (request queue)
 dsl_tx_rply    4 x fakeram7_256x256 (replay)
 dsl_ib_exe     18 x fakeram7_64x256 (inbound lines), 2 x fakeram7_128x64 (slot headers),
@@ -46,7 +48,7 @@ as external delay by syn/constraints.sdc. The design total is measured by make s
 Unit                 Budget    Flops     Cells     Slack (ps)
 ===================  ========  ========  ========  ============
 dsl_ob_axi              9,000     8,884    46,543        1070.5
-dsl_ob_trk             12,000    11,154    91,973          84.3
+dsl_ob_trk             12,000    11,242    78,538         746.2
 dsl_tx_pack            11,000    10,006   145,551         304.3
 dsl_tx_rply             8,000     6,513    41,467         928.5
 dsl_rx_chk              4,500     4,388    23,280        1303.1
@@ -55,7 +57,7 @@ dsl_ib_exe             12,000    11,827    73,782         290.3
 dsl_mgt                 2,500     1,838     9,696         907.3
 dsl_csr                 8,000     7,777    70,756         734.7
 dsl_lnk and dsl_crd     1,000       317     3,376         928.7
-Sum of the units       75,000    69,803   615,067              
+Sum of the units       75,000    69,891   601,632              
 ===================  ========  ========  ========  ============
 
 The sections below give the storage of each reworked unit: what is kept where, how the read
@@ -185,7 +187,6 @@ Field           Bits   Use
 state           3      FREE, NEW (allocated, not started), SENT, ABT0, ABT1 (outstanding with
                        an abort deadline of epoch 0 or 1), DONE_OKAY, DONE_SLVERR,
                        DONE_DECERR
-gen             4      Generation, incremented at completion
 age             2      Timeout age while SENT, quarantine age while DONE or FREE
 is_head         1      The tag is the head of its per-ID list
 tail_live       1      The tag is the tail of its list and has not been popped
@@ -197,6 +198,14 @@ bit are gone. The abort epoch is also folded into the state, because a deadline 
 an outstanding tag. The per-ID list valid bit (256 IDs x 1 bit per class) also stays in flops,
 set at allocation and cleared at retire.
 
+The 4-bit generation is not kept per tag in flops. A tag completes exactly once between its
+allocation and its free, so the generation it is handed out with is the one a response must
+carry, and the next use gets that value plus one. The generation travels with the tag instead:
+it is written into the tag's record at allocation, where the match stage reads it with the
+source, and the incremented value is written into a generation file at allocation and read back
+when the tag is freed. The free and quarantine rings carry it with the tag index, and the fresh
+counter hands out generation 0.
+
 Register files
 ==============
 
@@ -207,24 +216,27 @@ fakeregfile_128x64 column, and the padding of the column is unused.
 ===================  ======  =====  ============================  ============================
 File                 Width   Depth  Write                         Read
 ===================  ======  =====  ============================  ============================
-Read record          19      256    Read-tag allocation (src,     Match stage 1 (response,
+Read record          23      256    Read-tag allocation (src,     Match stage 1 (response,
                                     atomic flag, paired write     drop or sweep tag)
-                                    tag)
-Write record         10      256    Write-tag allocation (src)    Match stage 1
+                                    tag, generation)
+Write record         14      256    Write-tag allocation (src,    Match stage 1
+                                    generation)
+Generation (x2)      4       256    Allocation (next generation)  Free of the tag
 Write info           9       256    Write-tag allocation (AXI     B delivery (dlv pop)
                                     ID, last piece)
 Order next (x2)      8       256    Append, at the old tail       Delivery pop of the tag
 Per-ID tail (x2)     8       256    Allocation, at the AXI ID     Intake, when the piece
                                                                   enters stage 2
-Free ring (x2)       8       256    Free of a tag                 Ring prefetch
-Quarantine ring      8       256    Free of a timed-out or        Ring prefetch
+Free ring (x2)       12      256    Release of a tag (index,      Ring prefetch
+                                    generation)
+Quarantine ring      12      256    Release of a timed-out or     Ring prefetch
 (x2)                                aborted tag
 Done ring (x2)       8       256    Completion of a list head     Ring prefetch
 Promoted ring (x2)   8       256    Promotion of a completed      Ring prefetch
                                     successor
 ===================  ======  =====  ============================  ============================
 
-This makes 15 files of 30 fakeregfile_128x64 macros, which hold about 34 Kbit in 240 Kbit of
+This makes 17 files of 34 fakeregfile_128x64 macros, which hold about 42 Kbit in 272 Kbit of
 macro (the write record carries nine unused bits so that both classes share one tag-table
 module). The files cannot be merged, because each pair has either a different write event or a
 different read event in the same cycle. Folding several entries into one 64-bit word would halve
@@ -249,6 +261,10 @@ absorbs it as follows.
   popped tag in the pop cycle is forwarded.
 * The write info is read when a write tag is popped for delivery and used in the B piece stage,
   with a holding register while B is stalled.
+* The generation of a freed tag is read in the free cycle. The tag moves to a release stage and
+  is pushed with its generation into the free or quarantine ring in the next cycle, and its
+  credit is given then. A tag is never freed in the cycle it is allocated, so the generation
+  file never reads the word it writes.
 
 Rings and one pop per cycle
 ===========================
@@ -303,14 +319,21 @@ The following also stay in flops: one 2048-bit R output register (the line is re
 beats are taken from it, because a beat-by-beat read would need three port accesses per line),
 the input slices and stage-2 registers of the intake, the per-ID worst write status (256 x 2,
 one read and one write per cycle), the drop and local completion FIFOs, the ring buffers and
-pointers, and the tick, quarantine and abort timers. The response line is written into the
-reorder SRAM in match stage 1 directly from the output register of rx_unpk, so the tracker's
-2048-bit copy is removed.
+pointers, and the tick, quarantine and abort timers. The response line has one more register,
+the line write register next to the reorder SRAM, so that the address, enable and write data of
+the eight macros leave flops through one two-way multiplexer.
 
-A response line is written in stage 1 when the tag is outstanding, the status is OKAY and no
-completion of the tag is in stage 2 or in the state write stage. The write happens before gen
-and src are compared. A mismatching response can only overwrite the line of a tag whose own
-response has not committed yet, and that response writes the line again when it arrives.
+A response line is captured from the output register of rx_unpk in match stage 1 and written into
+the reorder SRAM in stage 2. The write register takes the line in every cycle, so the write
+decision drives no enable of its 2,048 flops. The write is decided when the tag is outstanding, the
+status is OKAY and no completion of the tag is in stage 2 or in the state write stage. The read
+class looks up the state of the response's tag straight from the header, apart from the lookup of
+the selected completion source, so the response valid only enters the decision at its last gate.
+The write happens before gen and src are compared. A mismatching response can only overwrite the
+line of a tag whose own response has not committed yet, and that response writes the line again
+when it arrives. The commit of the response itself is written into the tag state one cycle after
+the line, so the R generator cannot read the line before it is written. Line reads wait while the
+write register holds a line, as they waited for the receive-side write before.
 
 Link-loss abort
 ===============
@@ -344,6 +367,12 @@ at only after it has been taken, so each credit is backed by exactly one tag. A 
 its completion, and a response for it meanwhile finds it not outstanding and counts as stale.
 QUARANTINE = 0 sets age 3 at every completion.
 
+After reset a 16-bit counter runs until it reaches the current QUARANTINE, and until then the
+admission of both intake slices is held, so no tag of either class is handed out and the pieces
+wait in their slices. The per-tag state stays FREE during this wait, so a response finds its
+tag not outstanding and is counted as stale. The counter stops once the wait has ended, so a
+later change of QUARANTINE only affects the quarantine of completed tags.
+
 Separate read and write intake
 ==============================
 
@@ -363,22 +392,47 @@ credits and a stalled B channel only write credits.
 Flop count
 ==========
 
-The estimate per block and the measured total (Yosys, coarse, no ABC) are given in the following
-table.
+The estimate per block and the measured total (flow synthesis, make synth-units) are given in
+the following table.
 
 ==========================  ===========
 Block                       Flops
 ==========================  ===========
-Tag state, two classes      6,656
-R generator                 2,400
+Tag state, two classes      4,608
+R generator                 4,457
 Intake, two slices          720
 B generator                 560
-Match and completion        350
-Rings, two classes          560
-Timers, credits, epochs     160
-Estimated total             11,406
-Measured total              11,169
+Match and completion        342
+Rings, two classes          608
+Release stages              18
+Timers, credits, epochs     177
+Estimated total             11,490
+Measured total              11,242
 ==========================  ===========
+
+Layout partitions
+=================
+
+dsl_ob_trk is laid out as three partitions of its RTL hierarchy, given in the following table
+with the cells of the flow's hierarchical synthesis (make synth-units). Every instance is in
+exactly one partition, and the parent's own logic is in the core partition. Synthesis flattens
+u_cmp, its FIFOs and the input slices into the parent, so they are counted there.
+
+============  ==============================================================  ========
+Partition     Instances                                                       Cells
+============  ==============================================================  ========
+Read tags     u_rtags with its eight register-file wrappers                     28,486
+Write tags    u_wtags with its eight register-file wrappers                     29,833
+Core          dsl_ob_trk's own logic (u_rd_slice, u_wr_slice, u_cmp with        20,219
+              u_drop_fifo and u_local_fifo), u_abort, u_rgen with u_info_ram
+              and u_line_ram, u_bgen with u_info_file
+============  ==============================================================  ========
+
+Both tag partitions are instances of dsl_ob_trk_tags and share the configuration
+syn/units/dsl_ob_trk_tags.mk. Synthesized alone with 20% of the cycle on every port, a tag
+partition has 28,998 cells, 2,618 flops and 650.7 ps of worst setup slack at the slow corner
+before placement, on the path from look_tag to look_outstanding. The core partition has not been
+synthesized alone, because the flow cannot yet leave the tag instances out as black boxes.
 
 ===========================================================================
 Transmit packer storage
@@ -876,17 +930,17 @@ The checker asserts that one VC never delivers twice at one edge (a_one_delivery
 Output hold and the consumers
 =============================
 
-The internal interface contract is that unpk_exe_data, unpk_exe_mask, unpk_exe_hdr,
-unpk_trk_data, unpk_trk_hdr and unpk_mgt_msg are valid in the cycle in which their valid is
-high, and only in that cycle. A consumer that needs a value later must write it into its
-memory or capture it in that cycle. This is the same guarantee as before in every case that can
-be relied on, because two deliveries of one VC can already follow each other in consecutive
-cycles (one short message per flit). With the single register, the value can also change in
-the cycle after a delivery without a new delivery, when the next message of the VC starts in
-the flit that completed the previous one. The consumers that drop their copies (dsl_ib_exe for
-the request line and mask, dsl_ob_trk for the response line) must therefore write their SRAM in
-the valid cycle, not one cycle later. dsl_mgt is bound by the same rule for unpk_mgt_msg, which
-it already meets by writing the message into its entry table when unpk_mgt_valid is high.
+The internal interface contract is that unpk_exe_data, unpk_exe_mask, unpk_exe_hdr, unpk_trk_data,
+unpk_trk_hdr and unpk_mgt_msg are valid in the cycle in which their valid is high, and only in that
+cycle. A consumer that needs a value later must write it into its memory or capture it in that
+cycle. This is the same guarantee as before in every case that can be relied on, because two
+deliveries of one VC can already follow each other in consecutive cycles (one short message per
+flit). With the single register, the value can also change in the cycle after a delivery without a
+new delivery, when the next message of the VC starts in the flit that completed the previous one.
+dsl_ib_exe, which drops its copy of the request line and mask, must therefore write its SRAM in the
+valid cycle, not one cycle later, and dsl_ob_trk captures the response line into its line write
+register in the valid cycle. dsl_mgt is bound by the same rule for unpk_mgt_msg, which it already
+meets by writing the message into its entry table when unpk_mgt_valid is high.
 
 Sinking and latency
 ===================

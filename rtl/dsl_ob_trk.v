@@ -219,15 +219,19 @@ module dsl_ob_trk (
   reg  [ TAG_W:0] rcredit_q;
   reg  [ TAG_W:0] wcredit_q;
   reg             prefer_write_q;
+  reg             boot_done_q;
   wire            r_avail_free;
   wire            r_avail_quar;
   wire            w_avail_free;
   wire            w_avail_quar;
 
+  // Nothing is admitted during the reset quarantine
+  wire            rd_open = rd_valid & boot_done_q;
+  wire            wr_open = wr_valid & boot_done_q;
   wire            wr_atomic = wr[WR_W-1];
   wire            wr_needs_r = wr_atomic & wr[PC_ATOP_LSB+5];
-  wire            rd_ok = rd_valid & (rcredit_q > ATOMIC_RTAGS);
-  wire            wr_ok = wr_valid & (wcredit_q != 0) & (~wr_needs_r | (rcredit_q != 0));
+  wire            rd_ok = rd_open & (rcredit_q > ATOMIC_RTAGS);
+  wire            wr_ok = wr_open & (wcredit_q != 0) & (~wr_needs_r | (rcredit_q != 0));
   wire            pick_write = wr_ok & (~rd_ok | prefer_write_q);
   wire            s1_valid;
   wire            s1_ready;
@@ -263,6 +267,24 @@ module dsl_ob_trk (
       if (s1_take) begin
         prefer_write_q <= ~pick_write;
       end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reset quarantine
+  // --------------------------------------------------------------------------
+  // A peer may still answer a request of the session before the reset, so
+  // every tag stays quarantined until QUARANTINE cycles have passed. The live
+  // register is compared, so software can lengthen the wait before it ends.
+  reg [15:0] boot_cnt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boot_cnt_q  <= 16'd0;
+      boot_done_q <= 1'b0;
+    end else if (!boot_done_q) begin
+      boot_cnt_q  <= boot_cnt_q + 16'd1;
+      boot_done_q <= (boot_cnt_q >= cfg_quarantine);
     end
   end
 
@@ -527,8 +549,10 @@ module dsl_ob_trk (
   wire                 wlook_outstanding;
   wire [    GEN_W-1:0] wlook_gen;
   wire [   NODE_W-1:0] wlook_src;
-  // The write class keeps no pairing
+  wire                 rsp_routstanding;
+  // Only read tags hold lines, and the write class keeps no pairing
   /* verilator lint_off UNUSEDSIGNAL */
+  wire                 rsp_woutstanding;
   wire [          8:0] wlook_extra;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                 pre_valid = s1_valid & s1_ready;
@@ -572,7 +596,6 @@ module dsl_ob_trk (
 
   wire                 line_wr_valid;
   wire [    TAG_W-1:0] line_wr_tag;
-  wire                 line_wr_hold;
 
   dsl_ob_trk_tags u_rtags (
       .clk             (clk),
@@ -592,6 +615,8 @@ module dsl_ob_trk (
       .look_gen        (rlook_gen),
       .look_src        (rlook_src),
       .look_extra      ({rlook_atomic, rlook_pair}),
+      .rsp_tag         (unpk_trk_hdr[RS_TAG_LSB+:TAG_W]),
+      .rsp_outstanding (rsp_routstanding),
       .cmp_valid       (rcmp_valid),
       .cmp_tag         (rcmp_tag),
       .cmp_status      (cmp_status),
@@ -642,6 +667,8 @@ module dsl_ob_trk (
       .look_gen        (wlook_gen),
       .look_src        (wlook_src),
       .look_extra      (wlook_extra),
+      .rsp_tag         (unpk_trk_hdr[RS_TAG_LSB+:TAG_W]),
+      .rsp_outstanding (rsp_woutstanding),
       .cmp_valid       (wcmp_valid),
       .cmp_tag         (wcmp_tag),
       .cmp_status      (cmp_status),
@@ -707,6 +734,7 @@ module dsl_ob_trk (
       .rlook_src        (rlook_src),
       .rlook_atomic     (rlook_atomic),
       .rlook_pair       (rlook_pair),
+      .rsp_routstanding (rsp_routstanding),
       .wlook_valid      (wlook_valid),
       .wlook_tag        (wlook_tag),
       .wlook_outstanding(wlook_outstanding),
@@ -720,7 +748,6 @@ module dsl_ob_trk (
       .cmp_quar         (cmp_quar),
       .line_wr_valid    (line_wr_valid),
       .line_wr_tag      (line_wr_tag),
-      .line_wr_hold     (line_wr_hold),
       .crd_free         (trk_crd_free),
       .evt_stale        (trk_evt_stale),
       .evt_timeout      (trk_evt_timeout),
@@ -745,7 +772,6 @@ module dsl_ob_trk (
       .line_wr_valid    (line_wr_valid),
       .line_wr_tag      (line_wr_tag),
       .line_wr_data     (unpk_trk_data),
-      .line_wr_hold     (line_wr_hold),
       .dlv_valid        (rdlv_valid),
       .dlv_tag          (rdlv_tag),
       .dlv_ready        (rdlv_ready),

@@ -984,7 +984,8 @@ async def reset_mid_abort(dut):
     side.rst.value = 1
     side.in_reset = side.axi.in_reset = side.mem.in_reset = False
     side.monitor.reset()
-    await env.wait_done([read, write], limit=2000)
+    # Both are answered only once the reset quarantine has passed
+    await env.wait_done([read, write], limit=D.RST_QUARANTINE + 2000)
     # rst_n is first sampled high at the edge that starts release_cycle + 1
     # (E0), and the first cycle after reset begins at the next edge (E1)
     first_cycle = release_cycle + 2

@@ -88,6 +88,9 @@ class Bench:
         self.allow_local = False
         self.r_ready_force = None
         self.b_ready_force = None
+        # Called in each cycle before the peer's own response, returns True
+        # when it has driven a response itself
+        self.peer_hook = None
         self.lnk_up = 1
         self.id_set = 1
 
@@ -127,7 +130,9 @@ class Bench:
     # ------------------------------------------------------------------------
     # Setup
     # ------------------------------------------------------------------------
-    async def start(self, tmo_tick=0, abort_bound=0, quarantine=0):
+    async def start(self, tmo_tick=0, abort_bound=0, quarantine=0, clock=True):
+        """Configure and reset. A bench that follows another on the same
+        unit passes clock=False, so the running clock is kept."""
         dut = self.dut
         dut.cfg_node_id.value = NODE_ID
         dut.cfg_id_set.value = self.id_set
@@ -150,7 +155,10 @@ class Bench:
         dut.unpk_trk_valid.value = 0
         dut.unpk_trk_hdr.value = 0
         dut.unpk_trk_data.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        else:
+            await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -416,6 +424,8 @@ class Bench:
 
         # Responses
         dut.unpk_trk_valid.value = 0
+        if self.peer_hook is not None and self.peer_hook():
+            return
         if rng.random() >= self.rsp_prob:
             return
         if self.answered and rng.random() < self.stale_prob:

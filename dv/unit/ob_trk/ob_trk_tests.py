@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from ob_trk_bench import NODE_ID, Bench, watchdog
-from ob_trk_model import SLVERR, decode_request
+from ob_trk_model import OKAY, SLVERR, decode_request, reset_quarantine_end
 
 IDS_MANY = list(range(0, 256, 7))
 PLAIN_READ_TAGS = 252
@@ -577,6 +577,294 @@ async def quarantine(dut):
     assert bench.timeout_seen == len(bench.lost), f"{bench.timeout_seen} timeouts"
     assert bench.stale_seen >= len(bench.lost)
     assert reuse_checked[0] > 20, f"only {reuse_checked[0]} quarantined tags were reused"
+
+
+# ----------------------------------------------------------------------------
+# Registered line write and tag release
+# ----------------------------------------------------------------------------
+@watchdog(40000)
+async def line_write_neighbours(dut):
+    """Responses for one tag in neighbouring cycles, around the registered
+    reorder line write: a wrong generation or source right before the
+    matching response, and repeats of a committed response one to four
+    cycles after it, each with other data. Only the matching response's line
+    reaches R, and every other response is stale."""
+    bench = Bench(dut, "neighbours")
+    bench.rsp_prob = 0.0
+    bench.req_ready_prob = 1.0
+    bench.r_ready_prob = 0.9
+    bench.error_status_prob = 0.0
+    await bench.start()
+    rng = bench.rng
+    plan = {}
+    free_cycle = [0]
+    patterns = ["gen", "src", "repeat1", "repeat2", "repeat3", "repeat4"]
+    counts = dict.fromkeys(patterns, 0)
+
+    def schedule(request):
+        pattern = rng.choice(patterns)
+        counts[pattern] += 1
+        start = max(free_cycle[0], bench.cycle + rng.randrange(1, 4))
+        data = rng.getrandbits(2048) if request.piece.returns_data else 0
+        other = rng.getrandbits(2048) if request.piece.returns_data else 0
+        if pattern in ("gen", "src"):
+            plan[start] = ("wrong", request, other, pattern)
+            plan[start + 1] = ("match", request, data, None)
+            free_cycle[0] = start + 2
+        else:
+            gap = int(pattern[-1])
+            plan[start] = ("match", request, data, None)
+            plan[start + gap] = ("repeat", request, other, None)
+            free_cycle[0] = start + gap + 1
+
+    def hook():
+        action = plan.pop(bench.cycle, None)
+        if action is None:
+            return False
+        kind, request, data, how = action
+        if kind == "wrong":
+            if how == "gen":
+                bench.send_response(request, data=data, gen_delta=rng.randrange(1, 16))
+            else:
+                bench.send_response(request, data=data, src_delta=rng.randrange(1, 1024))
+        elif kind == "match":
+            bench.send_response(request, data=data)
+            bench.complete(request, OKAY, data)
+        else:
+            bench.send_response(request, data=data)
+            bench.stale_sent += 1
+        return True
+
+    bench.peer_hook = hook
+    feed, made = feeder(bench, 400, ids=IDS_MANY[:6], dsts=DSTS, write_prob=0.2,
+                        atomic_prob=0.1, err_prob=0.0, narrow_prob=0.3, wrap_prob=0.1)
+    seen = 0
+    for _ in range(30000):
+        feed()
+        await bench.step()
+        for request in bench.taken[seen:]:
+            bench.responses.remove(request)
+            schedule(request)
+        seen = len(bench.taken)
+        if made[0] >= 400 and not bench.pending_pieces and bench.driving is None and \
+                not plan:
+            break
+    assert not plan, f"{len(plan)} planned responses were not sent"
+    assert min(counts.values()) > 20, f"patterns not all exercised: {counts}"
+    await bench.drain()
+
+
+@watchdog(60000)
+async def stale_at_release(dut):
+    """Plain reads hold every read tag open to them, so only the four read
+    tags kept for data atomics circulate, and a tag released by the R beat
+    of an atomic is handed out again to the next waiting atomic within a few
+    cycles. A repeat of its old response arrives in the release cycle or one
+    to three cycles later, so it meets the tag in release, free or
+    outstanding under the next generation. Every repeat is stale, and each
+    atomic returns the data of its own response."""
+    count = 500
+    bench = Bench(dut, "release")
+    bench.req_ready_prob = 1.0
+    bench.piece_prob = 1.0
+    bench.r_ready_force = 1
+    bench.b_ready_force = 1
+    bench.rsp_prob = 1.0
+    bench.rsp_delay = (1, 4)
+    bench.error_status_prob = 0.0
+    await bench.start()
+    rng = bench.rng
+
+    # Read tags held to the end
+    for k in range(PLAIN_READ_TAGS):
+        bench.add(bench.maker.burst(False, 0x30, DSTS[k % 4], 7, 1))
+    held = []
+    while len(held) < PLAIN_READ_TAGS:
+        await bench.step()
+        for request in bench.taken[len(held):]:
+            bench.responses.remove(request)
+            held.append(request)
+        assert bench.cycle < 3000, f"only {len(held)} held reads were issued"
+
+    # Atomics whose R beat is accepted in this cycle release their read tags
+    # at the next edge
+    released = []
+    model_beat = bench.model.r_beat
+
+    def r_beat(rid, data, resp, last, allow_local):
+        released.append(bench.model.reads[rid][0])
+        model_beat(rid, data, resp, last, allow_local)
+
+    bench.model.r_beat = r_beat
+    requests = {}
+    plan = {}
+    offsets = [0, 0, 0, 0]
+    reused = [0]
+    seen = [len(held)]
+
+    def hook():
+        for request in bench.taken[seen[0]:]:
+            if request.read_tag:
+                requests[id(request.piece)] = request
+        seen[0] = len(bench.taken)
+        for piece in released:
+            request = requests.pop(id(piece), None)
+            offset = rng.randrange(4)
+            if request is not None and bench.cycle + offset not in plan:
+                plan[bench.cycle + offset] = request
+                offsets[offset] += 1
+        released.clear()
+        request = plan.pop(bench.cycle, None)
+        if request is None:
+            return False
+        current = bench.outstanding[True].get(request.tag)
+        if current is not None and current is not request:
+            reused[0] += 1
+        bench.send_response(request, data=rng.getrandbits(2048))
+        bench.stale_sent += 1
+        return True
+
+    bench.peer_hook = hook
+    made = 0
+    for _ in range(40000):
+        if made < count and len(bench.pending_pieces) < 4 and bench.lines_needed(1):
+            atop = rng.choice([0x20 | rng.randrange(8), 0x30, 0x31])
+            bench.add(bench.maker.atomic(made, DSTS[made % 4], atop, rng.randrange(0, 6),
+                                         line_source=bench.take_line))
+            made += 1
+        await bench.step()
+        if made >= count and not bench.pending_pieces and bench.driving is None and \
+                not plan and not requests:
+            break
+    cocotb.log.info("repeats at release offsets %s, %d met the next use", offsets, reused[0])
+    assert not requests, f"{len(requests)} atomics never returned their R beat"
+    assert min(offsets) > 20, f"release offsets not all exercised: {offsets}"
+    assert reused[0] > 50, f"only {reused[0]} repeats met a reused tag"
+    bench.peer_hook = None
+    bench.responses.extend(held)
+    await bench.drain()
+
+
+# ----------------------------------------------------------------------------
+# Reset quarantine
+# ----------------------------------------------------------------------------
+# Bench cycle c is the falling edge after E(c + 1), the edge naming of the
+# specification. A piece offered in the first cycle after reset reaches the
+# request output two cycles later when no quarantine holds it.
+FIRST_PIECE_CYCLE = 3
+
+
+def offer_pieces(bench, count):
+    """Reads and writes of several IDs and destinations, one piece each."""
+    for k in range(count):
+        bench.add(bench.maker.burst(k % 3 != 0, IDS_MANY[k], DSTS[k % 4], 7, 1,
+                                    line_source=bench.take_line))
+
+
+def quarantine_schedule(changes):
+    """QUARANTINE held in the cycle before each edge Em, from (bench cycle,
+    value) pairs in the order they are driven. A value driven in bench cycle
+    c is held before E(c + 2) and later edges."""
+    def before(m):
+        value = changes[0][1]
+        for cycle, new_value in changes:
+            if cycle <= m - 2:
+                value = new_value
+        return value
+    return before
+
+
+async def run_quarantine(bench, changes, count, clock):
+    """Reset, offer pieces from the first cycle, apply the QUARANTINE changes
+    and return the cycle of the first request."""
+    bench.req_ready_prob = 1.0
+    bench.piece_prob = 1.0
+    await bench.start(quarantine=changes[0][1], clock=clock)
+    offer_pieces(bench, count)
+    pending = list(changes[1:])
+    while not bench.taken:
+        await bench.step()
+        while pending and pending[0][0] == bench.cycle:
+            bench.dut.cfg_quarantine.value = pending.pop(0)[1]
+        assert bench.cycle < 5000, "no request after the quarantine"
+    return bench.taken[0].cycle
+
+
+@watchdog(20000)
+async def reset_quarantine(dut):
+    """Reads and writes of one session are left unanswered across a reset.
+    Their responses arrive during the reset quarantine of the next session
+    and are dropped as stale, although the first tags handed out afterwards
+    carry the same index, generation and destination. No piece takes a tag
+    before the quarantine ends."""
+    quarantine_cycles = 400
+    old = Bench(dut, "rq-old")
+    old.hold_responses = True
+    old.req_ready_prob = 1.0
+    old.piece_prob = 1.0
+    await old.start(quarantine=quarantine_cycles)
+    offer_pieces(old, 12)
+    await old.run(quarantine_cycles + 100)
+    assert old.requests == 12, f"{old.requests} requests of the first session"
+    held = list(old.taken)
+
+    bench = Bench(dut, "rq-new")
+    bench.req_ready_prob = 1.0
+    bench.piece_prob = 1.0
+    bench.r_ready_prob = 1.0
+    bench.b_ready_prob = 1.0
+    bench.rsp_prob = 0.0
+    await bench.start(quarantine=quarantine_cycles, clock=False)
+    offer_pieces(bench, 12)
+    end = reset_quarantine_end(lambda m: quarantine_cycles)
+    rng = bench.rng
+    late = list(held)
+    while bench.cycle < end - 1:
+        await bench.step()
+        assert not bench.taken, f"request in cycle {bench.cycle}, quarantine ends at E{end}"
+        # Old responses spread over the quarantine
+        if late and bench.cycle % 25 == 10 and bench.cycle < end - 10:
+            request = late.pop(0)
+            data = rng.getrandbits(2048) if request.piece.returns_data else 0
+            bench.send_response(request, data=data)
+            bench.stale_sent += 1
+    assert not late, f"{len(late)} old responses were not sent"
+    await bench.step()
+    assert bench.taken and bench.taken[0].cycle == end, (
+        f"first request in cycle {bench.taken[0].cycle if bench.taken else None}, "
+        f"expected {end}"
+    )
+    first = bench.taken[0]
+    assert (first.tag, first.gen) == (0, 0), f"first tag {first.tag} generation {first.gen}"
+    old_keys = {(r.read_tag, r.tag, r.gen, r.piece.dst) for r in held}
+    await bench.run(40)
+    new_keys = {(r.read_tag, r.tag, r.gen, r.piece.dst) for r in bench.taken}
+    assert old_keys & new_keys, "no new tag would have matched an old response"
+    assert bench.stale_seen == len(held), f"{bench.stale_seen} stale of {len(held)} old responses"
+    bench.rsp_prob = 1.0
+    await bench.drain()
+
+
+@watchdog(30000)
+async def reset_quarantine_change(dut):
+    """Software lengthens the reset quarantine before it ends, shortens it
+    below the cycles already passed, and clears it. Each time the first
+    request leaves in the cycle the specification gives."""
+    cases = [
+        ("lengthen", [(0, 600), (100, 900)]),
+        ("shorten", [(0, 1000), (300, 200)]),
+        ("zero", [(0, 0)]),
+    ]
+    for index, (name, changes) in enumerate(cases):
+        bench = Bench(dut, f"rq-{name}")
+        bench.rsp_prob = 1.0
+        bench.rsp_delay = (2, 20)
+        first = await run_quarantine(bench, changes, 9, clock=index == 0)
+        end = reset_quarantine_end(quarantine_schedule(changes))
+        expect = max(end, FIRST_PIECE_CYCLE)
+        cocotb.log.info("%s: first request in cycle %d, expected %d", name, first, expect)
+        assert first == expect, f"{name}: first request in cycle {first}, expected {expect}"
+        await bench.drain()
 
 
 # ----------------------------------------------------------------------------
