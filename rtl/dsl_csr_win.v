@@ -14,10 +14,7 @@ module dsl_csr_win #(
     input  wire                         rst_n,
     // Software write port
     input  wire                         sw_we,
-    // Byte offset bits are checked by the attribute decode in dsl_csr
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [           ADDR_W-1:0] sw_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [           DATA_W-1:0] sw_wdata,
     input  wire [           DATA_W-1:0] sw_wmask,
     // Read ports
@@ -37,320 +34,65 @@ module dsl_csr_win #(
     output wire [IB_WINDOWS*BASE_W-1:0] ibw_mask
 );
 
-  // Shared definitions, most of them unused here
-  /* verilator lint_off UNUSEDPARAM */
-  `include "dsl_regs.vh"
-  /* verilator lint_on UNUSEDPARAM */
-
-  // ==========================================================================
-  // Address layout
-  // ==========================================================================
-  localparam integer SIZE_W = WIN_CTRL_SIZE_W;
-  localparam integer OB_IDX_LSB = $clog2(REG_OBW_STRIDE);
-  localparam integer OB_IDX_W = $clog2(OB_WINDOWS);
-  localparam integer OB_REGION_LSB = OB_IDX_LSB + OB_IDX_W;
-  localparam integer IB_IDX_LSB = $clog2(REG_IBW_STRIDE);
-  localparam integer IB_IDX_W = $clog2(IB_WINDOWS);
-  localparam integer IB_REGION_LSB = IB_IDX_LSB + IB_IDX_W;
-  localparam integer OB_WORD_W = OB_IDX_LSB - 2;
-  localparam integer IB_WORD_W = IB_IDX_LSB - 2;
-
-  localparam [OB_WORD_W-1:0] OB_WORD_CTRL = 0;
-  localparam [OB_WORD_W-1:0] OB_WORD_LBASE_LO = 1;
-  localparam [OB_WORD_W-1:0] OB_WORD_LBASE_HI = 2;
-  localparam [OB_WORD_W-1:0] OB_WORD_RBASE_LO = 3;
-  localparam [OB_WORD_W-1:0] OB_WORD_RBASE_HI = 4;
-  localparam [IB_WORD_W-1:0] IB_WORD_CTRL = 0;
-  localparam [IB_WORD_W-1:0] IB_WORD_BASE_LO = 1;
-  localparam [IB_WORD_W-1:0] IB_WORD_BASE_HI = 2;
-
-  localparam [ADDR_W-OB_REGION_LSB-1:0] OB_REGION = REG_OBW_CTRL[ADDR_W-1:OB_REGION_LSB];
-  localparam [ADDR_W-IB_REGION_LSB-1:0] IB_REGION = REG_IBW_CTRL[ADDR_W-1:IB_REGION_LSB];
-
-  // Mask of a 2^size byte window, bit b covers address bit 12 + b. Sizes
-  // outside 12..47 act as the nearest bound.
-  function automatic [BASE_W-1:0] size_mask;
-    input [SIZE_W-1:0] size;
-    integer b;
-    begin
-      size_mask = {BASE_W{1'b0}};
-      for (b = 0; b < BASE_W; b = b + 1) begin
-        size_mask[b] = (b == BASE_W - 1) || (size <= b[SIZE_W-1:0] + WIN_SIZE_MIN[SIZE_W-1:0]);
-      end
-    end
-  endfunction
-
-
-  // Size in effect, from the mask: 12 plus the number of clear low bits
-  function automatic [SIZE_W-1:0] mask_size;
-    input [BASE_W-1:0] mask;
-    integer b;
-    begin
-      mask_size = WIN_SIZE_MAX[SIZE_W-1:0];
-      for (b = BASE_W - 1; b >= 0; b = b - 1) begin
-        if (mask[b]) begin
-          mask_size = b[SIZE_W-1:0] + WIN_SIZE_MIN[SIZE_W-1:0];
-        end
-      end
-    end
-  endfunction
-
-  // ==========================================================================
-  // Write decode
-  // ==========================================================================
-  wire                 ob_we;
-  wire [ OB_IDX_W-1:0] ob_index;
-  wire [OB_WORD_W-1:0] ob_word;
-  wire                 ib_we;
-  wire [ IB_IDX_W-1:0] ib_index;
-  wire [IB_WORD_W-1:0] ib_word;
-
-  assign ob_we    = sw_we && (sw_addr[ADDR_W-1:OB_REGION_LSB] == OB_REGION);
-  assign ob_index = sw_addr[OB_IDX_LSB+:OB_IDX_W];
-  assign ob_word  = sw_addr[2+:OB_WORD_W];
-  assign ib_we    = sw_we && (sw_addr[ADDR_W-1:IB_REGION_LSB] == IB_REGION);
-  assign ib_index = sw_addr[IB_IDX_LSB+:IB_IDX_W];
-  assign ib_word  = sw_addr[2+:IB_WORD_W];
-
-  // ==========================================================================
-  // Written fields
-  // ==========================================================================
-  wire                     en_data;
-  wire                     en_mask;
-  wire [       SIZE_W-1:0] size_data;
-  wire                     size_write;
-  wire [        DST_W-1:0] dst_data;
-  wire [        DST_W-1:0] dst_mask;
-  wire [WIN_BASE_LO_W-1:0] lo_data;
-  wire [WIN_BASE_LO_W-1:0] lo_mask;
-  wire [WIN_BASE_HI_W-1:0] hi_data;
-  wire [WIN_BASE_HI_W-1:0] hi_mask;
-
-  assign en_data    = sw_wdata[WIN_CTRL_EN];
-  assign en_mask    = sw_wmask[WIN_CTRL_EN];
-  assign size_data  = sw_wdata[WIN_CTRL_SIZE_LSB+:SIZE_W];
-  assign size_write = sw_wmask[WIN_CTRL_SIZE_LSB];
-  assign dst_data   = sw_wdata[OBW_CTRL_DST_LSB+:DST_W];
-  assign dst_mask   = sw_wmask[OBW_CTRL_DST_LSB+:DST_W];
-  assign lo_data    = sw_wdata[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
-  assign lo_mask    = sw_wmask[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
-  assign hi_data    = sw_wdata[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
-  assign hi_mask    = sw_wmask[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
+  // The two groups sit in separate layout partitions. Each decodes its own
+  // address region and reads zero outside it, so the read data are ORed.
+  wire [DATA_W-1:0] ob_rd_apb;
+  wire [DATA_W-1:0] ob_rd_mgt;
+  wire [DATA_W-1:0] ib_rd_apb;
+  wire [DATA_W-1:0] ib_rd_mgt;
 
   // ==========================================================================
   // Outbound windows
   // ==========================================================================
-  wire [DATA_W-1:0] ob_ctrl_word    [0:OB_WINDOWS-1];
-  wire [BASE_W-1:0] ob_mask_word    [0:OB_WINDOWS-1];
-  wire [DATA_W-1:0] ob_lbase_lo_word[0:OB_WINDOWS-1];
-  wire [DATA_W-1:0] ob_lbase_hi_word[0:OB_WINDOWS-1];
-  wire [DATA_W-1:0] ob_rbase_lo_word[0:OB_WINDOWS-1];
-  wire [DATA_W-1:0] ob_rbase_hi_word[0:OB_WINDOWS-1];
-
-  genvar w;
-
-  generate
-    for (w = 0; w < OB_WINDOWS; w = w + 1) begin : g_ob
-      reg               en_q;
-      reg  [BASE_W-1:0] mask_q;
-      reg  [ DST_W-1:0] dst_q;
-      reg  [BASE_W-1:0] base_q;
-      reg  [BASE_W-1:0] rbase_q;
-      reg  [DATA_W-1:0] ctrl_word;
-      reg  [DATA_W-1:0] lbase_lo_word;
-      reg  [DATA_W-1:0] lbase_hi_word;
-      reg  [DATA_W-1:0] rbase_lo_word;
-      reg  [DATA_W-1:0] rbase_hi_word;
-      wire              sel;
-      wire              en_next;
-
-      // Read images, SIZE added after the read multiplexer
-      always @* begin
-        ctrl_word = {DATA_W{1'b0}};
-        ctrl_word[WIN_CTRL_EN] = en_q;
-        ctrl_word[OBW_CTRL_DST_LSB+:DST_W] = dst_q;
-        lbase_lo_word = {DATA_W{1'b0}};
-        lbase_lo_word[WIN_BASE_LO_LSB+:WIN_BASE_LO_W] = base_q[0+:WIN_BASE_LO_W];
-        lbase_hi_word = {DATA_W{1'b0}};
-        lbase_hi_word[WIN_BASE_HI_LSB+:WIN_BASE_HI_W] = base_q[WIN_BASE_LO_W+:WIN_BASE_HI_W];
-        rbase_lo_word = {DATA_W{1'b0}};
-        rbase_lo_word[WIN_BASE_LO_LSB+:WIN_BASE_LO_W] = rbase_q[0+:WIN_BASE_LO_W];
-        rbase_hi_word = {DATA_W{1'b0}};
-        rbase_hi_word[WIN_BASE_HI_LSB+:WIN_BASE_HI_W] = rbase_q[WIN_BASE_LO_W+:WIN_BASE_HI_W];
-      end
-
-      assign sel     = ob_we && (ob_index == w[OB_IDX_W-1:0]);
-      assign en_next = en_mask ? en_data : en_q;
-
-      // SIZE sits in one byte, so its strobe is one bit
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          en_q   <= RST_WIN_CTRL[WIN_CTRL_EN];
-          mask_q <= size_mask(RST_WIN_CTRL[WIN_CTRL_SIZE_LSB+:SIZE_W]);
-          dst_q  <= RST_WIN_CTRL[OBW_CTRL_DST_LSB+:DST_W];
-        end else if (sel && (ob_word == OB_WORD_CTRL)) begin
-          en_q <= en_next;
-          if (size_write) begin
-            mask_q <= size_mask(size_data);
-          end
-          dst_q <= (dst_q & ~dst_mask) | (dst_data & dst_mask);
-        end
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          base_q <= {BASE_W{1'b0}};
-        end else if (sel && (ob_word == OB_WORD_LBASE_LO)) begin
-          base_q[0+:WIN_BASE_LO_W] <= (base_q[0+:WIN_BASE_LO_W] & ~lo_mask) | (lo_data & lo_mask);
-        end else if (sel && (ob_word == OB_WORD_LBASE_HI)) begin
-          base_q[WIN_BASE_LO_W+:WIN_BASE_HI_W] <=
-              (base_q[WIN_BASE_LO_W+:WIN_BASE_HI_W] & ~hi_mask) | (hi_data & hi_mask);
-        end
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rbase_q <= {BASE_W{1'b0}};
-        end else if (sel && (ob_word == OB_WORD_RBASE_LO)) begin
-          rbase_q[0+:WIN_BASE_LO_W] <= (rbase_q[0+:WIN_BASE_LO_W] & ~lo_mask) | (lo_data & lo_mask);
-        end else if (sel && (ob_word == OB_WORD_RBASE_HI)) begin
-          rbase_q[WIN_BASE_LO_W+:WIN_BASE_HI_W] <=
-              (rbase_q[WIN_BASE_LO_W+:WIN_BASE_HI_W] & ~hi_mask) | (hi_data & hi_mask);
-        end
-      end
-
-      assign ob_ctrl_word[w]             = ctrl_word;
-      assign ob_mask_word[w]             = mask_q;
-      assign ob_lbase_lo_word[w]         = lbase_lo_word;
-      assign ob_lbase_hi_word[w]         = lbase_hi_word;
-      assign ob_rbase_lo_word[w]         = rbase_lo_word;
-      assign ob_rbase_hi_word[w]         = rbase_hi_word;
-
-      assign obw_en[w]                   = en_q;
-      assign obw_base[w*BASE_W+:BASE_W]  = base_q;
-      assign obw_mask[w*BASE_W+:BASE_W]  = mask_q;
-      assign obw_dst[w*DST_W+:DST_W]     = dst_q;
-      assign obw_rbase[w*BASE_W+:BASE_W] = rbase_q;
-    end
-  endgenerate
+  dsl_csr_win_ob #(
+      .WINDOWS(OB_WINDOWS),
+      .BASE_W (BASE_W),
+      .DST_W  (DST_W),
+      .ADDR_W (ADDR_W),
+      .DATA_W (DATA_W)
+  ) u_ob (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sw_we      (sw_we),
+      .sw_addr    (sw_addr),
+      .sw_wdata   (sw_wdata),
+      .sw_wmask   (sw_wmask),
+      .rd_addr_apb(rd_addr_apb),
+      .rd_data_apb(ob_rd_apb),
+      .rd_addr_mgt(rd_addr_mgt),
+      .rd_data_mgt(ob_rd_mgt),
+      .obw_en     (obw_en),
+      .obw_base   (obw_base),
+      .obw_mask   (obw_mask),
+      .obw_dst    (obw_dst),
+      .obw_rbase  (obw_rbase)
+  );
 
   // ==========================================================================
   // Inbound windows
   // ==========================================================================
-  wire [DATA_W-1:0] ib_ctrl_word   [0:IB_WINDOWS-1];
-  wire [BASE_W-1:0] ib_mask_word   [0:IB_WINDOWS-1];
-  wire [DATA_W-1:0] ib_base_lo_word[0:IB_WINDOWS-1];
-  wire [DATA_W-1:0] ib_base_hi_word[0:IB_WINDOWS-1];
+  dsl_csr_win_ib #(
+      .WINDOWS(IB_WINDOWS),
+      .BASE_W (BASE_W),
+      .ADDR_W (ADDR_W),
+      .DATA_W (DATA_W)
+  ) u_ib (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sw_we      (sw_we),
+      .sw_addr    (sw_addr),
+      .sw_wdata   (sw_wdata),
+      .sw_wmask   (sw_wmask),
+      .rd_addr_apb(rd_addr_apb),
+      .rd_data_apb(ib_rd_apb),
+      .rd_addr_mgt(rd_addr_mgt),
+      .rd_data_mgt(ib_rd_mgt),
+      .ibw_en     (ibw_en),
+      .ibw_base   (ibw_base),
+      .ibw_mask   (ibw_mask)
+  );
 
-  generate
-    for (w = 0; w < IB_WINDOWS; w = w + 1) begin : g_ib
-      reg               en_q;
-      reg  [BASE_W-1:0] mask_q;
-      reg  [BASE_W-1:0] base_q;
-      reg  [DATA_W-1:0] ctrl_word;
-      reg  [DATA_W-1:0] base_lo_word;
-      reg  [DATA_W-1:0] base_hi_word;
-      wire              sel;
-      wire              en_next;
-
-      always @* begin
-        ctrl_word = {DATA_W{1'b0}};
-        ctrl_word[WIN_CTRL_EN] = en_q;
-        base_lo_word = {DATA_W{1'b0}};
-        base_lo_word[WIN_BASE_LO_LSB+:WIN_BASE_LO_W] = base_q[0+:WIN_BASE_LO_W];
-        base_hi_word = {DATA_W{1'b0}};
-        base_hi_word[WIN_BASE_HI_LSB+:WIN_BASE_HI_W] = base_q[WIN_BASE_LO_W+:WIN_BASE_HI_W];
-      end
-
-      assign sel     = ib_we && (ib_index == w[IB_IDX_W-1:0]);
-      assign en_next = en_mask ? en_data : en_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          en_q   <= RST_WIN_CTRL[WIN_CTRL_EN];
-          mask_q <= size_mask(RST_WIN_CTRL[WIN_CTRL_SIZE_LSB+:SIZE_W]);
-        end else if (sel && (ib_word == IB_WORD_CTRL)) begin
-          en_q <= en_next;
-          if (size_write) begin
-            mask_q <= size_mask(size_data);
-          end
-        end
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          base_q <= {BASE_W{1'b0}};
-        end else if (sel && (ib_word == IB_WORD_BASE_LO)) begin
-          base_q[0+:WIN_BASE_LO_W] <= (base_q[0+:WIN_BASE_LO_W] & ~lo_mask) | (lo_data & lo_mask);
-        end else if (sel && (ib_word == IB_WORD_BASE_HI)) begin
-          base_q[WIN_BASE_LO_W+:WIN_BASE_HI_W] <=
-              (base_q[WIN_BASE_LO_W+:WIN_BASE_HI_W] & ~hi_mask) | (hi_data & hi_mask);
-        end
-      end
-
-      assign ib_ctrl_word[w]            = ctrl_word;
-      assign ib_mask_word[w]            = mask_q;
-      assign ib_base_lo_word[w]         = base_lo_word;
-      assign ib_base_hi_word[w]         = base_hi_word;
-
-      assign ibw_en[w]                  = en_q;
-      assign ibw_base[w*BASE_W+:BASE_W] = base_q;
-      assign ibw_mask[w*BASE_W+:BASE_W] = mask_q;
-    end
-  endgenerate
-
-  // ==========================================================================
-  // Read ports, zero outside the window groups
-  // ==========================================================================
-  genvar p;
-
-  generate
-    for (p = 0; p < 2; p = p + 1) begin : g_rd
-      wire [   ADDR_W-1:0] addr;
-      wire [ OB_IDX_W-1:0] ob_sel;
-      wire [OB_WORD_W-1:0] ob_part;
-      wire [ IB_IDX_W-1:0] ib_sel;
-      wire [IB_WORD_W-1:0] ib_part;
-      reg  [   DATA_W-1:0] data;
-
-      assign addr    = (p == 0) ? rd_addr_apb : rd_addr_mgt;
-      assign ob_sel  = addr[OB_IDX_LSB+:OB_IDX_W];
-      assign ob_part = addr[2+:OB_WORD_W];
-      assign ib_sel  = addr[IB_IDX_LSB+:IB_IDX_W];
-      assign ib_part = addr[2+:IB_WORD_W];
-
-      always @* begin
-        data = {DATA_W{1'b0}};
-        if (addr[1:0] != 2'b00) begin
-          data = {DATA_W{1'b0}};
-        end else if (addr[ADDR_W-1:OB_REGION_LSB] == OB_REGION) begin
-          case (ob_part)
-            OB_WORD_CTRL: begin
-              data = ob_ctrl_word[ob_sel];
-              data[WIN_CTRL_SIZE_LSB+:SIZE_W] = mask_size(ob_mask_word[ob_sel]);
-            end
-            OB_WORD_LBASE_LO: data = ob_lbase_lo_word[ob_sel];
-            OB_WORD_LBASE_HI: data = ob_lbase_hi_word[ob_sel];
-            OB_WORD_RBASE_LO: data = ob_rbase_lo_word[ob_sel];
-            OB_WORD_RBASE_HI: data = ob_rbase_hi_word[ob_sel];
-            default:          data = {DATA_W{1'b0}};
-          endcase
-        end else if (addr[ADDR_W-1:IB_REGION_LSB] == IB_REGION) begin
-          case (ib_part)
-            IB_WORD_CTRL: begin
-              data = ib_ctrl_word[ib_sel];
-              data[WIN_CTRL_SIZE_LSB+:SIZE_W] = mask_size(ib_mask_word[ib_sel]);
-            end
-            IB_WORD_BASE_LO: data = ib_base_lo_word[ib_sel];
-            IB_WORD_BASE_HI: data = ib_base_hi_word[ib_sel];
-            default:         data = {DATA_W{1'b0}};
-          endcase
-        end
-      end
-    end
-  endgenerate
-
-  assign rd_data_apb = g_rd[0].data;
-  assign rd_data_mgt = g_rd[1].data;
+  assign rd_data_apb = ob_rd_apb | ib_rd_apb;
+  assign rd_data_mgt = ob_rd_mgt | ib_rd_mgt;
 
 endmodule

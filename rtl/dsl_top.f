@@ -10,6 +10,8 @@ rtl/common/dsl_free_list.v
 rtl/dsl_csr.v
 rtl/dsl_csr_mgt.v
 rtl/dsl_csr_win.v
+rtl/dsl_csr_win_ob.v
+rtl/dsl_csr_win_ib.v
 rtl/dsl_csr_rd.v
 rtl/dsl_csr_cnt.v
 rtl/dsl_lnk.v
