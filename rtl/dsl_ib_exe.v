@@ -113,6 +113,7 @@ module dsl_ib_exe (
   localparam [1:0] KIND_ATM = 2'd2;
   localparam integer DATA_ROWS = 2;
   localparam integer ROW_SLOT_W = IB_SLOT_W - 1;
+  localparam [2:0] ERR_LIMIT = 3'd3;
 
   function automatic [1:0] worst;
     input [1:0] a;
@@ -361,6 +362,11 @@ module dsl_ib_exe (
   wire [6:0] wq_bucket = wq_head[13:7];
   wire wq_atomic = wq_head[14];
 
+  reg i2_valid_q;
+  reg i2_any_write_q;
+  reg i2_atm_write_q;
+  reg i2_error_q;
+
   wire i1_read_ok = i1_valid_q & ~i1_write_q & (i1_status_q == AXI_RESP_OKAY);
   wire i1_slot_done = i1_valid_q & ~i1_write_q;
   wire i1_any_write = i1_valid_q & i1_write_q;
@@ -372,13 +378,15 @@ module dsl_ib_exe (
   wire fq_room = ({1'b0, fq_count} + {3'b000, i1_slot_done}) < {1'b0, OUT_LIMIT};
 
   // An atomic waits for every earlier write of its bucket, and later writes
-  // of the bucket wait for the atomic's B
+  // of the bucket wait for the atomic's B. Writes in issue stages 1 and 2 are
+  // not in the lists yet.
   wire write_clear = wq_atomic ?
-      (~aw_busy[wq_bucket] & ~atm_pending[wq_bucket] & ~i1_any_write) :
-      (~atm_pending[wq_bucket] & ~i1_atm_write);
+      (~aw_busy[wq_bucket] & ~atm_pending[wq_bucket] & ~i1_any_write & ~(i2_valid_q & i2_any_write_q)) :
+      (~atm_pending[wq_bucket] & ~i1_atm_write & ~(i2_valid_q & i2_atm_write_q));
 
   wire i1_error = i1_slot_done & ~i1_read_ok;
-  wire err_room = ({1'b0, err_count} + {2'b00, i1_error}) < 3'd2;
+  wire [2:0] err_held = {1'b0, err_count} + {2'b00, i1_error} + {2'b00, i2_valid_q & i2_error_q};
+  wire err_room = (err_held < ERR_LIMIT);
 
   // An append waits while a head write of its list waits for the file port
   wire read_eligible = rq_valid & ctx_avail & fq_room &
@@ -595,6 +603,57 @@ module dsl_ib_exe (
   assign exe_crd_free = crd_free_q;
 
   // ==========================================================================
+  // Issue stage 2: context fill
+  // ==========================================================================
+  // The context record, lists and flags are written a cycle after the AR or
+  // AW is queued. The fill is then driven from flops, and it still lands
+  // before the earliest R or B of the request.
+  reg [6:0] i2_ctx_q;
+  reg [9:0] i2_src_q;
+  reg [7:0] i2_tag_q;
+  reg [3:0] i2_gen_q;
+  reg [1:0] i2_kind_q;
+  reg [1:0] i2_status_q;
+  reg [7:0] i2_offset_q;
+  reg [5:0] i2_len_q;
+  reg [2:0] i2_size_q;
+  reg [7:0] i2_second_q;
+  reg       i2_stale_q;
+  reg       i2_read_q;
+  reg       i2_write_q;
+  reg [6:0] i2_bucket_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i2_valid_q <= 1'b0;
+    end else begin
+      i2_valid_q <= i1_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (i1_valid_q) begin
+      i2_ctx_q       <= i1_ctx_q;
+      i2_src_q       <= h_src;
+      i2_tag_q       <= h_tag;
+      i2_gen_q       <= h_gen;
+      i2_kind_q      <= h_kind;
+      i2_status_q    <= i1_status_q;
+      i2_offset_q    <= h_offset;
+      i2_len_q       <= h_len;
+      i2_size_q      <= h_size;
+      i2_second_q    <= h_second;
+      i2_stale_q     <= slot_stale_q[i1_slot_q] | lnk_loss;
+      i2_read_q      <= i1_read_ok;
+      i2_write_q     <= i1_any_write & ~i1_atomic_q;
+      i2_atm_write_q <= i1_atm_write;
+      i2_any_write_q <= i1_any_write;
+      i2_error_q     <= i1_error;
+      i2_bucket_q    <= h_bucket;
+    end
+  end
+
+  // ==========================================================================
   // Contexts, B and R
   // ==========================================================================
   wire          cand_valid;
@@ -626,23 +685,23 @@ module dsl_ib_exe (
       .tail_rd_bucket  (tail_rd_bucket),
       .ar_head_wait    (ar_head_wait),
       .aw_head_wait    (aw_head_wait),
-      .fill_valid      (i1_valid_q),
-      .fill_ctx        (i1_ctx_q),
-      .fill_src        (h_src),
-      .fill_tag        (h_tag),
-      .fill_gen        (h_gen),
-      .fill_kind       (h_kind),
-      .fill_status     (i1_status_q),
-      .fill_offset     (h_offset),
-      .fill_len        (h_len),
-      .fill_size       (h_size),
-      .fill_second     (h_second),
-      .fill_stale      (slot_stale_q[i1_slot_q] | lnk_loss),
-      .fill_read       (i1_read_ok),
-      .fill_write      (i1_any_write & ~i1_atomic_q),
-      .fill_atomic     (i1_atm_write),
-      .fill_error      (i1_error),
-      .fill_bucket     (h_bucket),
+      .fill_valid      (i2_valid_q),
+      .fill_ctx        (i2_ctx_q),
+      .fill_src        (i2_src_q),
+      .fill_tag        (i2_tag_q),
+      .fill_gen        (i2_gen_q),
+      .fill_kind       (i2_kind_q),
+      .fill_status     (i2_status_q),
+      .fill_offset     (i2_offset_q),
+      .fill_len        (i2_len_q),
+      .fill_size       (i2_size_q),
+      .fill_second     (i2_second_q),
+      .fill_stale      (i2_stale_q),
+      .fill_read       (i2_read_q),
+      .fill_write      (i2_write_q),
+      .fill_atomic     (i2_atm_write_q),
+      .fill_error      (i2_error_q),
+      .fill_bucket     (i2_bucket_q),
       .err_count       (err_count),
       .aw_busy         (aw_busy),
       .atm_pending     (atm_pending),

@@ -107,6 +107,10 @@ module dsl_ib_exe_ctx (
 
   localparam integer STRAY_OWED_W = 3;
 
+  // Appends come two cycles after the issue check of pend_busy
+  localparam integer LIST_PEND_SLOTS = 3;
+  localparam integer ERR_DEPTH = 3;
+
   function automatic [1:0] worst;
     input [1:0] a;
     input [1:0] b;
@@ -126,7 +130,6 @@ module dsl_ib_exe_ctx (
   reg  [IB_CTXS-1:0] ctx_stale_q;
   reg  [IB_CTXS-1:0] ctx_await_b_q;
   reg  [IB_CTXS-1:0] ctx_await_r_q;
-  reg  [        1:0] ctx_bresp_q    [0:IB_CTXS-1];
   reg  [    IDS-1:0] atm_pending_q;
 
   wire               ctx_free_valid;
@@ -163,31 +166,37 @@ module dsl_ib_exe_ctx (
   wire [       IDS-1:0] ar_valid;
 
   // Tails of both lists of a bucket share one word, each half written with
-  // its own mask. Issues of one bucket in consecutive cycles read the word
-  // in the cycle it is written, so the merged word of the last append is
-  // kept and replaces the read.
+  // its own mask. The word is read at issue stage 0 and held through stage
+  // 1, so the two appends made since the read are kept and replace it, the
+  // newer first.
   wire [          13:0] tail_rdata;
   wire [          13:0] tail_word;
   wire [          13:0] tail_merged;
-  reg                   tail_last_valid_q;
-  reg  [           6:0] tail_last_bucket_q;
-  reg  [          13:0] tail_last_word_q;
+  wire                  tail_we = fill_valid & (fill_read | fill_write);
+  reg  [          13:0] tail_held_q;
+  reg  [           1:0] tail_last_valid_q;
+  reg  [           6:0] tail_last_bucket_q                              [0:1];
+  reg  [          13:0] tail_last_word_q                                [0:1];
 
-  assign tail_word = (tail_last_valid_q && tail_last_bucket_q == fill_bucket) ? tail_last_word_q :
-      tail_rdata;
+  assign tail_word = (tail_last_valid_q[0] && tail_last_bucket_q[0] == fill_bucket) ?
+      tail_last_word_q[0] : (tail_last_valid_q[1] && tail_last_bucket_q[1] == fill_bucket) ?
+      tail_last_word_q[1] : tail_held_q;
   assign tail_merged = fill_write ? {tail_word[13:7], fill_ctx} : {fill_ctx, tail_word[6:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_last_valid_q <= 1'b0;
+      tail_last_valid_q <= 2'b00;
     end else begin
-      tail_last_valid_q <= fill_valid & (fill_read | fill_write);
+      tail_last_valid_q <= {tail_last_valid_q[0], tail_we};
     end
   end
 
   always @(posedge clk) begin
-    tail_last_bucket_q <= fill_bucket;
-    tail_last_word_q   <= tail_merged;
+    tail_held_q           <= tail_rdata;
+    tail_last_bucket_q[0] <= fill_bucket;
+    tail_last_word_q[0]   <= tail_merged;
+    tail_last_bucket_q[1] <= tail_last_bucket_q[0];
+    tail_last_word_q[1]   <= tail_last_word_q[0];
   end
 
   dsl_rf_1r1w #(
@@ -196,7 +205,7 @@ module dsl_ib_exe_ctx (
       .MACRO("fakeregfile_128x64")
   ) u_tail (
       .clk  (clk),
-      .we   (fill_valid & (fill_read | fill_write)),
+      .we   (tail_we),
       .waddr(fill_bucket),
       .wmask(fill_write ? 14'h007f : 14'h3f80),
       .wdata({fill_ctx, fill_ctx}),
@@ -206,7 +215,8 @@ module dsl_ib_exe_ctx (
   );
 
   dsl_ib_exe_list #(
-      .ENTRY_W(7)
+      .ENTRY_W   (7),
+      .PEND_SLOTS(LIST_PEND_SLOTS)
   ) u_aw_list (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -226,7 +236,8 @@ module dsl_ib_exe_ctx (
   );
 
   dsl_ib_exe_list #(
-      .ENTRY_W(AR_ENTRY_W)
+      .ENTRY_W   (AR_ENTRY_W),
+      .PEND_SLOTS(LIST_PEND_SLOTS)
   ) u_ar_list (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -456,7 +467,7 @@ module dsl_ib_exe_ctx (
   // Header-only completions: errors and write responses
   // ==========================================================================
   // Write responses and errors share one queue. A write response goes first,
-  // an error waits in a two-entry queue, which issue fills only with room.
+  // an error waits in a short queue, which issue fills only with room.
   wire [1:0] b1_line_hit;
   wire       b_done_push;
   wire       err_valid;
@@ -482,7 +493,7 @@ module dsl_ib_exe_ctx (
 
   dsl_fifo #(
       .WIDTH(7),
-      .DEPTH(2)
+      .DEPTH(ERR_DEPTH)
   ) u_err_q (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -583,9 +594,26 @@ module dsl_ib_exe_ctx (
       .rdata(rec_rdata)
   );
 
+  // BRESP of each write, written at its B and read with the record
+  wire [1:0] cand_bresp;
+
+  dsl_rf_1r1w #(
+      .WIDTH(2),
+      .DEPTH(IB_CTXS),
+      .MACRO("fakeregfile_128x64")
+  ) u_bresp (
+      .clk  (clk),
+      .we   (b1_ok),
+      .waddr(b1_ctx),
+      .wmask(2'b11),
+      .wdata(b1_resp_q),
+      .re   (cand_load | cand_valid_q),
+      .raddr(cand_load ? cand_pick : cand_ctx_q),
+      .rdata(cand_bresp)
+  );
+
   wire [1:0] rec_status = rec_rdata[REC_STATUS_LSB+:2];
   wire [1:0] rec_kind = rec_rdata[REC_KIND_LSB+:2];
-  wire [1:0] cand_bresp = ctx_bresp_q[cand_ctx_q];
 
   assign cand_valid = cand_valid_q;
   assign cand_has_line = cand_has_line_q;
@@ -656,12 +684,6 @@ module dsl_ib_exe_ctx (
   // ==========================================================================
   // Context state
   // ==========================================================================
-  always @(posedge clk) begin
-    if (b1_ok) begin
-      ctx_bresp_q[b1_ctx] <= b1_resp_q;
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_stale_q   <= {IB_CTXS{1'b0}};

@@ -4,7 +4,9 @@
 
 module dsl_ib_exe_list #(
     // Context number in bits [6:0], payload above
-    parameter ENTRY_W = 7
+    parameter ENTRY_W    = 7,
+    // Appends in flight behind the pend_busy check, plus one
+    parameter PEND_SLOTS = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -41,10 +43,10 @@ module dsl_ib_exe_list #(
   reg [CTX_W-1:0] hw_id_q;
   reg [ENTRY_W-1:0] hw_entry_q;
 
-  // Heads of empty-list appends that lost the port to a pop
-  reg [1:0] pend_valid_q;
-  reg [CTX_W-1:0] pend_id_q[0:1];
-  reg [ENTRY_W-1:0] pend_entry_q[0:1];
+  // Heads of empty-list appends that lost the port to a pop, oldest first
+  reg [PEND_SLOTS-1:0] pend_valid_q;
+  reg [CTX_W-1:0] pend_id_q[0:PEND_SLOTS-1];
+  reg [ENTRY_W-1:0] pend_entry_q[0:PEND_SLOTS-1];
 
   // Last next-file write
   reg nw_valid_q;
@@ -94,10 +96,23 @@ module dsl_ib_exe_list #(
   // Head resolution in stage 1
   // ==========================================================================
   wire s1_look = s1_valid_q & s1_first_q;
-  wire pend0_hit = pend_valid_q[0] & (pend_id_q[0] == s1_id_q);
-  wire pend1_hit = pend_valid_q[1] & (pend_id_q[1] == s1_id_q);
   reg [ENTRY_W-1:0] look_entry;
   reg look_known;
+  reg pend_hit;
+  reg [ENTRY_W-1:0] pend_hit_entry;
+  integer hit_slot;
+
+  // At most one pending head per ID
+  always @(*) begin
+    pend_hit       = 1'b0;
+    pend_hit_entry = pend_entry_q[0];
+    for (hit_slot = PEND_SLOTS - 1; hit_slot >= 0; hit_slot = hit_slot - 1) begin
+      if (pend_valid_q[hit_slot] && pend_id_q[hit_slot] == s1_id_q) begin
+        pend_hit       = 1'b1;
+        pend_hit_entry = pend_entry_q[hit_slot];
+      end
+    end
+  end
 
   always @(*) begin
     look_known = valid_q[s1_id_q];
@@ -106,91 +121,89 @@ module dsl_ib_exe_list #(
       look_known = ~pop_empties;
     end else if (hw_valid_q && hw_id_q == s1_id_q) begin
       look_entry = hw_entry_q;
-    end else if (pend0_hit) begin
-      look_entry = pend_entry_q[0];
-    end else if (pend1_hit) begin
-      look_entry = pend_entry_q[1];
+    end else if (pend_hit) begin
+      look_entry = pend_hit_entry;
     end else begin
       look_entry = head_rdata;
     end
   end
 
-  wire [  CTX_W-1:0] cur_ctx = s1_look ? look_entry[CTX_W-1:0] : cur_ctx_q;
-  wire               cur_known = s1_look ? look_known : cur_known_q;
-  wire               next_re = s1_look & look_known;
+  wire [     CTX_W-1:0] cur_ctx = s1_look ? look_entry[CTX_W-1:0] : cur_ctx_q;
+  wire                  cur_known = s1_look ? look_known : cur_known_q;
+  wire                  next_re = s1_look & look_known;
 
   // ==========================================================================
-  // Head file port: pop, then a pending head, then a new head
+  // Head file port: pop, then the oldest pending head, then a new head
   // ==========================================================================
-  wire [        1:0] pend_cancel;
-  wire [        1:0] pend_left;
-  wire               drain;
-  wire               direct;
-  reg                hd_we;
-  reg  [  CTX_W-1:0] hd_waddr;
-  reg  [ENTRY_W-1:0] hd_wdata;
+  wire [PEND_SLOTS-1:0] pend_left;
+  wire                  drain;
+  wire                  direct;
+  wire                  park;
+  reg  [PEND_SLOTS-1:0] pend_drain;
+  reg                   hd_we;
+  reg  [     CTX_W-1:0] hd_waddr;
+  reg  [   ENTRY_W-1:0] hd_wdata;
 
-  assign pend_cancel[0] = pend_valid_q[0] & s2_valid_q & (pend_id_q[0] == s2_id_q);
-  assign pend_cancel[1] = pend_valid_q[1] & s2_valid_q & (pend_id_q[1] == s2_id_q);
-  assign pend_left = pend_valid_q & ~pend_cancel;
-  assign drain = ~pop_write & (|pend_left);
+  genvar pend;
+  generate
+    for (pend = 0; pend < PEND_SLOTS; pend = pend + 1) begin : g_pend_left
+      assign pend_left[pend] = pend_valid_q[pend] & ~(s2_valid_q & (pend_id_q[pend] == s2_id_q));
+    end
+  endgenerate
+
+  assign drain  = ~pop_write & (|pend_left);
   assign direct = ~pop_write & ~(|pend_left) & app_head;
+  assign park   = app_head & ~direct;
+
+  integer drain_slot;
 
   always @(*) begin
-    hd_we    = 1'b0;
-    hd_waddr = s2_id_q;
-    hd_wdata = pop_succ;
-    if (pop_write) begin
-      hd_we = 1'b1;
-    end else if (pend_left[0]) begin
-      hd_we    = 1'b1;
-      hd_waddr = pend_id_q[0];
-      hd_wdata = pend_entry_q[0];
-    end else if (pend_left[1]) begin
-      hd_we    = 1'b1;
-      hd_waddr = pend_id_q[1];
-      hd_wdata = pend_entry_q[1];
-    end else if (direct) begin
+    pend_drain = {PEND_SLOTS{1'b0}};
+    hd_we      = pop_write;
+    hd_waddr   = s2_id_q;
+    hd_wdata   = pop_succ;
+    for (drain_slot = PEND_SLOTS - 1; drain_slot >= 0; drain_slot = drain_slot - 1) begin
+      if (drain && pend_left[drain_slot]) begin
+        pend_drain = {PEND_SLOTS{1'b0}};
+        pend_drain[drain_slot] = 1'b1;
+        hd_we = 1'b1;
+        hd_waddr = pend_id_q[drain_slot];
+        hd_wdata = pend_entry_q[drain_slot];
+      end
+    end
+    if (direct) begin
       hd_we    = 1'b1;
       hd_waddr = app_id;
       hd_wdata = app_entry;
     end
   end
 
-  // Pending slots after the drain, oldest in slot 0, then the new head
-  wire               keep1_only = pend_left[1] & ~(drain & ~pend_left[0]);
-  wire               keep0 = pend_left[0] & ~drain;
-  wire               park = app_head & ~direct;
-  reg  [        1:0] pend_valid_next;
-  reg  [  CTX_W-1:0] pend_id_next                                         [0:1];
-  reg  [ENTRY_W-1:0] pend_entry_next                                      [0:1];
+  // Pending slots after the drain, kept in order, then the new head
+  reg     [PEND_SLOTS-1:0] pend_valid_next;
+  reg     [     CTX_W-1:0] pend_id_next    [0:PEND_SLOTS-1];
+  reg     [   ENTRY_W-1:0] pend_entry_next [0:PEND_SLOTS-1];
+  integer                  next_slot;
+  integer                  kept;
 
   always @(*) begin
-    pend_valid_next    = 2'b00;
-    pend_id_next[0]    = pend_id_q[0];
-    pend_entry_next[0] = pend_entry_q[0];
-    pend_id_next[1]    = pend_id_q[1];
-    pend_entry_next[1] = pend_entry_q[1];
-    if (keep0) begin
-      pend_valid_next[0] = 1'b1;
-      if (pend_left[1]) begin
-        pend_valid_next[1] = 1'b1;
+    kept = 0;
+    for (next_slot = 0; next_slot < PEND_SLOTS; next_slot = next_slot + 1) begin
+      pend_valid_next[next_slot] = 1'b0;
+      pend_id_next[next_slot]    = pend_id_q[next_slot];
+      pend_entry_next[next_slot] = pend_entry_q[next_slot];
+    end
+    for (next_slot = 0; next_slot < PEND_SLOTS; next_slot = next_slot + 1) begin
+      if (pend_left[next_slot] && !pend_drain[next_slot]) begin
+        pend_valid_next[kept] = 1'b1;
+        pend_id_next[kept]    = pend_id_q[next_slot];
+        pend_entry_next[kept] = pend_entry_q[next_slot];
+        kept                  = kept + 1;
       end
-    end else if (keep1_only) begin
-      pend_valid_next[0] = 1'b1;
-      pend_id_next[0]    = pend_id_q[1];
-      pend_entry_next[0] = pend_entry_q[1];
     end
     if (park) begin
-      if (!pend_valid_next[0]) begin
-        pend_valid_next[0] = 1'b1;
-        pend_id_next[0]    = app_id;
-        pend_entry_next[0] = app_entry;
-      end else begin
-        pend_valid_next[1] = 1'b1;
-        pend_id_next[1]    = app_id;
-        pend_entry_next[1] = app_entry;
-      end
+      pend_valid_next[kept] = 1'b1;
+      pend_id_next[kept]    = app_id;
+      pend_entry_next[kept] = app_entry;
     end
   end
 
@@ -202,7 +215,7 @@ module dsl_ib_exe_list #(
       valid_q      <= {IDS{1'b0}};
       is_tail_q    <= {IDS{1'b0}};
       hw_valid_q   <= 1'b0;
-      pend_valid_q <= 2'b00;
+      pend_valid_q <= {PEND_SLOTS{1'b0}};
       nw_valid_q   <= 1'b0;
       s1_valid_q   <= 1'b0;
       cur_known_q  <= 1'b0;
@@ -229,15 +242,17 @@ module dsl_ib_exe_list #(
     end
   end
 
+  integer keep_slot;
+
   always @(posedge clk) begin
-    hw_id_q         <= hd_waddr;
-    hw_entry_q      <= hd_wdata;
-    pend_id_q[0]    <= pend_id_next[0];
-    pend_entry_q[0] <= pend_entry_next[0];
-    pend_id_q[1]    <= pend_id_next[1];
-    pend_entry_q[1] <= pend_entry_next[1];
-    nw_addr_q       <= app_tail;
-    nw_entry_q      <= app_entry;
+    hw_id_q    <= hd_waddr;
+    hw_entry_q <= hd_wdata;
+    for (keep_slot = 0; keep_slot < PEND_SLOTS; keep_slot = keep_slot + 1) begin
+      pend_id_q[keep_slot]    <= pend_id_next[keep_slot];
+      pend_entry_q[keep_slot] <= pend_entry_next[keep_slot];
+    end
+    nw_addr_q  <= app_tail;
+    nw_entry_q <= app_entry;
     if (beat_valid) begin
       s1_first_q <= beat_first;
       s1_last_q  <= beat_last;

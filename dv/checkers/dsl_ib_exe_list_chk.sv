@@ -2,13 +2,15 @@
 // dsl_ib_exe_list_chk.sv : assertions for the per-ID context lists
 // ============================================================================
 
-module dsl_ib_exe_list_chk (
+module dsl_ib_exe_list_chk #(
+    parameter int PEND_SLOTS = 2
+) (
     input logic         clk,
     input logic         rst_n,
     input logic         app_linked,
     input logic [  6:0] app_tail,
     input logic         park,
-    input logic [  1:0] pend_valid,
+    input logic [PEND_SLOTS-1:0] pend_valid,
     input logic [127:0] is_tail,
     input logic         s2_valid,
     input logic [  6:0] s2_id,
@@ -43,15 +45,17 @@ module dsl_ib_exe_list_chk (
   assert property (@(posedge clk) disable iff (!checking) s2_valid |-> list_valid[s2_id])
   else $error("dsl_ib_exe_list: pop of an empty list");
 
-  // Pending heads: the slots fill in order and a third never arrives
-  assert property (@(posedge clk) disable iff (!checking) pend_valid != 2'b10)
-  else $error("dsl_ib_exe_list: pending slot 1 used with slot 0 free");
-  assert property (@(posedge clk) disable iff (!checking) park |-> pend_valid != 2'b11)
-  else $error("dsl_ib_exe_list: pending head lost, both slots taken");
+  // Pending heads: the slots fill in order and a park always finds one free
+  assert property (@(posedge clk) disable iff (!checking) (pend_valid & (pend_valid + 1'b1)) == '0)
+  else $error("dsl_ib_exe_list: pending slot used with a lower slot free");
+  assert property (@(posedge clk) disable iff (!checking) park |-> !(&pend_valid))
+  else $error("dsl_ib_exe_list: pending head lost, every slot taken");
 
 endmodule
 
-bind dsl_ib_exe_list dsl_ib_exe_list_chk u_dsl_ib_exe_list_chk (
+bind dsl_ib_exe_list dsl_ib_exe_list_chk #(
+    .PEND_SLOTS(PEND_SLOTS)
+) u_dsl_ib_exe_list_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .app_linked   (app_linked),
