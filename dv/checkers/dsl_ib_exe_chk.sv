@@ -41,6 +41,8 @@ module dsl_ib_exe_chk (
     input logic       aw_head_wait,
     input logic       ar_append_start,
     input logic       aw_append_start,
+    input logic       ctx_fill_read,
+    input logic       ctx_fill_write,
 
     // Slot memories and release
     input logic       hdr_en,
@@ -182,6 +184,45 @@ module dsl_ib_exe_chk (
   else $error("ib_exe: read issued while an AR head write waits");
   assert property (@(posedge clk) disable iff (!checking) aw_append_start |-> !aw_head_wait)
   else $error("ib_exe: write issued while an AW head write waits");
+
+  // ==========================================================================
+  // Context fill ahead of the manager port
+  // ==========================================================================
+  // A context is filled a cycle after its AR or AW is queued. The fill must
+  // land no later than the cycle the address is taken, so that no R or B can
+  // find its context missing.
+  int unsigned read_fills;
+  int unsigned ar_taken;
+  int unsigned write_fills;
+  int unsigned aw_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_fills  = 0;
+      ar_taken    = 0;
+      write_fills = 0;
+      aw_taken    = 0;
+    end else begin
+      if (ctx_fill_read) begin
+        read_fills++;
+      end
+      if (ctx_fill_write) begin
+        write_fills++;
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        ar_taken++;
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_taken++;
+      end
+      if (checking) begin
+        assert (ar_taken <= read_fills)
+        else $error("ib_exe: AR taken before its context was filled");
+        assert (aw_taken <= write_fills)
+        else $error("ib_exe: AW taken before its context was filled");
+      end
+    end
+  end
 
   // ==========================================================================
   // Slots, credits and queues
@@ -411,6 +452,8 @@ bind dsl_ib_exe dsl_ib_exe_chk u_dsl_ib_exe_chk (
     .aw_head_wait      (aw_head_wait),
     .ar_append_start   (tail_rd_valid && !pick_write),
     .aw_append_start   (tail_rd_valid && pick_write),
+    .ctx_fill_read     (u_ctx.fill_valid && u_ctx.fill_read),
+    .ctx_fill_write    (u_ctx.fill_valid && (u_ctx.fill_write || u_ctx.fill_atomic)),
     .hdr_en            (u_hdr_ram.en),
     .hdr_we            (u_hdr_ram.we),
     .hdr_addr          (u_hdr_ram.addr),

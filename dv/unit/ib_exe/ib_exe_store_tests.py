@@ -277,23 +277,25 @@ class ListDriver:
     """Appends as the issue stages make them and bursts as the manager port
     returns them, against per-ID FIFOs of entries.
 
-    An entry is appended one cycle after it is picked, with the tail of its
-    ID as the caller finds it, and its burst can start two cycles after the
-    append, as at the manager port. A stray burst targets an ID with nothing
-    outstanding.
+    An entry is appended append_delay cycles after it is picked, with the
+    tail of its ID as the caller finds it, and its burst can start burst_gap
+    cycles after the append, as at the manager port. A stray burst targets an
+    ID with nothing outstanding.
     """
 
-    def __init__(self, dut, rng, ids):
+    def __init__(self, dut, rng, ids, append_delay=1, burst_gap=2):
         self.dut = dut
         self.rng = rng
         self.ids = ids
+        self.append_delay = append_delay
+        self.burst_gap = burst_gap
         self.reset()
 
     def reset(self):
         self.fifos = {i: deque() for i in range(IDS)}
         self.tails = {}
         self.free = deque(range(CONTEXTS))
-        self.staged = None
+        self.staged = deque()
         self.burst = None
         self.lookup = None
         self.cycle_no = 0
@@ -301,11 +303,12 @@ class ListDriver:
         self.known = 0
         self.strays = 0
         self.pend_seen = 0
+        self.pend_full = 0
         self.pop_meets_append = 0
 
     def pick_burst(self, stray_p, max_beats):
         ready = [i for i in self.ids if self.fifos[i] and self.fifos[i][0][1] <= self.cycle_no]
-        busy = {self.staged[0]} if self.staged else set()
+        busy = {staged[1] for staged in self.staged}
         empty = [i for i in self.ids if not self.fifos[i] and i not in busy]
         if empty and self.rng.random() < stray_p:
             return self.rng.choice(empty), None, self.rng.randint(1, max_beats)
@@ -320,26 +323,27 @@ class ListDriver:
         await FallingEdge(dut.clk)
         self.cycle_no += 1
 
-        # Append stage 1 for the entry staged last cycle
+        # Append of the oldest staged entry once it is due
         dut.app_valid.value = 0
-        if self.staged is not None:
-            ident, entry = self.staged
+        if self.staged and self.staged[0][0] <= self.cycle_no:
+            _, ident, entry = self.staged.popleft()
             dut.app_valid.value = 1
             dut.app_id.value = ident
             dut.app_entry.value = entry
             dut.app_tail.value = self.tails.get(ident, self.rng.getrandbits(7))
             self.tails[ident] = entry & 0x7F
-            self.fifos[ident].append((entry, self.cycle_no + 2))
-            self.staged = None
+            self.fifos[ident].append((entry, self.cycle_no + self.burst_gap))
 
         # Pick a new entry, held while a head write waits
         if int(dut.pend_busy.value):
             self.pend_seen += 1
+            if int(dut.pend_valid_q.value) == (1 << len(dut.pend_valid_q)) - 1:
+                self.pend_full += 1
         elif self.free and self.rng.random() < app_p:
             ident = self.rng.choice(self.ids)
             ctx = self.free.popleft()
             entry = (self.rng.getrandbits(11) << 7) | ctx
-            self.staged = (ident, entry)
+            self.staged.append((self.cycle_no + self.append_delay, ident, entry))
 
         # Beats
         dut.beat_valid.value = 0
@@ -392,7 +396,7 @@ class ListDriver:
     async def drain(self, limit=4000):
         for _ in range(limit):
             await self.cycle(0.0, 1.0, stray_p=0.0)
-            if self.staged is None and self.burst is None and self.lookup is None and not any(
+            if not self.staged and self.burst is None and self.lookup is None and not any(
                 self.fifos[i] for i in self.ids
             ):
                 break
@@ -447,12 +451,36 @@ async def list_back_to_back(dut):
 
 
 @cocotb.test()
+async def list_two_stage_appends(dut):
+    """Appends two cycles after the pend_busy check and bursts from the cycle
+    after the append, as the context fill of issue stage 2 makes them. Pops
+    hold the head port, so appends to empty lists park while two more are
+    already on their way."""
+    rng = random.Random(35)
+    await start(dut, LIST_INPUTS)
+    drv = ListDriver(dut, rng, [9, 10, 11, 12], append_delay=2, burst_gap=1)
+    await drv.run(3000, 1.0, 1.0, stray_p=0.0, max_beats=1)
+    await drv.run(3000, 0.8, 1.0, stray_p=0.05, max_beats=2)
+    drv.ids = list(range(0, 128, 9))
+    await drv.run(3000, 1.0, 1.0, stray_p=0.02, max_beats=1)
+    await drv.drain()
+    dut._log.info(
+        "%d lookups, %d cycles with a head write waiting, %d with every slot taken",
+        drv.lookups,
+        drv.pend_seen,
+        drv.pend_full,
+    )
+    assert drv.known > 3000
+    assert drv.pend_full > 0, "no cycle had every pending slot taken"
+
+
+@cocotb.test()
 async def list_full_empty(dut):
     """Every context in a list, then all popped, then only strays."""
     rng = random.Random(33)
     await start(dut, LIST_INPUTS)
     drv = ListDriver(dut, rng, list(range(0, 128, 5)))
-    while drv.free or drv.staged is not None:
+    while drv.free or drv.staged:
         await drv.cycle(1.0, 0.0)
     await drv.run(4, 0.0, 0.0)
     assert sum(len(f) for f in drv.fifos.values()) == CONTEXTS

@@ -859,3 +859,67 @@ async def atomic_waits_for_b(dut):
     dut._log.info("responses %s cycles after B was released", waits)
     bench.finish()
 
+
+
+@watchdog(60000)
+async def same_bucket_consecutive_fills(dut):
+    """Bursts of reads, writes and atomics of two sources that share a
+    bucket, issued in consecutive cycles and answered at once. A fill then
+    finds the tail word written by each of the two fills before it, whose
+    writes came after its own tail read."""
+    bench = Bench(dut, "fills")
+    configure(bench)
+    await bench.reset()
+    rng = bench.rng
+    tags = Tags()
+    first, second = 12, 141
+    assert bucket(first) == bucket(second)
+    await grant_all(bench, [first, second])
+    for name in ["aw_ready_p", "w_ready_p", "ar_ready_p", "r_valid_p", "b_valid_p"]:
+        setattr(bench.mem, name, 1.0)
+    bench.mem.latency = (1, 1)
+    bench.rsp_ready_p = 1.0
+
+    # Fills of one bucket two cycles apart, the second fill with no fill of
+    # the bucket in between it and the first
+    history = []
+    hazards = {"two_back": 0, "one_back": 0}
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            ctx = dut.u_ctx
+            fill = None
+            if int(ctx.fill_valid.value) and (int(ctx.fill_read.value) or int(ctx.fill_write.value)):
+                fill = int(ctx.fill_bucket.value)
+            if fill is not None and len(history) >= 2:
+                if history[-1] == fill:
+                    hazards["one_back"] += 1
+                elif history[-2] == fill:
+                    hazards["two_back"] += 1
+            history.append(fill)
+
+    watcher = cocotb.start_soon(watch())
+    for _ in range(12):
+        for _ in range(rng.randint(12, 30)):
+            src = rng.choice([first, second])
+            page = WRITE_BASE + (src % 64) * 0x1000
+            kind = rng.random()
+            if kind < 0.45:
+                addr, nbytes, size = random_range(rng, READ_BASE, 0x4000)
+                req = read_req(tags, src, addr, nbytes, size)
+            elif kind < 0.9:
+                addr, nbytes, size = random_range(rng, page, 0x400)
+                req = write_req(tags, rng, src, addr, nbytes, size, partial=rng.random() < 0.3)
+            else:
+                req = random_atomic(tags, rng, src, page)
+            bench.submit(req)
+        await bench.drain()
+    watcher.kill()
+    dut._log.info(
+        "fills of one bucket one cycle apart %d, two cycles apart %d",
+        hazards["one_back"],
+        hazards["two_back"],
+    )
+    assert hazards["one_back"] > 20 and hazards["two_back"] > 0, "consecutive fills not reached"
+    bench.finish()

@@ -42,6 +42,7 @@ TESTS = [
     "read_stream_rate",
     "atomic_waits_for_b",
     "stray_responses",
+    "same_bucket_consecutive_fills",
 ]
 
 
