@@ -352,6 +352,7 @@ module dsl_ib_exe (
   reg [1:0] i1_status_q;
   reg [6:0] i1_slot_q;
   reg [6:0] i1_ctx_q;
+  reg [6:0] i1_bucket_q;
   reg prefer_write_q;
 
   wire [6:0] rq_slot = rq_head[6:0];
@@ -423,6 +424,7 @@ module dsl_ib_exe (
       i1_status_q <= pick_write ? AXI_RESP_OKAY : rq_status;
       i1_slot_q   <= issue_slot;
       i1_ctx_q    <= ctx_index;
+      i1_bucket_q <= tail_rd_bucket;
     end
   end
 
@@ -463,10 +465,9 @@ module dsl_ib_exe (
   wire [     5:0] h_len = h_nq_sum[8:3] + 6'd1;
   // Beats of size 2^size from the start container through the last byte
   wire [     7:0] h_axlen = i1_atomic_q ? 8'd0 : h_beats[7:0];
-  wire [     6:0] h_bucket = h_src[6:0] ^ {4'b0000, h_src[9:7]};
   // Address of the second R beat, where the lane enables start
   wire [     7:0] h_second = (h_addr[7:0] & ~h_size_mask) + (8'd1 << h_size);
-  wire [     7:0] h_awid = i1_atomic_q ? {1'b1, i1_ctx_q} : {1'b0, h_bucket};
+  wire [     7:0] h_awid = i1_atomic_q ? {1'b1, i1_ctx_q} : {1'b0, i1_bucket_q};
 
   // Output queues toward the manager port
   wire            ar_valid;
@@ -488,7 +489,7 @@ module dsl_ib_exe (
       .rst_n     (rst_n),
       .push_valid(i1_read_ok),
       .push_ready(ar_ready),
-      .push_data ({h_qos, h_prot, h_cache, h_size, h_axlen, h_addr, 1'b0, h_bucket}),
+      .push_data ({h_qos, h_prot, h_cache, h_size, h_axlen, h_addr, 1'b0, i1_bucket_q}),
       .pop_valid (ar_valid),
       .pop_ready (m_axi_arready),
       .pop_data  (ar_head),
@@ -649,7 +650,7 @@ module dsl_ib_exe (
       i2_atm_write_q <= i1_atm_write;
       i2_any_write_q <= i1_any_write;
       i2_error_q     <= i1_error;
-      i2_bucket_q    <= h_bucket;
+      i2_bucket_q    <= i1_bucket_q;
     end
   end
 
@@ -683,6 +684,7 @@ module dsl_ib_exe (
       .ctx_alloc_index (ctx_index),
       .tail_rd_valid   (tail_rd_valid),
       .tail_rd_bucket  (tail_rd_bucket),
+      .issue_bucket    (i1_bucket_q),
       .ar_head_wait    (ar_head_wait),
       .aw_head_wait    (aw_head_wait),
       .fill_valid      (i2_valid_q),

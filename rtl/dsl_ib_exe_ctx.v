@@ -16,6 +16,9 @@ module dsl_ib_exe_ctx (
     output wire       ar_head_wait,
     output wire       aw_head_wait,
 
+    // Bucket of the request in issue stage 1
+    input wire [6:0] issue_bucket,
+
     // Context fill at issue stage 1
     input  wire       fill_valid,
     input  wire [6:0] fill_ctx,
@@ -166,37 +169,37 @@ module dsl_ib_exe_ctx (
   wire [       IDS-1:0] ar_valid;
 
   // Tails of both lists of a bucket share one word, each half written with
-  // its own mask. The word is read at issue stage 0 and held through stage
-  // 1, so the two appends made since the read are kept and replace it, the
-  // newer first.
+  // its own mask. The word is read at issue stage 0 and completed in stage 1
+  // with the appends made since the read, the newer first, so the fill of
+  // stage 2 takes it from a register.
   wire [          13:0] tail_rdata;
-  wire [          13:0] tail_word;
   wire [          13:0] tail_merged;
   wire                  tail_we = fill_valid & (fill_read | fill_write);
-  reg  [          13:0] tail_held_q;
-  reg  [           1:0] tail_last_valid_q;
-  reg  [           6:0] tail_last_bucket_q                              [0:1];
-  reg  [          13:0] tail_last_word_q                                [0:1];
+  reg  [          13:0] tail_word_q;
+  reg                   tail_last_valid_q;
+  reg  [           6:0] tail_last_bucket_q;
+  reg  [          13:0] tail_last_word_q;
 
-  assign tail_word = (tail_last_valid_q[0] && tail_last_bucket_q[0] == fill_bucket) ?
-      tail_last_word_q[0] : (tail_last_valid_q[1] && tail_last_bucket_q[1] == fill_bucket) ?
-      tail_last_word_q[1] : tail_held_q;
-  assign tail_merged = fill_write ? {tail_word[13:7], fill_ctx} : {fill_ctx, tail_word[6:0]};
+  assign tail_merged = fill_write ? {tail_word_q[13:7], fill_ctx} : {fill_ctx, tail_word_q[6:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_last_valid_q <= 2'b00;
+      tail_last_valid_q <= 1'b0;
     end else begin
-      tail_last_valid_q <= {tail_last_valid_q[0], tail_we};
+      tail_last_valid_q <= tail_we;
     end
   end
 
   always @(posedge clk) begin
-    tail_held_q           <= tail_rdata;
-    tail_last_bucket_q[0] <= fill_bucket;
-    tail_last_word_q[0]   <= tail_merged;
-    tail_last_bucket_q[1] <= tail_last_bucket_q[0];
-    tail_last_word_q[1]   <= tail_last_word_q[0];
+    tail_last_bucket_q <= fill_bucket;
+    tail_last_word_q   <= tail_merged;
+    if (tail_we && fill_bucket == issue_bucket) begin
+      tail_word_q <= tail_merged;
+    end else if (tail_last_valid_q && tail_last_bucket_q == issue_bucket) begin
+      tail_word_q <= tail_last_word_q;
+    end else begin
+      tail_word_q <= tail_rdata;
+    end
   end
 
   dsl_rf_1r1w #(
@@ -223,7 +226,7 @@ module dsl_ib_exe_ctx (
       .app_valid (fill_valid & fill_write),
       .app_id    (fill_bucket),
       .app_entry (fill_ctx),
-      .app_tail  (tail_word[6:0]),
+      .app_tail  (tail_word_q[6:0]),
       .pend_busy (aw_pend_busy),
       .list_valid(aw_busy),
       .beat_valid(b_fire & ~m_axi_bid[7]),
@@ -244,7 +247,7 @@ module dsl_ib_exe_ctx (
       .app_valid (fill_valid & fill_read),
       .app_id    (fill_bucket),
       .app_entry ({fill_size, fill_second, fill_ctx}),
-      .app_tail  (tail_word[13:7]),
+      .app_tail  (tail_word_q[13:7]),
       .pend_busy (ar_pend_busy),
       .list_valid(ar_valid),
       .beat_valid(r_fire & ~m_axi_rid[7]),

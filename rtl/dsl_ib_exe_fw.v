@@ -151,37 +151,42 @@ module dsl_ib_exe_fw (
   // --------------------------------------------------------------------------
   // Firewall port: sweep, then software, then queued lookup, then arrival
   // --------------------------------------------------------------------------
-  // Software is served in the first cycle it asks, after a gap of two cycles
-  // behind its previous access. The gap bounds how fast lookups can back up.
+  // The choice is registered and drives the memory in the next cycle, so
+  // the memory inputs leave flops. Software is served in the first cycle it
+  // asks, and two cycles pass behind each access before the next. The gap
+  // bounds how fast lookups can back up.
   reg         sweep_active_q;
   reg  [ 9:0] sweep_row_q;
+  reg         sw_busy_q;
   reg         sw_done_q;
-  reg         sw_gap_q;
   wire        sw_grant;
   wire        lk_idle;
   wire        arr_direct;
+  wire        lk_take;
   reg         fw_en;
   reg         fw_we;
   reg  [ 9:0] fw_addr;
-  reg  [63:0] fw_wdata;
+  reg         fw_en_q;
+  reg         fw_we_q;
+  reg         fw_clear_q;
+  reg  [ 9:0] fw_addr_q;
   wire [63:0] fw_rdata;
 
-  assign sw_grant   = csr_exe_fw_req & ~sweep_active_q & ~sw_done_q & ~sw_gap_q;
+  assign sw_grant   = csr_exe_fw_req & ~sweep_active_q & ~sw_busy_q & ~sw_done_q;
   assign lk_idle    = (lk_count == {LK_COUNT_W{1'b0}});
   assign lk_pop     = lk_valid & ~sweep_active_q & ~sw_grant;
   assign arr_direct = arr_valid & lk_idle & ~sweep_active_q & ~sw_grant;
   assign lk_push    = arr_valid & ~arr_direct;
+  assign lk_take    = lk_pop | arr_direct;
 
   always @(*) begin
-    fw_en    = 1'b0;
-    fw_we    = 1'b0;
-    fw_addr  = lk_head[LK_SRC_LSB+:NODE_W];
-    fw_wdata = csr_exe_fw_wdata;
+    fw_en   = 1'b0;
+    fw_we   = 1'b0;
+    fw_addr = lk_head[LK_SRC_LSB+:NODE_W];
     if (sweep_active_q) begin
-      fw_en    = 1'b1;
-      fw_we    = 1'b1;
-      fw_addr  = sweep_row_q;
-      fw_wdata = {FW_ROW_W{1'b0}};
+      fw_en   = 1'b1;
+      fw_we   = 1'b1;
+      fw_addr = sweep_row_q;
     end else if (sw_grant) begin
       fw_en   = 1'b1;
       fw_we   = csr_exe_fw_we;
@@ -199,18 +204,30 @@ module dsl_ib_exe_fw (
     if (!rst_n) begin
       sweep_active_q <= 1'b1;
       sweep_row_q    <= 10'd0;
+      sw_busy_q      <= 1'b0;
       sw_done_q      <= 1'b0;
-      sw_gap_q       <= 1'b0;
+      fw_en_q        <= 1'b0;
+      fw_we_q        <= 1'b0;
+      fw_clear_q     <= 1'b0;
     end else begin
       if (sweep_active_q) begin
         sweep_row_q    <= sweep_row_q + 10'd1;
         sweep_active_q <= (sweep_row_q != LAST_ROW);
       end
-      sw_done_q <= sw_grant;
-      sw_gap_q  <= sw_done_q;
+      sw_busy_q  <= sw_grant;
+      sw_done_q  <= sw_busy_q;
+      fw_en_q    <= fw_en;
+      fw_we_q    <= fw_we;
+      fw_clear_q <= sweep_active_q;
     end
   end
 
+  always @(posedge clk) begin
+    fw_addr_q <= fw_addr;
+  end
+
+  // The software row and data hold until done, so the write data come
+  // straight from the CSR registers
   dsl_ram_1p #(
       .WIDTH    (FW_ROW_W),
       .DEPTH    (FW_ROWS),
@@ -218,11 +235,11 @@ module dsl_ib_exe_fw (
       .MACRO    ("fakeram_256x64")
   ) u_fw_ram (
       .clk   (clk),
-      .en    (fw_en),
-      .we    (fw_we),
-      .addr  (fw_addr),
+      .en    (fw_en_q),
+      .we    (fw_we_q),
+      .addr  (fw_addr_q),
       .col_we(1'b1),
-      .wdata (fw_wdata),
+      .wdata ({FW_ROW_W{~fw_clear_q}} & csr_exe_fw_wdata),
       .rdata (fw_rdata)
   );
 
@@ -231,8 +248,10 @@ module dsl_ib_exe_fw (
   assign sweep_done       = ~sweep_active_q;
 
   // --------------------------------------------------------------------------
-  // Decision, the cycle after the firewall read
+  // Decision, two cycles after the choice
   // --------------------------------------------------------------------------
+  reg                   s0_valid_q;
+  reg  [      LK_W-1:0] s0_q;
   reg                   s1_valid_q;
   reg  [      LK_W-1:0] s1_q;
   wire [NUM_IB_WIN-1:0] perm_read;
@@ -244,17 +263,22 @@ module dsl_ib_exe_fw (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      s0_valid_q <= 1'b0;
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= lk_pop | arr_direct;
+      s0_valid_q <= lk_take;
+      s1_valid_q <= s0_valid_q;
     end
   end
 
   always @(posedge clk) begin
     if (lk_pop) begin
-      s1_q <= lk_head;
+      s0_q <= lk_head;
     end else if (arr_direct) begin
-      s1_q <= lk_push_data;
+      s0_q <= lk_push_data;
+    end
+    if (s0_valid_q) begin
+      s1_q <= s0_q;
     end
   end
 

@@ -43,6 +43,9 @@ module dsl_ib_exe_chk (
     input logic       aw_append_start,
     input logic       ctx_fill_read,
     input logic       ctx_fill_write,
+    input logic       i1_valid,
+    input logic [6:0] i1_bucket,
+    input logic [9:0] i1_hdr_src,
 
     // Slot memories and release
     input logic       hdr_en,
@@ -184,6 +187,11 @@ module dsl_ib_exe_chk (
   else $error("ib_exe: read issued while an AR head write waits");
   assert property (@(posedge clk) disable iff (!checking) aw_append_start |-> !aw_head_wait)
   else $error("ib_exe: write issued while an AW head write waits");
+
+  // The bucket carried from the check stage is the one of the header read
+  assert property (@(posedge clk) disable iff (!checking)
+                   i1_valid |-> i1_bucket == (i1_hdr_src[6:0] ^ {4'b0000, i1_hdr_src[9:7]}))
+  else $error("ib_exe: issue bucket differs from the bucket of the header");
 
   // ==========================================================================
   // Context fill ahead of the manager port
@@ -454,6 +462,9 @@ bind dsl_ib_exe dsl_ib_exe_chk u_dsl_ib_exe_chk (
     .aw_append_start   (tail_rd_valid && pick_write),
     .ctx_fill_read     (u_ctx.fill_valid && u_ctx.fill_read),
     .ctx_fill_write    (u_ctx.fill_valid && (u_ctx.fill_write || u_ctx.fill_atomic)),
+    .i1_valid          (i1_valid_q),
+    .i1_bucket         (i1_bucket_q),
+    .i1_hdr_src        (h_src),
     .hdr_en            (u_hdr_ram.en),
     .hdr_we            (u_hdr_ram.we),
     .hdr_addr          (u_hdr_ram.addr),
