@@ -671,8 +671,9 @@ module dsl_ib_exe (
   wire [   5:0] rsp_len;
   wire          rsp_stale;
   wire [   1:0] line_release;
-  wire [2047:0] line0_data;
-  wire [2047:0] line1_data;
+  wire [2047:0] out_data;
+  reg           out_line_q;
+  reg           out_has_line_q;
   wire          stale_staged;
 
   dsl_ib_exe_ctx u_ctx (
@@ -731,8 +732,9 @@ module dsl_ib_exe (
       .rsp_len         (rsp_len),
       .rsp_stale       (rsp_stale),
       .line_release    (line_release),
-      .line0_data      (line0_data),
-      .line1_data      (line1_data),
+      .out_has_line    (out_has_line_q),
+      .out_line        (out_line_q),
+      .out_data        (out_data),
       .stale_staged    (stale_staged),
       .evt_stray       (exe_evt_stray)
   );
@@ -742,8 +744,6 @@ module dsl_ib_exe (
   // ==========================================================================
   reg out_valid_q;
   reg [63:0] out_hdr_q;
-  reg out_line_q;
-  reg out_has_line_q;
   reg evt_stale_q;
   reg lnk_ready_q;
 
@@ -796,8 +796,7 @@ module dsl_ib_exe (
 
   assign exe_pack_rsp_valid = out_valid_q;
   assign exe_pack_rsp_hdr   = out_hdr_q;
-  // Responses without a line carry zeros, so the payload holds while stalled
-  assign exe_pack_rsp_data  = {LINE_W{out_has_line_q}} & (out_line_q ? line1_data : line0_data);
+  assign exe_pack_rsp_data  = out_data;
   assign exe_evt_stale      = evt_stale_q;
   assign exe_lnk_ready      = lnk_ready_q;
 

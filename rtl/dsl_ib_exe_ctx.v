@@ -72,10 +72,11 @@ module dsl_ib_exe_ctx (
     output wire [5:0] rsp_len,
     output wire       rsp_stale,
 
-    // Staging line release and contents
+    // Staging line release, and the line of the response held at the output
     input  wire [   1:0] line_release,
-    output wire [2047:0] line0_data,
-    output wire [2047:0] line1_data,
+    input  wire          out_has_line,
+    input  wire          out_line,
+    output wire [2047:0] out_data,
     output wire          stale_staged,
 
     // Stray B or R burst
@@ -419,8 +420,9 @@ module dsl_ib_exe_ctx (
     end
   end
 
-  assign line0_data = {line_half_q[1], line_half_q[0]};
-  assign line1_data = {line_half_q[3], line_half_q[2]};
+  // Responses without a line carry zeros, so the payload holds while stalled
+  assign out_data = {LINE_W{out_has_line}} &
+      (out_line ? {line_half_q[3], line_half_q[2]} : {line_half_q[1], line_half_q[0]});
 
   // --------------------------------------------------------------------------
   // Burst state and RREADY
