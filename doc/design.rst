@@ -33,8 +33,8 @@ dsl_ob_trk     8 x fakeram7_256x256 (reorder lines), 1 x fakeram7_256x32 (read i
 dsl_tx_pack    3 x fakeregfile_32x46 (request queue)
 dsl_tx_rply    4 x fakeram7_256x256 (replay)
 dsl_ib_exe     18 x fakeram7_64x256 (inbound lines), 2 x fakeram7_128x64 (slot headers),
-               4 x fakeram_256x64 (firewall), 12 x fakeregfile_128x64 and
-               1 x fakeregfile_64x64 (context records, lists, queues, free rings)
+               4 x fakeram_256x64 (firewall), 13 x fakeregfile_128x64 and
+               1 x fakeregfile_64x64 (context records, B status, lists, queues, free rings)
 =============  ===========================================================================
 
 The flops, cells and worst setup slack of each unit are given in the following table with the
@@ -51,11 +51,11 @@ dsl_tx_pack            11,000     9,729   146,987         181.5
 dsl_tx_rply             8,000     6,513    41,467         928.5
 dsl_rx_chk              4,500     4,388    23,280        1303.1
 dsl_rx_unpk             7,000     7,099   108,643         810.2
-dsl_ib_exe             12,000    11,827    73,782         290.3
+dsl_ib_exe             12,000    11,784    72,795         718.1
 dsl_mgt                 2,500     1,710     9,385        1084.1
-dsl_csr                 8,000     7,777    70,756         734.7
+dsl_csr                 8,000     7,777    70,843         879.0
 dsl_lnk and dsl_crd     1,000       311     3,383         889.3
-Sum of the units       75,000    69,392   616,199              
+Sum of the units       75,000    69,349   615,299              
 ===================  ========  ========  ========  ============
 
 The sections below give the storage of each reworked unit: what is kept where, how the read
@@ -777,11 +777,13 @@ one write and one read port, and its read data is valid in the cycle after the r
 =====================  =====  =====  ===================  ==========================  ========================
 File                   Width  Depth  Macro                Write                       Read
 =====================  =====  =====  ===================  ==========================  ========================
-Response record        40     128    fakeregfile_128x64   Issue stage 1 (src, tag,    Completion pick, again
+Response record        40     128    fakeregfile_128x64   Issue stage 2 (src, tag,    Completion pick, again
                                                           gen, kind, check status,    every cycle the pick
                                                           offset, len)                waits
-Atomic bucket          7      128    fakeregfile_128x64   Issue stage 1 (atomic)      B handshake (by BID)
-Tail word              14     128    fakeregfile_128x64   Issue stage 1, AW or AR     Issue stage 0 (bucket)
+B status               2      128    fakeregfile_128x64   B stage 1                   Completion pick, with
+                                                                                      the record
+Atomic bucket          7      128    fakeregfile_128x64   Issue stage 2 (atomic)      B handshake (by BID)
+Tail word              14     128    fakeregfile_128x64   Issue stage 2, AW or AR     Issue stage 0 (bucket)
                                                           half by write mask
 AW head                7      128    fakeregfile_128x64   Append to empty, pop        B handshake (by BID)
 AW next                7      128    fakeregfile_128x64   Append, at the old tail     B stage 1 (successor)
@@ -798,8 +800,9 @@ Lookup queue           56     64     fakeregfile_64x64    Arrival behind firewal
 
 The AR list entries carry, besides the context number, the address of the burst's second beat
 (8 bits) and the beat size (3 bits), so the R path never reads the response record. The B status
-is kept in a 2-bit flop array per context, with one write port at B and one read port at the
-completion pick, because the response record's write port belongs to issue. The atomic bucket
+has a file of its own, written at B stage 1 and read with the record at the completion pick,
+because the response record's write port belongs to issue. A context becomes a candidate at the
+earliest in the cycle after its B is written, so the read never meets the write. The atomic bucket
 file gives the bucket whose atomic-pending bit a B on an atomic ID clears. The 7-bit files sit
 in 64-bit macros because the platform has no narrower register file, and the two tails of a
 bucket share one word, which saves a macro.
@@ -823,11 +826,13 @@ Per-ID lists
 
 Each list module (dsl_ib_exe_list, AW for plain writes, AR for reads) keeps a valid bit per ID
 and an is-tail bit per context in flops, the head of each ID in the head file and the successor
-of each context in the next file. The tail word of the bucket is read at issue stage 0, and the
-whole append happens at issue stage 1: the new entry is written as the successor of the old tail
-(list valid) or as the head (list empty), the tail half is written, the old tail's is-tail bit
-clears and the new one's sets. Two issues of one bucket in consecutive cycles read the word in
-the cycle it is written, so the merged word of the last append is kept and used instead.
+of each context in the next file. The tail word of the bucket is read at issue stage 0 and
+completed at issue stage 1 with the appends that were made after the read (the append of the
+same cycle, then the one of the previous cycle, both kept merged), and the result is
+registered. The whole append happens at issue stage 2 from registers: the new entry is written as
+the successor of the old tail (list valid) or as the head (list empty), the tail half is written,
+the old tail's is-tail bit clears and the new one's sets. The bucket is carried from the check
+stage in the queue entries, so neither the tail read nor the fill waits for the header SRAM.
 
 A lookup reads the head file in the cycle of the handshake, addressed by BID or RID. Stage 1
 resolves the head and reads the head's successor from the next file. Stage 2 pops at the last
@@ -841,9 +846,9 @@ its head updates. A pop of a tail writes no head and clears the valid bit, excep
 append after that tail comes in the same cycle, which then becomes the new head.
 
 The head file has two writers, the pop and the append to an empty list. The pop wins. A losing
-append waits in a pending register of two entries and is written in the next cycle without a
+append waits in a pending register of three entries and is written in the next cycle without a
 pop write. Issue stage 0 starts no append to a list while a head write of that list waits, which
-bounds the pending entries to two (the one waiting and the one in issue stage 1). A pop of an ID
+bounds the pending entries to three (the one waiting and the ones in issue stages 1 and 2). A pop of an ID
 cancels a pending entry of that ID. R pops come at most twice in five cycles, because a line is
 held for five cycles from its first beat to its release. B pops can come every cycle, so BREADY
 drops while an AW head write waits, and the write gets the port within three cycles. BREADY is
@@ -861,9 +866,14 @@ Firewall port
 
 The firewall SRAM port is taken, in priority order, by the clear sweep after reset, a software
 access, the head of the lookup queue, and the arriving request itself when the queue is empty.
-A software access is granted in the first cycle its request is seen, and exe_csr_fw_done
-follows one cycle later. The next grant waits two cycles after exe_csr_fw_done, so a request
-completes no more than three cycles after it rises. A lookup that loses the port waits in the
+The choice is registered (enable, write, row and a clear bit), and the SRAM is accessed in the
+next cycle from these registers. The write data come straight from the CSR's row data register,
+which holds until exe_csr_fw_done, ANDed with the clear bit during the sweep. The check entry
+moves through two registers and meets the row in the cycle after the access. A software access
+is granted in the first cycle its request is seen, and exe_csr_fw_done follows two cycles later.
+No grant is made in the two cycles behind a grant, so a request completes no more than three
+cycles after it rises. Accesses are made in the order they are chosen, so a lookup chosen in the
+cycle after a software write reads the new row. A lookup that loses the port waits in the
 lookup queue (64 entries). Every arrival and every issue needs a header SRAM cycle, so no more
 than 128 + N requests arrive in a window with N cycles without an arrival. With software
 accesses at least three cycles apart the queue holds at most 44 entries, and a bound checker
@@ -889,27 +899,84 @@ Block                                         Flops
 W staging (2 lines of 2304 bits)              4,608
 R staging (2 lines of 2048 bits)              4,096
 Slot stale bits                               128
-Context stale, await B, await R, B status     640
+Context stale, await B, await R               384
 AW and AR list valid and is-tail bits         512
-List pending, forwarding and lookup stages    190
+List pending, forwarding and lookup stages    230
 Atomic pending per bucket                     128
 AR and AW output queues (3 x 78, 3 x 84)      486
 Queue output buffers and pointers (7 queues)  360
-Issue, fill and check stages                  220
+Issue, fill and check stages                  370
 W job queue and beat state                    160
 R and B pipelines, line state                 100
 Response output and events                    90
-Total                                         11,718
+Total                                         11,652
 ============================================  ======
 
-The coarse Yosys count (flatten, memory mapping, no ABC) of the final RTL is 11,827 flop bits,
-against 32,200 before. The three-entry AR and AW queues keep one issue per cycle, because the
-room check counts the entry in issue stage 1.
+The flow's synthesis of the unit alone counts 11,784 flops, against 32,200 before the storage
+rework. The three-entry AR and AW queues keep one issue per cycle, because the room check counts
+the entry in issue stage 1 and the queues are pushed there. The error queue has three entries and
+its room check counts the errors in issue stages 1 and 2.
 
 Latency
 =======
 
-The check reads the firewall in the arrival cycle when the lookup queue is empty, and the check
-result enters the read queue's output buffer directly, without the register slice of the old
-queue head. The unit bench measures 3 cycles from unpk_exe_valid to m_axi_arvalid, against 5
-before, so the inbound flit-to-AR path shrinks by two cycles.
+The check chooses the firewall access in the arrival cycle when the lookup queue is empty,
+reads the row in the next cycle from the registered choice, and the check result enters the read
+queue's output buffer directly, without the register slice of the old queue head. The unit bench
+measures 4 cycles from unpk_exe_valid to m_axi_arvalid, one more than before the firewall
+inputs were registered. The context fill of issue stage 2 comes after the AR push, so it adds
+no latency.
+The top-level bench measures 12 cycles from the last inbound flit to the local AR, against the
+limit of 14.
+
+Timing
+======
+
+The header SRAM output used to feed the context fill, the tail word merge and the list append in
+issue stage 1, and through the same-cycle pop bypass of the lists it reached the R staging lane
+enables and the done queue. Issue stage 2 now registers the fill (context, record fields, flags
+and bucket, 72 flops), the tail word is completed and registered in stage 1, and the B status
+moved to its own file, which frees 256 flops. The fill, the tail file, the record, the atomic
+bucket file and the list appends are driven from these registers. The firewall SRAM inputs are
+registered as described above. The slot header SRAM, the inbound data SRAMs and the W line read
+still take their address and enables from the arrival and issue choice through a two-way
+multiplexer, and their write data straight from the rx_unpk output register.
+
+===========================================================================
+Layout partitions
+===========================================================================
+
+dsl_ib_exe, dsl_csr and dsl_rx_unpk are laid out as partitions of their RTL hierarchy, because
+each is larger than one partition of about 50,000 cells. Every instance belongs to exactly one
+partition, and the own logic of a parent goes with the partition that holds the parent. The cell
+counts come from the hierarchical synthesis of each unit alone (make synth-units), with each
+macro counted as one cell.
+
+The partitions are given in the following table.
+
+============  ====================  =========================================================  ========
+Unit          Partition             Instances                                                  Cells
+============  ====================  =========================================================  ========
+dsl_ib_exe    Issue and checks      dsl_ib_exe own logic, u_fw, u_hdr_ram, u_read_q,           16,141
+                                    u_write_q, u_slot_free
+dsl_ib_exe    Contexts              u_ctx                                                      32,440
+dsl_ib_exe    Write data            u_wr, g_data_row[0..1].u_data_ram                          24,214
+dsl_csr       Outbound windows      u_win.u_ob                                                 32,829
+dsl_csr       Registers             dsl_csr own logic, u_win, u_win.u_ib, u_cnt, u_rd_apb,     38,014
+                                    u_rd_mgt
+dsl_rx_unpk   Parse                 dsl_rx_unpk own logic, g_record[0..14].u_pos, u_rot_cont   31,167
+dsl_rx_unpk   Requests              u_rot_req, u_line_req, u_mask                              39,447
+dsl_rx_unpk   Responses, messages   u_rot_rsp, u_line_rsp, u_mgt                               38,029
+============  ====================  =========================================================  ========
+
+The inbound data SRAMs sit with the W staging lines, so the 2,304-bit line runs from the unit's
+input port through the write data partition to the W channel. The response line is selected
+inside u_ctx, so 2,048 bits leave the contexts partition, straight to the output port. The
+window registers of dsl_csr are split into the outbound group (dsl_csr_win_ob) and the inbound
+group (dsl_csr_win_ib). Each decodes its own address region for writes and reads zero outside
+it, so dsl_csr_win only ORs the two read results. In dsl_rx_unpk the stage-B body (960 bits) and
+the continuation line (2,048 bits) leave the parse partition toward both others.
+
+The port budgets of the partitions and the timing of each partition alone with them have not
+been run. The slack figures above are those of each unit alone with 20% of the cycle on its
+ports.
