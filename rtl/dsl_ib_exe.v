@@ -381,9 +381,11 @@ module dsl_ib_exe (
   // An atomic waits for every earlier write of its bucket, and later writes
   // of the bucket wait for the atomic's B. Writes in issue stages 1 and 2 are
   // not in the lists yet.
+  wire i2_any_write = i2_valid_q & i2_any_write_q;
+  wire i2_atm_write = i2_valid_q & i2_atm_write_q;
   wire write_clear = wq_atomic ?
-      (~aw_busy[wq_bucket] & ~atm_pending[wq_bucket] & ~i1_any_write & ~(i2_valid_q & i2_any_write_q)) :
-      (~atm_pending[wq_bucket] & ~i1_atm_write & ~(i2_valid_q & i2_atm_write_q));
+      (~aw_busy[wq_bucket] & ~atm_pending[wq_bucket] & ~i1_any_write & ~i2_any_write) :
+      (~atm_pending[wq_bucket] & ~i1_atm_write & ~i2_atm_write);
 
   wire i1_error = i1_slot_done & ~i1_read_ok;
   wire [2:0] err_held = {1'b0, err_count} + {2'b00, i1_error} + {2'b00, i2_valid_q & i2_error_q};
