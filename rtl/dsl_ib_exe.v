@@ -113,6 +113,7 @@ module dsl_ib_exe (
   localparam [1:0] KIND_ATM = 2'd2;
   localparam integer DATA_ROWS = 2;
   localparam integer ROW_SLOT_W = IB_SLOT_W - 1;
+  localparam [2:0] ERR_LIMIT = 3'd3;
 
   function automatic [1:0] worst;
     input [1:0] a;
@@ -351,6 +352,7 @@ module dsl_ib_exe (
   reg [1:0] i1_status_q;
   reg [6:0] i1_slot_q;
   reg [6:0] i1_ctx_q;
+  reg [6:0] i1_bucket_q;
   reg prefer_write_q;
 
   wire [6:0] rq_slot = rq_head[6:0];
@@ -360,6 +362,11 @@ module dsl_ib_exe (
   wire [6:0] wq_slot = wq_head[6:0];
   wire [6:0] wq_bucket = wq_head[13:7];
   wire wq_atomic = wq_head[14];
+
+  reg i2_valid_q;
+  reg i2_any_write_q;
+  reg i2_atm_write_q;
+  reg i2_error_q;
 
   wire i1_read_ok = i1_valid_q & ~i1_write_q & (i1_status_q == AXI_RESP_OKAY);
   wire i1_slot_done = i1_valid_q & ~i1_write_q;
@@ -372,13 +379,17 @@ module dsl_ib_exe (
   wire fq_room = ({1'b0, fq_count} + {3'b000, i1_slot_done}) < {1'b0, OUT_LIMIT};
 
   // An atomic waits for every earlier write of its bucket, and later writes
-  // of the bucket wait for the atomic's B
+  // of the bucket wait for the atomic's B. Writes in issue stages 1 and 2 are
+  // not in the lists yet.
+  wire i2_any_write = i2_valid_q & i2_any_write_q;
+  wire i2_atm_write = i2_valid_q & i2_atm_write_q;
   wire write_clear = wq_atomic ?
-      (~aw_busy[wq_bucket] & ~atm_pending[wq_bucket] & ~i1_any_write) :
-      (~atm_pending[wq_bucket] & ~i1_atm_write);
+      (~aw_busy[wq_bucket] & ~atm_pending[wq_bucket] & ~i1_any_write & ~i2_any_write) :
+      (~atm_pending[wq_bucket] & ~i1_atm_write & ~i2_atm_write);
 
   wire i1_error = i1_slot_done & ~i1_read_ok;
-  wire err_room = ({1'b0, err_count} + {2'b00, i1_error}) < 3'd2;
+  wire [2:0] err_held = {1'b0, err_count} + {2'b00, i1_error} + {2'b00, i2_valid_q & i2_error_q};
+  wire err_room = (err_held < ERR_LIMIT);
 
   // An append waits while a head write of its list waits for the file port
   wire read_eligible = rq_valid & ctx_avail & fq_room &
@@ -415,6 +426,7 @@ module dsl_ib_exe (
       i1_status_q <= pick_write ? AXI_RESP_OKAY : rq_status;
       i1_slot_q   <= issue_slot;
       i1_ctx_q    <= ctx_index;
+      i1_bucket_q <= tail_rd_bucket;
     end
   end
 
@@ -455,10 +467,9 @@ module dsl_ib_exe (
   wire [     5:0] h_len = h_nq_sum[8:3] + 6'd1;
   // Beats of size 2^size from the start container through the last byte
   wire [     7:0] h_axlen = i1_atomic_q ? 8'd0 : h_beats[7:0];
-  wire [     6:0] h_bucket = h_src[6:0] ^ {4'b0000, h_src[9:7]};
   // Address of the second R beat, where the lane enables start
   wire [     7:0] h_second = (h_addr[7:0] & ~h_size_mask) + (8'd1 << h_size);
-  wire [     7:0] h_awid = i1_atomic_q ? {1'b1, i1_ctx_q} : {1'b0, h_bucket};
+  wire [     7:0] h_awid = i1_atomic_q ? {1'b1, i1_ctx_q} : {1'b0, i1_bucket_q};
 
   // Output queues toward the manager port
   wire            ar_valid;
@@ -480,7 +491,7 @@ module dsl_ib_exe (
       .rst_n     (rst_n),
       .push_valid(i1_read_ok),
       .push_ready(ar_ready),
-      .push_data ({h_qos, h_prot, h_cache, h_size, h_axlen, h_addr, 1'b0, h_bucket}),
+      .push_data ({h_qos, h_prot, h_cache, h_size, h_axlen, h_addr, 1'b0, i1_bucket_q}),
       .pop_valid (ar_valid),
       .pop_ready (m_axi_arready),
       .pop_data  (ar_head),
@@ -595,6 +606,57 @@ module dsl_ib_exe (
   assign exe_crd_free = crd_free_q;
 
   // ==========================================================================
+  // Issue stage 2: context fill
+  // ==========================================================================
+  // The context record, lists and flags are written a cycle after the AR or
+  // AW is queued. The fill is then driven from flops, and it still lands
+  // before the earliest R or B of the request.
+  reg [6:0] i2_ctx_q;
+  reg [9:0] i2_src_q;
+  reg [7:0] i2_tag_q;
+  reg [3:0] i2_gen_q;
+  reg [1:0] i2_kind_q;
+  reg [1:0] i2_status_q;
+  reg [7:0] i2_offset_q;
+  reg [5:0] i2_len_q;
+  reg [2:0] i2_size_q;
+  reg [7:0] i2_second_q;
+  reg       i2_stale_q;
+  reg       i2_read_q;
+  reg       i2_write_q;
+  reg [6:0] i2_bucket_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i2_valid_q <= 1'b0;
+    end else begin
+      i2_valid_q <= i1_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (i1_valid_q) begin
+      i2_ctx_q       <= i1_ctx_q;
+      i2_src_q       <= h_src;
+      i2_tag_q       <= h_tag;
+      i2_gen_q       <= h_gen;
+      i2_kind_q      <= h_kind;
+      i2_status_q    <= i1_status_q;
+      i2_offset_q    <= h_offset;
+      i2_len_q       <= h_len;
+      i2_size_q      <= h_size;
+      i2_second_q    <= h_second;
+      i2_stale_q     <= slot_stale_q[i1_slot_q] | lnk_loss;
+      i2_read_q      <= i1_read_ok;
+      i2_write_q     <= i1_any_write & ~i1_atomic_q;
+      i2_atm_write_q <= i1_atm_write;
+      i2_any_write_q <= i1_any_write;
+      i2_error_q     <= i1_error;
+      i2_bucket_q    <= i1_bucket_q;
+    end
+  end
+
+  // ==========================================================================
   // Contexts, B and R
   // ==========================================================================
   wire          cand_valid;
@@ -611,8 +673,9 @@ module dsl_ib_exe (
   wire [   5:0] rsp_len;
   wire          rsp_stale;
   wire [   1:0] line_release;
-  wire [2047:0] line0_data;
-  wire [2047:0] line1_data;
+  wire [2047:0] out_data;
+  reg           out_line_q;
+  reg           out_has_line_q;
   wire          stale_staged;
 
   dsl_ib_exe_ctx u_ctx (
@@ -624,25 +687,26 @@ module dsl_ib_exe (
       .ctx_alloc_index (ctx_index),
       .tail_rd_valid   (tail_rd_valid),
       .tail_rd_bucket  (tail_rd_bucket),
+      .issue_bucket    (i1_bucket_q),
       .ar_head_wait    (ar_head_wait),
       .aw_head_wait    (aw_head_wait),
-      .fill_valid      (i1_valid_q),
-      .fill_ctx        (i1_ctx_q),
-      .fill_src        (h_src),
-      .fill_tag        (h_tag),
-      .fill_gen        (h_gen),
-      .fill_kind       (h_kind),
-      .fill_status     (i1_status_q),
-      .fill_offset     (h_offset),
-      .fill_len        (h_len),
-      .fill_size       (h_size),
-      .fill_second     (h_second),
-      .fill_stale      (slot_stale_q[i1_slot_q] | lnk_loss),
-      .fill_read       (i1_read_ok),
-      .fill_write      (i1_any_write & ~i1_atomic_q),
-      .fill_atomic     (i1_atm_write),
-      .fill_error      (i1_error),
-      .fill_bucket     (h_bucket),
+      .fill_valid      (i2_valid_q),
+      .fill_ctx        (i2_ctx_q),
+      .fill_src        (i2_src_q),
+      .fill_tag        (i2_tag_q),
+      .fill_gen        (i2_gen_q),
+      .fill_kind       (i2_kind_q),
+      .fill_status     (i2_status_q),
+      .fill_offset     (i2_offset_q),
+      .fill_len        (i2_len_q),
+      .fill_size       (i2_size_q),
+      .fill_second     (i2_second_q),
+      .fill_stale      (i2_stale_q),
+      .fill_read       (i2_read_q),
+      .fill_write      (i2_write_q),
+      .fill_atomic     (i2_atm_write_q),
+      .fill_error      (i2_error_q),
+      .fill_bucket     (i2_bucket_q),
       .err_count       (err_count),
       .aw_busy         (aw_busy),
       .atm_pending     (atm_pending),
@@ -670,8 +734,9 @@ module dsl_ib_exe (
       .rsp_len         (rsp_len),
       .rsp_stale       (rsp_stale),
       .line_release    (line_release),
-      .line0_data      (line0_data),
-      .line1_data      (line1_data),
+      .out_has_line    (out_has_line_q),
+      .out_line        (out_line_q),
+      .out_data        (out_data),
       .stale_staged    (stale_staged),
       .evt_stray       (exe_evt_stray)
   );
@@ -681,8 +746,6 @@ module dsl_ib_exe (
   // ==========================================================================
   reg out_valid_q;
   reg [63:0] out_hdr_q;
-  reg out_line_q;
-  reg out_has_line_q;
   reg evt_stale_q;
   reg lnk_ready_q;
 
@@ -735,8 +798,7 @@ module dsl_ib_exe (
 
   assign exe_pack_rsp_valid = out_valid_q;
   assign exe_pack_rsp_hdr   = out_hdr_q;
-  // Responses without a line carry zeros, so the payload holds while stalled
-  assign exe_pack_rsp_data  = {LINE_W{out_has_line_q}} & (out_line_q ? line1_data : line0_data);
+  assign exe_pack_rsp_data  = out_data;
   assign exe_evt_stale      = evt_stale_q;
   assign exe_lnk_ready      = lnk_ready_q;
 

@@ -16,6 +16,9 @@ module dsl_ib_exe_ctx (
     output wire       ar_head_wait,
     output wire       aw_head_wait,
 
+    // Bucket of the request in issue stage 1
+    input wire [6:0] issue_bucket,
+
     // Context fill at issue stage 1
     input  wire       fill_valid,
     input  wire [6:0] fill_ctx,
@@ -69,10 +72,11 @@ module dsl_ib_exe_ctx (
     output wire [5:0] rsp_len,
     output wire       rsp_stale,
 
-    // Staging line release and contents
+    // Staging line release, and the line of the response held at the output
     input  wire [   1:0] line_release,
-    output wire [2047:0] line0_data,
-    output wire [2047:0] line1_data,
+    input  wire          out_has_line,
+    input  wire          out_line,
+    output wire [2047:0] out_data,
     output wire          stale_staged,
 
     // Stray B or R burst
@@ -107,6 +111,10 @@ module dsl_ib_exe_ctx (
 
   localparam integer STRAY_OWED_W = 3;
 
+  // Appends come two cycles after the issue check of pend_busy
+  localparam integer LIST_PEND_SLOTS = 3;
+  localparam integer ERR_DEPTH = 3;
+
   function automatic [1:0] worst;
     input [1:0] a;
     input [1:0] b;
@@ -126,7 +134,6 @@ module dsl_ib_exe_ctx (
   reg  [IB_CTXS-1:0] ctx_stale_q;
   reg  [IB_CTXS-1:0] ctx_await_b_q;
   reg  [IB_CTXS-1:0] ctx_await_r_q;
-  reg  [        1:0] ctx_bresp_q    [0:IB_CTXS-1];
   reg  [    IDS-1:0] atm_pending_q;
 
   wire               ctx_free_valid;
@@ -163,31 +170,37 @@ module dsl_ib_exe_ctx (
   wire [       IDS-1:0] ar_valid;
 
   // Tails of both lists of a bucket share one word, each half written with
-  // its own mask. Issues of one bucket in consecutive cycles read the word
-  // in the cycle it is written, so the merged word of the last append is
-  // kept and replaces the read.
+  // its own mask. The word is read at issue stage 0 and completed in stage 1
+  // with the appends made since the read, the newer first, so the fill of
+  // stage 2 takes it from a register.
   wire [          13:0] tail_rdata;
-  wire [          13:0] tail_word;
   wire [          13:0] tail_merged;
+  wire                  tail_we = fill_valid & (fill_read | fill_write);
+  reg  [          13:0] tail_word_q;
   reg                   tail_last_valid_q;
   reg  [           6:0] tail_last_bucket_q;
   reg  [          13:0] tail_last_word_q;
 
-  assign tail_word = (tail_last_valid_q && tail_last_bucket_q == fill_bucket) ? tail_last_word_q :
-      tail_rdata;
-  assign tail_merged = fill_write ? {tail_word[13:7], fill_ctx} : {fill_ctx, tail_word[6:0]};
+  assign tail_merged = fill_write ? {tail_word_q[13:7], fill_ctx} : {fill_ctx, tail_word_q[6:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_last_valid_q <= 1'b0;
     end else begin
-      tail_last_valid_q <= fill_valid & (fill_read | fill_write);
+      tail_last_valid_q <= tail_we;
     end
   end
 
   always @(posedge clk) begin
     tail_last_bucket_q <= fill_bucket;
     tail_last_word_q   <= tail_merged;
+    if (tail_we && fill_bucket == issue_bucket) begin
+      tail_word_q <= tail_merged;
+    end else if (tail_last_valid_q && tail_last_bucket_q == issue_bucket) begin
+      tail_word_q <= tail_last_word_q;
+    end else begin
+      tail_word_q <= tail_rdata;
+    end
   end
 
   dsl_rf_1r1w #(
@@ -196,7 +209,7 @@ module dsl_ib_exe_ctx (
       .MACRO("fakeregfile_128x64")
   ) u_tail (
       .clk  (clk),
-      .we   (fill_valid & (fill_read | fill_write)),
+      .we   (tail_we),
       .waddr(fill_bucket),
       .wmask(fill_write ? 14'h007f : 14'h3f80),
       .wdata({fill_ctx, fill_ctx}),
@@ -206,14 +219,15 @@ module dsl_ib_exe_ctx (
   );
 
   dsl_ib_exe_list #(
-      .ENTRY_W(7)
+      .ENTRY_W   (7),
+      .PEND_SLOTS(LIST_PEND_SLOTS)
   ) u_aw_list (
       .clk       (clk),
       .rst_n     (rst_n),
       .app_valid (fill_valid & fill_write),
       .app_id    (fill_bucket),
       .app_entry (fill_ctx),
-      .app_tail  (tail_word[6:0]),
+      .app_tail  (tail_word_q[6:0]),
       .pend_busy (aw_pend_busy),
       .list_valid(aw_busy),
       .beat_valid(b_fire & ~m_axi_bid[7]),
@@ -226,14 +240,15 @@ module dsl_ib_exe_ctx (
   );
 
   dsl_ib_exe_list #(
-      .ENTRY_W(AR_ENTRY_W)
+      .ENTRY_W   (AR_ENTRY_W),
+      .PEND_SLOTS(LIST_PEND_SLOTS)
   ) u_ar_list (
       .clk       (clk),
       .rst_n     (rst_n),
       .app_valid (fill_valid & fill_read),
       .app_id    (fill_bucket),
       .app_entry ({fill_size, fill_second, fill_ctx}),
-      .app_tail  (tail_word[13:7]),
+      .app_tail  (tail_word_q[13:7]),
       .pend_busy (ar_pend_busy),
       .list_valid(ar_valid),
       .beat_valid(r_fire & ~m_axi_rid[7]),
@@ -405,8 +420,9 @@ module dsl_ib_exe_ctx (
     end
   end
 
-  assign line0_data = {line_half_q[1], line_half_q[0]};
-  assign line1_data = {line_half_q[3], line_half_q[2]};
+  // Responses without a line carry zeros, so the payload holds while stalled
+  assign out_data = {LINE_W{out_has_line}} &
+      (out_line ? {line_half_q[3], line_half_q[2]} : {line_half_q[1], line_half_q[0]});
 
   // --------------------------------------------------------------------------
   // Burst state and RREADY
@@ -456,7 +472,7 @@ module dsl_ib_exe_ctx (
   // Header-only completions: errors and write responses
   // ==========================================================================
   // Write responses and errors share one queue. A write response goes first,
-  // an error waits in a two-entry queue, which issue fills only with room.
+  // an error waits in a short queue, which issue fills only with room.
   wire [1:0] b1_line_hit;
   wire       b_done_push;
   wire       err_valid;
@@ -482,7 +498,7 @@ module dsl_ib_exe_ctx (
 
   dsl_fifo #(
       .WIDTH(7),
-      .DEPTH(2)
+      .DEPTH(ERR_DEPTH)
   ) u_err_q (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -583,9 +599,26 @@ module dsl_ib_exe_ctx (
       .rdata(rec_rdata)
   );
 
+  // BRESP of each write, written at its B and read with the record
+  wire [1:0] cand_bresp;
+
+  dsl_rf_1r1w #(
+      .WIDTH(2),
+      .DEPTH(IB_CTXS),
+      .MACRO("fakeregfile_128x64")
+  ) u_bresp (
+      .clk  (clk),
+      .we   (b1_ok),
+      .waddr(b1_ctx),
+      .wmask(2'b11),
+      .wdata(b1_resp_q),
+      .re   (cand_load | cand_valid_q),
+      .raddr(cand_load ? cand_pick : cand_ctx_q),
+      .rdata(cand_bresp)
+  );
+
   wire [1:0] rec_status = rec_rdata[REC_STATUS_LSB+:2];
   wire [1:0] rec_kind = rec_rdata[REC_KIND_LSB+:2];
-  wire [1:0] cand_bresp = ctx_bresp_q[cand_ctx_q];
 
   assign cand_valid = cand_valid_q;
   assign cand_has_line = cand_has_line_q;
@@ -656,12 +689,6 @@ module dsl_ib_exe_ctx (
   // ==========================================================================
   // Context state
   // ==========================================================================
-  always @(posedge clk) begin
-    if (b1_ok) begin
-      ctx_bresp_q[b1_ctx] <= b1_resp_q;
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_stale_q   <= {IB_CTXS{1'b0}};
