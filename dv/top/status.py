@@ -6,5 +6,4 @@
 
 EXPECTED_FAIL = {
     "reset_quarantine_stale": "tags leave reset free instead of quarantined",
-    "reset_quarantine_write": "tags leave reset free instead of quarantined",
 }
