@@ -24,12 +24,12 @@ UNITS     ?= dsl_ob_axi dsl_ob_trk dsl_tx_pack dsl_tx_rply dsl_rx_chk dsl_rx_unp
              dsl_crd dsl_ib_exe dsl_lnk dsl_mgt dsl_csr
 FLOP_LIMIT = 85000
 
-# Targets that CI runs, in order
-CI_TARGETS := lint elab test mutants
+# Targets that CI runs, in order. The coverage run is the test run of CI.
+CI_TARGETS := lint elab coverage xreset mutants
 
 BUILD_ABS = $(abspath $(BUILD))
 
-.PHONY: all ci lint lint-verilator lint-slang elab test coverage formal mutants \
+.PHONY: all ci lint lint-verilator lint-slang elab test coverage xreset formal mutants \
         model synth synth-units pnr clean filelists
 
 # Targets run one after another, so their logs stay readable
@@ -106,10 +106,33 @@ test:
 	fi; \
 	exit $$status
 
+# The same tests on builds with line, branch and user coverage. The check
+# runs even after a failed test, so its table is always printed.
 coverage:
 	@rm -rf $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
-	DSL_COVERAGE=1 DSL_BUILD_DIR=$(BUILD_ABS)/coverage $(PYTEST) $(PYTEST_ARGS) dv
-	$(PYTHON) scripts/coverage_check.py $(BUILD)/coverage
+	@status=0; start=$$(date +%s); \
+	DSL_COVERAGE=1 DSL_BUILD_DIR=$(BUILD_ABS)/coverage $(PYTEST) $(PYTEST_ARGS) dv || status=$$?; \
+	echo "coverage: tests took $$(( $$(date +%s) - start )) s"; \
+	$(PYTHON) scripts/coverage_check.py $(BUILD)/coverage || status=1; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Reset from unknown state
+# ----------------------------------------------------------------------------
+# Icarus starts every register at X, so a control output that depends on an
+# unreset flop stays X after reset.
+XRESET_BENCH := dv/xreset/tb_xreset.v
+
+xreset: filelists
+	@command -v iverilog > /dev/null || { echo "error: iverilog is not on PATH" >&2; exit 1; }
+	@rm -rf $(BUILD)/xreset && mkdir -p $(BUILD)/xreset
+	iverilog -g2005 -s tb_xreset -o $(BUILD)/xreset/tb_xreset.vvp -f $(SIM_FILELIST) $(XRESET_BENCH) \
+	  > $(BUILD)/xreset/compile.log 2>&1 || { cat $(BUILD)/xreset/compile.log; exit 1; }
+	@status=0; vvp -n $(BUILD)/xreset/tb_xreset.vvp > $(BUILD)/xreset/run.log 2>&1 || status=$$?; \
+	cat $(BUILD)/xreset/run.log; \
+	if [ $$status -ne 0 ] || ! grep -q '^tb_xreset: PASS' $(BUILD)/xreset/run.log; then \
+	  echo "error: control outputs unknown after reset, or the run did not finish" >&2; exit 1; \
+	fi
 
 # ----------------------------------------------------------------------------
 # Formal and models
