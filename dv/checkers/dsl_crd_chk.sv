@@ -204,6 +204,33 @@ module dsl_crd_chk (
   cover property (@(posedge clk) crd_pack_ret_valid && crd_pack_ret_cnt == 8'd255);
   cover property (@(posedge clk) lnk_crd_capture && free != 3'b000);
 
+  // Each transmit credit type used up, then returned while none is left.
+  // The last credit goes when one is consumed from a count of one and no
+  // return of that VC arrives in the same cycle.
+  logic [2:0] last_taken;
+  logic [2:0] returned_empty;
+  always_comb begin
+    for (int v = 0; v < 3; v++) begin
+      last_taken[v] = pack_crd_consume[v] && tx_count[v] == 9'd1 && !lnk_loss &&
+          !lnk_crd_peer_valid && !(unpk_crd_ret_valid && unpk_crd_ret_vc == 2'(v + 1));
+      returned_empty[v] = unpk_crd_ret_valid && unpk_crd_ret_vc == 2'(v + 1) &&
+          tx_count[v] == 9'd0 && !lnk_loss && !lnk_crd_peer_valid;
+    end
+  end
+
+  c_req_credit_exhausted :
+  cover property (@(posedge clk) armed && last_taken[0]);
+  c_rsp_credit_exhausted :
+  cover property (@(posedge clk) armed && last_taken[1]);
+  c_mgt_credit_exhausted :
+  cover property (@(posedge clk) armed && last_taken[2]);
+  c_req_credit_returned :
+  cover property (@(posedge clk) armed && returned_empty[0]);
+  c_rsp_credit_returned :
+  cover property (@(posedge clk) armed && returned_empty[1]);
+  c_mgt_credit_returned :
+  cover property (@(posedge clk) armed && returned_empty[2]);
+
 endmodule
 
 bind dsl_crd dsl_crd_chk u_dsl_crd_chk (

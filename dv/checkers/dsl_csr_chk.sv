@@ -234,6 +234,50 @@ module dsl_csr_chk #(
     else $error("dsl_csr: counter %0d reads bits above its width", i);
   end
 
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+  // An access phase in the first cycle after reset
+  logic rst_q;
+  always_ff @(posedge clk) begin
+    rst_q <= rst_n;
+  end
+
+  c_apb_first_cycle :
+  cover property (@(posedge clk) reset_seen && rst_n && !rst_q && apb_psel);
+
+  // Each interrupt class raised
+  c_irq_attach :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[0]));
+  c_irq_detach :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[1]));
+  c_irq_retrain :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[2]));
+  c_irq_fw_done :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[3]));
+  c_irq_timeout :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[4]));
+  c_irq_denied :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[5]));
+  c_irq_nowin :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[6]));
+  c_irq_dstmis :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[7]));
+  c_irq_malformed :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[8]));
+  c_irq_mgt_bad :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[9]));
+  c_irq_axi_err :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[10]));
+  c_irq_crc :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[11]));
+  c_irq_ntf_tmo :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[12]));
+  c_irq_abort :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[13]));
+  c_irq_stale :
+  cover property (@(posedge clk) armed && $past(rst_n) && $rose(irq_status_q[14]));
+
 endmodule
 
 bind dsl_csr dsl_csr_chk #(

@@ -86,7 +86,18 @@ module dsl_ib_exe_chk (
     input logic          exe_pack_rsp_valid,
     input logic          exe_pack_rsp_ready,
     input logic [  63:0] exe_pack_rsp_hdr,
-    input logic [2047:0] exe_pack_rsp_data
+    input logic [2047:0] exe_pack_rsp_data,
+
+    // Inbound checks and manager-port statuses
+    input logic       dec_valid,
+    input logic [1:0] dec_status,
+    input logic       dec_write,
+    input logic       dec_atomic,
+    input logic       evt_denied,
+    input logic       evt_nowin,
+    input logic       evt_dstmis,
+    input logic [1:0] m_axi_bresp,
+    input logic [1:0] m_axi_rresp
 );
 
   // Checks start one cycle after the first reset. The reset record is a
@@ -374,6 +385,57 @@ module dsl_ib_exe_chk (
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Coverage of the inbound checks
+  // --------------------------------------------------------------------------
+  // The events are registered, so they pair with the decision one cycle back
+  logic dec_read_q;
+  logic dec_write_q;
+  logic dec_atomic_q;
+  logic dec_slverr_q;
+  logic mport_b;
+  logic mport_r;
+
+  always_ff @(posedge clk) begin
+    dec_read_q   <= dec_valid && !dec_write && !dec_atomic;
+    dec_write_q  <= dec_valid && dec_write && !dec_atomic;
+    dec_atomic_q <= dec_valid && dec_atomic;
+    dec_slverr_q <= dec_valid && dec_status == 2'd2;
+  end
+
+  assign mport_b = m_axi_bvalid && m_axi_bready;
+  assign mport_r = m_axi_rvalid && m_axi_rready;
+
+  c_fw_read_granted :
+  cover property (@(posedge clk) checking && dec_valid && !dec_write && !dec_atomic &&
+                  dec_status == 2'd0);
+  c_fw_write_granted :
+  cover property (@(posedge clk) checking && dec_valid && dec_write && !dec_atomic &&
+                  dec_status == 2'd0);
+  c_fw_atomic_granted :
+  cover property (@(posedge clk) checking && dec_valid && dec_atomic && dec_status == 2'd0);
+  c_fw_read_denied :
+  cover property (@(posedge clk) checking && evt_denied && dec_read_q);
+  c_fw_write_denied :
+  cover property (@(posedge clk) checking && evt_denied && dec_write_q);
+  c_fw_atomic_denied :
+  cover property (@(posedge clk) checking && evt_denied && dec_atomic_q);
+
+  c_ib_err_dstmis :
+  cover property (@(posedge clk) checking && evt_dstmis);
+  c_ib_err_malformed :
+  cover property (@(posedge clk) checking && dec_slverr_q && !evt_denied);
+  c_ib_err_nowin :
+  cover property (@(posedge clk) checking && evt_nowin);
+  c_ib_err_bresp_slverr :
+  cover property (@(posedge clk) checking && mport_b && m_axi_bresp == 2'd2);
+  c_ib_err_bresp_decerr :
+  cover property (@(posedge clk) checking && mport_b && m_axi_bresp == 2'd3);
+  c_ib_err_rresp_slverr :
+  cover property (@(posedge clk) checking && mport_r && m_axi_rresp == 2'd2);
+  c_ib_err_rresp_decerr :
+  cover property (@(posedge clk) checking && mport_r && m_axi_rresp == 2'd3);
+
 endmodule
 
 bind dsl_ib_exe dsl_ib_exe_chk u_dsl_ib_exe_chk (
@@ -448,5 +510,14 @@ bind dsl_ib_exe dsl_ib_exe_chk u_dsl_ib_exe_chk (
     .exe_pack_rsp_valid(exe_pack_rsp_valid),
     .exe_pack_rsp_ready(exe_pack_rsp_ready),
     .exe_pack_rsp_hdr  (exe_pack_rsp_hdr),
-    .exe_pack_rsp_data (exe_pack_rsp_data)
+    .exe_pack_rsp_data (exe_pack_rsp_data),
+    .dec_valid         (dec_valid),
+    .dec_status        (dec_status),
+    .dec_write         (dec_write),
+    .dec_atomic        (dec_atomic),
+    .evt_denied        (exe_evt_denied),
+    .evt_nowin         (exe_evt_nowin),
+    .evt_dstmis        (exe_evt_dstmis),
+    .m_axi_bresp       (m_axi_bresp),
+    .m_axi_rresp       (m_axi_rresp)
 );

@@ -185,6 +185,16 @@ module dsl_lnk_chk (
   cover property (@(posedge clk) lnk_resume);
   cover property (@(posedge clk) lnk_detach);
 
+  // RETRAIN entered on the replay run limit, and a loss during RETRAIN
+  c_retrain_by_run :
+  cover property (@(posedge clk) checking && lnk_state == LST_RETRAIN && $past(
+      lnk_state
+  ) == LST_UP && $past(
+      retrain_req
+  ));
+  c_loss_during_retrain :
+  cover property (@(posedge clk) checking && lnk_loss && $past(lnk_state) == LST_RETRAIN);
+
 endmodule
 
 bind dsl_lnk dsl_lnk_chk u_dsl_lnk_chk (

@@ -108,6 +108,34 @@ module dsl_mgt_chk (
   c_ntf_behind_stall :
   cover property (@(posedge clk) mgt_pack_valid && !mgt_pack_ready && out_ntf && held > 0);
 
+  // Responses sent, by addressing, operation and status
+  logic        rsp_out;
+  logic        rsp_path;
+  logic [ 2:0] rsp_op;
+  logic [ 1:0] rsp_status;
+  logic [15:0] rsp_paddr;
+
+  assign rsp_out    = armed && mgt_pack_valid && mgt_pack_ready && mgt_pack_msg[5:0] == 6'h31;
+  assign rsp_path   = mgt_pack_msg[32];
+  assign rsp_op     = mgt_pack_msg[35:33];
+  assign rsp_status = mgt_pack_msg[37:36];
+  assign rsp_paddr  = mgt_pack_msg[111:96];
+
+  c_mgt_path_read :
+  cover property (@(posedge clk) rsp_out && rsp_path && rsp_op == 3'd0 && rsp_status == 2'd0);
+  c_mgt_path_write :
+  cover property (@(posedge clk) rsp_out && rsp_path && rsp_op == 3'd1 && rsp_status == 2'd0);
+  c_mgt_id_read :
+  cover property (@(posedge clk) rsp_out && !rsp_path && rsp_op == 3'd0 && rsp_status == 2'd0);
+  c_mgt_id_write :
+  cover property (@(posedge clk) rsp_out && !rsp_path && rsp_op == 3'd1 && rsp_status == 2'd0);
+  c_mgt_claim_won :
+  cover property (@(posedge clk) rsp_out && rsp_op == 3'd2 && rsp_paddr == 16'h000C &&
+                  rsp_status == 2'd0);
+  c_mgt_claim_lost :
+  cover property (@(posedge clk) rsp_out && rsp_op == 3'd2 && rsp_paddr == 16'h000C &&
+                  rsp_status == 2'd1 && mgt_pack_msg[287:256] != 32'd0);
+
 endmodule
 
 bind dsl_mgt dsl_mgt_chk u_dsl_mgt_chk (

@@ -16,7 +16,12 @@ module dsl_mgt_ntf_chk (
     input logic         round,
     input logic         held,
     input logic [127:0] registrant,
-    input logic [  2:0] pick
+    input logic [  2:0] pick,
+    // Acknowledgement and deregistration
+    input logic         ack_detach,
+    input logic         ack_attach,
+    input logic [  3:0] mgr_match,
+    input logic [  3:0] registered
 );
 
   logic reset_seen;
@@ -100,6 +105,45 @@ module dsl_mgt_ntf_chk (
   c_resend_merge :
   cover property (@(posedge clk) ntf_take && ((due & sent) != '0));
 
+  // Sends of each slot in the current round
+  int takes[8];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      takes <= '{default: 0};
+    end else if (lnk_attach || lnk_detach) begin
+      takes <= '{default: 0};
+    end else if (ntf_take) begin
+      takes[pick] <= takes[pick] + 1;
+    end
+  end
+
+  logic acked_first;
+  logic acked_resent;
+  logic deregistered;
+  always_comb begin
+    acked_first  = 1'b0;
+    acked_resent = 1'b0;
+    deregistered = 1'b0;
+    for (int slot = 0; slot < 8; slot++) begin
+      if (round && active[slot] && mgr_match[slot/2] && registered[slot/2] &&
+          ((slot % 2 == 1) ? ack_attach : ack_detach)) begin
+        acked_first  |= (takes[slot] == 1);
+        acked_resent |= (takes[slot] > 1);
+      end
+      deregistered |= round && active[slot] && !registered[slot/2];
+    end
+  end
+
+  // Notification outcomes
+  c_ntf_acked_first_send :
+  cover property (@(posedge clk) armed && acked_first);
+  c_ntf_acked_after_resend :
+  cover property (@(posedge clk) armed && acked_resent);
+  c_ntf_never_acked :
+  cover property (@(posedge clk) armed && ntf_tmo);
+  c_ntf_deregistered :
+  cover property (@(posedge clk) armed && deregistered);
+
 endmodule
 
 bind dsl_mgt_ntf dsl_mgt_ntf_chk u_dsl_mgt_ntf_chk (
@@ -116,5 +160,9 @@ bind dsl_mgt_ntf dsl_mgt_ntf_chk u_dsl_mgt_ntf_chk (
     .round     (round_q),
     .held      (held_q),
     .registrant(cfg_ntf_registrant),
-    .pick      (pick)
+    .pick      (pick),
+    .ack_detach(ack_detach),
+    .ack_attach(ack_attach),
+    .mgr_match (mgr_match),
+    .registered(registered)
 );

@@ -41,6 +41,9 @@ module dsl_ob_trk_abort_chk (
   assert property (@(posedge clk) disable iff (!rst_n) marked[1] |-> state1 != ES_IDLE)
   else $error("ob_trk abort: epoch 1 idle while tags hold its deadline");
 
+  c_both_epochs_busy :
+  cover property (@(posedge clk) rst_n && state0 != ES_IDLE && state1 != ES_IDLE);
+
 endmodule
 
 bind dsl_ob_trk_abort dsl_ob_trk_abort_chk u_dsl_ob_trk_abort_chk (

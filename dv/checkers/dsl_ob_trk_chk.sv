@@ -248,7 +248,9 @@ module dsl_ob_trk_tags_chk (
     input logic [7:0] prom_next,
     input logic [7:0] cmp_tag,
     input logic       prom_has_next,
-    input logic [2:0] prom_next_state
+    input logic [2:0] prom_next_state,
+    // Entries in the quarantine ring
+    input logic [9:0] quar_count
 );
 
   localparam logic [2:0] TS_FREE = 3'd0;
@@ -295,6 +297,10 @@ module dsl_ob_trk_tags_chk (
                    prom_push && cmp_push |-> prom_next != cmp_tag)
   else $error("ob_trk tags: tag pushed to both deliverable rings");
 
+  // Every tag of one kind in quarantine at once
+  c_quar_ring_full :
+  cover property (@(posedge clk) rst_n && quar_count == 10'd256);
+
 endmodule
 
 bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
@@ -317,7 +323,9 @@ bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
     .prom_next      (prom_next),
     .cmp_tag        (cmp_tag),
     .prom_has_next  (prom_has_next),
-    .prom_next_state(state_q[prom_next])
+    .prom_next_state(state_q[prom_next]),
+    .quar_count     ({1'b0, u_quar_ring.file_count_q} + {9'd0, u_quar_ring.land_q} +
+                     {8'd0, u_quar_ring.buf_count_q})
 );
 
 // ----------------------------------------------------------------------------

@@ -16,7 +16,11 @@ module dsl_rx_chk_chk (
     input logic [991:0] chk_unpk_flit,
     input logic         chk_evt_crc,
     input logic         chk_evt_seq,
-    input logic         chk_evt_dup
+    input logic         chk_evt_dup,
+    // Discard condition
+    input logic         discard,
+    input logic         data_good,
+    input logic         deliver
 );
 
   // Checks start one cycle after the first reset. The reset record is a
@@ -96,6 +100,12 @@ module dsl_rx_chk_chk (
   cover property (@(posedge clk) chk_rply_nak_req);
   cover property (@(posedge clk) chk_evt_dup);
 
+  // DATA dropped while discarding, then the replayed flit ends the discard
+  c_discard_drop :
+  cover property (@(posedge clk) checking && !lnk_loss && discard && data_good && !deliver);
+  c_discard_end_replayed :
+  cover property (@(posedge clk) checking && !lnk_loss && discard && deliver);
+
 endmodule
 
 bind dsl_rx_chk dsl_rx_chk_chk u_dsl_rx_chk_chk (
@@ -112,5 +122,8 @@ bind dsl_rx_chk dsl_rx_chk_chk u_dsl_rx_chk_chk (
     .chk_unpk_flit     (chk_unpk_flit),
     .chk_evt_crc       (chk_evt_crc),
     .chk_evt_seq       (chk_evt_seq),
-    .chk_evt_dup       (chk_evt_dup)
+    .chk_evt_dup       (chk_evt_dup),
+    .discard           (discard_q),
+    .data_good         (data_good),
+    .deliver           (deliver)
 );

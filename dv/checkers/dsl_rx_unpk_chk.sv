@@ -65,6 +65,8 @@ module dsl_rx_unpk_chk (
   logic rule3_ok;
   int segments;
   int last_start_pos[4];
+  logic [63:0] opcode_start;
+  int new_span;
 
   always_comb begin
     int pos;
@@ -86,6 +88,8 @@ module dsl_rx_unpk_chk (
     starts = '{default: 0};
     completes = '{default: 0};
     last_start_pos = '{default: -1};
+    opcode_start = '0;
+    new_span = 1;
     rem_d = 0;
     vc_d = vc_q;
     segments = 0;
@@ -115,6 +119,7 @@ module dsl_rx_unpk_chk (
         end else begin
           starts[vc] = starts[vc] + 1;
           last_start_pos[vc] = pos;
+          opcode_start[quantum[5:0]] = 1'b1;
           segments = segments + 1;
           if (pos + len <= BODY_QUANTA) begin
             completes[vc] = completes[vc] + 1;
@@ -123,6 +128,7 @@ module dsl_rx_unpk_chk (
             rem_d = pos + len - BODY_QUANTA;
             vc_d  = vc;
             stop  = 1'b1;
+            new_span = 1 + (rem_d + BODY_QUANTA - 1) / BODY_QUANTA;
           end
         end
       end
@@ -231,6 +237,39 @@ module dsl_rx_unpk_chk (
   cover property (@(posedge clk) flit_in && segments == 4);
   c_loss_mid_message :
   cover property (@(posedge clk) lnk_loss && rem_q > 0);
+
+  // Every opcode starts on its own VC, as the walk reads it from the flit
+  c_opc_rd :
+  cover property (@(posedge clk) armed && flit_in && opcode_start[6'h10]);
+  c_opc_wr :
+  cover property (@(posedge clk) armed && flit_in && opcode_start[6'h11]);
+  c_opc_wrp :
+  cover property (@(posedge clk) armed && flit_in && opcode_start[6'h12]);
+  c_opc_atm :
+  cover property (@(posedge clk) armed && flit_in && opcode_start[6'h13]);
+  c_opc_rd_rsp :
+  cover property (@(posedge clk) armed && flit_in && opcode_start[6'h20]);
+  c_opc_wr_rsp :
+  cover property (@(posedge clk) armed && flit_in && opcode_start[6'h21]);
+  c_opc_atm_rsp :
+  cover property (@(posedge clk) armed && flit_in && opcode_start[6'h22]);
+  c_opc_mgt_req :
+  cover property (@(posedge clk) armed && flit_in && opcode_start[6'h30]);
+  c_opc_mgt_rsp :
+  cover property (@(posedge clk) armed && flit_in && opcode_start[6'h31]);
+  c_opc_mgt_ntf :
+  cover property (@(posedge clk) armed && flit_in && opcode_start[6'h32]);
+  c_opc_mgt_ntf_ack :
+  cover property (@(posedge clk) armed && flit_in && opcode_start[6'h33]);
+
+  // Message spans and shared flits
+  c_span_two_flits :
+  cover property (@(posedge clk) armed && flit_in && new_span == 2);
+  c_span_three_flits :
+  cover property (@(posedge clk) armed && flit_in && new_span == 3);
+  c_three_vc_starts :
+  cover property (@(posedge clk) armed && flit_in && last_start_pos[1] >= 0 &&
+                  last_start_pos[2] >= 0 && last_start_pos[3] >= 0);
 
 endmodule
 

@@ -42,7 +42,12 @@ module dsl_tx_rply_chk (
     input logic [   2:0] out_read_ptr,
     input logic [   2:0] out_count,
     input logic          out_valid,
-    input logic [   2:0] occ
+    input logic [   2:0] occ,
+    // Replay triggers
+    input logic          nak_start,
+    input logic          tmr_start,
+    input logic          start,
+    input logic          to_retrain
 );
 
   // Checks start one cycle after the first reset. The reset record is a
@@ -302,6 +307,16 @@ module dsl_tx_rply_chk (
   cover property (@(posedge clk) outstanding == WINDOW);
   cover property (@(posedge clk) sel_new && next_seq == 10'd1023);
 
+  // Replay causes and a loss in the middle of a replay
+  c_replay_by_nak :
+  cover property (@(posedge clk) checking && start && !to_retrain && nak_start);
+  c_replay_by_timer :
+  cover property (@(posedge clk) checking && start && !to_retrain && tmr_start && !nak_start);
+  c_retrain_after_run :
+  cover property (@(posedge clk) checking && start && to_retrain);
+  c_loss_during_replay :
+  cover property (@(posedge clk) checking && lnk_loss && rply_active);
+
 endmodule
 
 bind dsl_tx_rply dsl_tx_rply_chk u_dsl_tx_rply_chk (
@@ -343,5 +358,9 @@ bind dsl_tx_rply dsl_tx_rply_chk u_dsl_tx_rply_chk (
     .out_read_ptr       (out_read_ptr_q),
     .out_count          (out_count_q),
     .out_valid          (out_valid_q),
-    .occ                (occ_q)
+    .occ                (occ_q),
+    .nak_start          (nak_start),
+    .tmr_start          (tmr_start),
+    .start              (start),
+    .to_retrain         (to_retrain)
 );

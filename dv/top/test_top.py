@@ -60,6 +60,10 @@ RECOVERY_TESTS = [
     "ntf_entry_change_resend",
 ]
 
+COVER_TESTS = [
+    "apb_first_cycle",
+]
+
 
 def _params():
     modules = (
@@ -67,6 +71,7 @@ def _params():
         ("abort_tests", ABORT_TESTS),
         ("mgmt_tests", MGMT_TESTS),
         ("recovery_tests", RECOVERY_TESTS),
+        ("cover_tests", COVER_TESTS),
     )
     for module, names in modules:
         for name in names:

@@ -26,6 +26,7 @@ from model.linkend import Channel, LinkConfig, LinkEnd, PcsLink  # noqa: E402
 from model.refmodel import OKAY, Burst, System  # noqa: E402
 from model.switch import PortWire, PythonPeer, Switch  # noqa: E402
 from top_axi import AxiDriver, NocMemory, Signals, Txn  # noqa: E402
+from cover_points import rejected_points, txn_points  # noqa: E402
 
 # ----------------------------------------------------------------------------
 # Address plan
@@ -702,6 +703,8 @@ class Env:
             for txn in side.axi.completed:
                 for resp in txn.r_resp + ([txn.b_resp] if txn.b_resp is not None else []):
                     add(f"s_axi status {resp}")
+                for point in txn_points(txn) + rejected_points(txn):
+                    add(point)
         for end in self.ends.values():
             for key in ("naks_sent", "naks_rx", "rx_dup", "replays"):
                 add(key, end.stats[key])

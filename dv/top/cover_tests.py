@@ -1,0 +1,81 @@
+# ============================================================================
+# cover_tests.py : top-level tests for cover points no other test reaches
+# ============================================================================
+from __future__ import annotations
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from top_env import BenchError, Env
+from model import defs as D
+
+TIMEOUT_US = 2000
+APB_WAIT_LIMIT = 8
+
+
+def top_test(**kwargs):
+    return cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us", **kwargs)
+
+
+# ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
+@top_test()
+async def apb_first_cycle(dut):
+    """An APB read whose access phase falls in the first cycle after reset
+    gets one wait state and returns the reset value of the register map."""
+    env = Env(dut)
+    await env.start()
+
+    # Setup phase held through the reset of a, access phase in its first cycle
+    dut.a_apb_pwrite.value = 0
+    dut.a_apb_paddr.value = D.REG_DEV_ID
+    dut.a_apb_pwdata.value = 0
+    dut.a_apb_pstrb.value = 0
+    dut.a_apb_pprot.value = 0
+    dut.a_apb_penable.value = 0
+    dut.a_apb_psel.value = 1
+    reset = cocotb.start_soon(env.reset_side("a", 8))
+    expected_error, expected = env.system.nodes["a"].csr.apb_read(D.REG_DEV_ID)
+
+    # The instance leaves reset when its synchronized reset rises
+    released = dut.u_a.rst_sync_n
+    seen_low = False
+    for _ in range(64):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(released.value) == 0:
+            seen_low = True
+        elif seen_low:
+            break
+    else:
+        raise BenchError("a did not pass through reset")
+    await FallingEdge(dut.clk)
+    dut.a_apb_penable.value = 1
+
+    waits = 0
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.a_apb_pready.value):
+            break
+        waits += 1
+        if waits > APB_WAIT_LIMIT:
+            raise BenchError("APB read in the first cycle after reset never completed")
+    value = int(dut.a_apb_prdata.value)
+    error = int(dut.a_apb_pslverr.value)
+    await FallingEdge(dut.clk)
+    dut.a_apb_psel.value = 0
+    dut.a_apb_penable.value = 0
+    await reset
+
+    if waits != 1:
+        env.errors.append(f"APB access in the first cycle after reset took {waits} wait states, expected 1")
+    if bool(error) != expected_error:
+        env.errors.append(f"APB read of DEV_ID after reset: pslverr {error}")
+    if value != expected:
+        env.errors.append(f"APB read of DEV_ID after reset = {value:#x}, expected {expected:#x}")
+
+    # The register map still answers normally afterwards
+    await env.reg_read("a", D.REG_DEV_ID)
+    await env.finish()
