@@ -455,23 +455,126 @@ Management traffic beside data traffic on its own virtual channel   notification
 Cover points
 ===========================
 
-The test plan's cover points are listed in the following table. Every top-level test writes the
-counts it reached to cover.json in its run folder. The check that the suite as a whole hits each
-point at least once belongs to make coverage and is not automated yet.
+Every cover point of the test plan must be hit at least once by the suite as a whole, which make
+coverage checks. A point named c\_ is a labelled cover property in the checker
+dv/checkers/dsl_<checker>_chk.sv. A point of the bench is counted by the top-level
+environment from the requests answered at s_axi and written to cover.json in the run folder of
+each test. A name with a group in braces stands for one point per member of the group, and the
+check expands it in the same way. The unlabelled cover properties of the checkers must be hit as
+well and are reported by file and line. The points are listed in the following table.
 
-====================================  ==============================================
-Cover point                           Counted as
-====================================  ==============================================
-NAK sent and received                 naks_sent, naks_rx (switch ports)
-Replay by NAK and by timer            replays, event replay
-Duplicate DATA flit                   rx_dup
-Retrain and resume                    event retrain, event resume
-Loss by silence, restart, timeout     event loss: <reason>
-Attach and detach                     event attach, event detach
-Every opcode through the switch       opcode <value>
-Every AXI status at s_axi             s_axi status <code>
-Every management status               management status <code>
-====================================  ==============================================
+==================================================================  ================  ==============================================================
+Cover point                                                         Checker           Event
+==================================================================  ================  ==============================================================
+c_opc_{rd,wr,wrp,atm}                                               rx_unpk           A request message of the opcode starts on the REQ VC
+c_opc_{rd_rsp,wr_rsp,atm_rsp}                                       rx_unpk           A response message of the opcode starts on the RSP VC
+c_opc_{mgt_req,mgt_rsp,mgt_ntf,mgt_ntf_ack}                         rx_unpk           A management message of the opcode starts on the MGT VC
+c_span_two_flits                                                    rx_unpk           A message starts in one flit and ends in the next
+c_span_three_flits                                                  rx_unpk           A message starts in one flit and ends two flits later
+c_three_vc_starts                                                   rx_unpk           Messages of all three VCs start in one flit
+c_rsp_last_quantum                                                  rx_unpk           A response starts in the last body quantum
+c_req_last_fit                                                      rx_unpk           A request header starts at the last position it fits
+c_mgt_last_fit                                                      rx_unpk           A management message starts at the last position it fits
+c_four_segments                                                     rx_unpk           A flit carries four message segments
+c_loss_mid_message                                                  rx_unpk           A link loss while a message is partly received
+c_rsp_in_{rd,wr,atm}_{slverr,decerr}                                rx_unpk           A response with the status arrives from the link
+c_{req,rsp,mgt}_credit_exhausted                                    crd               The last transmit credit of the VC is consumed
+c_{req,rsp,mgt}_credit_returned                                     crd               A credit return of the VC arrives while none is left
+c_replay_by_nak                                                     tx_rply           A NAK starts a replay
+c_replay_by_timer                                                   tx_rply           REPLAY_TMO expires and starts a replay
+c_retrain_after_run                                                 tx_rply           The RETRAIN_LIMIT-th trigger requests a retrain
+c_retrain_by_run                                                    lnk               UP changes to RETRAIN on that request
+c_loss_during_replay                                                tx_rply           The link is lost while a replay is in progress
+c_loss_during_retrain                                               lnk               The link is lost in RETRAIN
+c_discard_drop                                                      rx_chk            A DATA flit is dropped in the discard condition
+c_discard_end_replayed                                              rx_chk            The replayed flit with the expected seq ends the discard
+c_both_epochs_busy                                                  ob_trk_abort      Both abort epochs are busy at once
+c_quar_ring_full                                                    ob_trk            Every tag of one kind is in the quarantine ring
+c_fw_{read,write,atomic}_{granted,denied}                           ib_exe            The firewall grants or denies an inbound request of the kind
+c_ib_err_dstmis                                                     ib_exe            Inbound request with a wrong dst_id or no identifier (DECERR)
+c_ib_err_malformed                                                  ib_exe            Malformed inbound request (SLVERR)
+c_ib_err_nowin                                                      ib_exe            Inbound request outside every window (DECERR)
+c_ib_err_{bresp,rresp}_{slverr,decerr}                              ib_exe            The manager port returns the error status
+atomic store {add,clr,eor,set,smax,smin,umax,umin} size {1,2,4,8}   bench             AtomicStore of the operation and size answered OKAY
+atomic load {add,clr,eor,set,smax,smin,umax,umin} size {1,2,4,8}    bench             AtomicLoad of the operation and size answered OKAY
+atomic swap size {1,2,4,8}                                          bench             AtomicSwap of the size answered OKAY
+atomic compare size {2,4,8,16,32}                                   bench             AtomicCompare of the size answered OKAY
+{INCR,WRAP} {read,write} split at 256 bytes                         bench             A burst of more than one piece answered OKAY
+FIXED {read,write} one beat                                         bench             A FIXED burst of one beat answered OKAY
+FIXED {read,write} of several beats rejected                        bench             A FIXED burst of more than one beat answered SLVERR
+c_mgt_{path,id}_{read,write}                                        mgt               Path- or ID-addressed READ or WRITE answered OK
+c_mgt_claim_won                                                     mgt               A CWRITE of PORT_OWNER answered OK
+c_mgt_claim_lost                                                    mgt               A CWRITE of PORT_OWNER fails and returns the owner
+c_ntf_acked_first_send                                              mgt_ntf           A notification is acknowledged after its first send
+c_ntf_acked_after_resend                                            mgt_ntf           A notification is acknowledged after a resend
+c_ntf_never_acked                                                   mgt_ntf           An entry times out with a notification not acknowledged
+c_ntf_deregistered                                                  mgt_ntf           An entry with notifications in progress is deregistered
+c_four_held                                                         mgt               Four management packets are held against the credits
+c_pack_stall                                                        mgt               tx_pack stalls the agent with four packets held
+c_ntf_behind_stall                                                  mgt               A notification waits behind a stall
+c_all_slots                                                         mgt_ntf           All eight notification slots are active
+c_resend_merge                                                      mgt_ntf           A resend falls due while the notification waits
+c_irq_{attach,detach,retrain,fw_done,timeout,denied,nowin,dstmis}   csr               The interrupt status bit of the class is set
+c_irq_{malformed,mgt_bad,axi_err,crc,ntf_tmo,abort,stale}           csr               The interrupt status bit of the class is set
+c_apb_first_cycle                                                   csr               An APB access is presented in the first cycle after reset
+==================================================================  ================  ==============================================================
+
+The specification allows a FIXED burst of one beat only, which lies in one 256-byte block, so
+no FIXED burst can split at 256 bytes. The FIXED points cover the one-beat burst and the
+rejection of a longer one instead.
+
+The environment also counts link events, NAKs, replays, opcodes seen by the switch and the
+statuses at s_axi in cover.json. These counts are reported for information and are not points
+of the plan.
+
+===========================
+Cover points not hit
+===========================
+
+The points that the suite does not hit are listed in the following table with the reason. The
+check accepts a count of zero only for these points.
+
+=====================================  =====================================================
+Cover point                            Reason
+=====================================  =====================================================
+None
+=====================================  =====================================================
+
+===========================
+Code coverage
+===========================
+
+make coverage builds every unit and top-level bench of make test with Verilator's
+--coverage-line and --coverage-user, runs the same tests once, merges the coverage.dat files
+of all runs with verilator_coverage and runs scripts/coverage_check.py on the result. The
+check fails when a group or the whole RTL has less than 90% of its lines or of its branches
+covered, when a cover point is missed, or when an RTL file has no coverage data at all.
+
+A line is an RTL line that Verilator instruments, taken from the DA records of the merged
+.info file. A branch is one arm of a decision: each if, else and else-if arm, each case item
+and each arm of a conditional operator. Branches are counted from the raw points of the merged
+data, every point other than a straight-line block, summed over all instances of a module. The
+BRDA records of the .info file are not used, because verilator_coverage writes them only for
+lines that hold more than one point, so a lone if arm or case item would be missed.
+
+The groups are rtl/common and one per top-level file dsl_<unit>.v, which takes every
+dsl_<unit>_*.v file with it (dsl_csr takes dsl_csr_mgt.v, for example). The bench, the
+checkers and the cocotb code are not counted.
+
+===========================
+Coverage exclusions
+===========================
+
+Code is excluded only where it cannot be reached or is not design, with a
+// verilator coverage_off and coverage_on pair around it and the reason on the line of the
+pragma. The check compares these regions with the following table and fails on any
+difference.
+
+==================================  ==========================================================
+Region                              Reason
+==================================  ==========================================================
+None                                No region is excluded
+==================================  ==========================================================
 
 ===========================
 Running

@@ -66,6 +66,7 @@ module dsl_rx_unpk_chk (
   int segments;
   int last_start_pos[4];
   logic [63:0] opcode_start;
+  logic [15:0] response_start;
   int new_span;
 
   always_comb begin
@@ -89,6 +90,7 @@ module dsl_rx_unpk_chk (
     completes = '{default: 0};
     last_start_pos = '{default: -1};
     opcode_start = '0;
+    response_start = '0;
     new_span = 1;
     rem_d = 0;
     vc_d = vc_q;
@@ -120,6 +122,9 @@ module dsl_rx_unpk_chk (
           starts[vc] = starts[vc] + 1;
           last_start_pos[vc] = pos;
           opcode_start[quantum[5:0]] = 1'b1;
+          if (vc == 2'd2) begin
+            response_start[{quantum[1:0], quantum[45:44]}] = 1'b1;
+          end
           segments = segments + 1;
           if (pos + len <= BODY_QUANTA) begin
             completes[vc] = completes[vc] + 1;
@@ -261,6 +266,20 @@ module dsl_rx_unpk_chk (
   cover property (@(posedge clk) armed && flit_in && opcode_start[6'h32]);
   c_opc_mgt_ntf_ack :
   cover property (@(posedge clk) armed && flit_in && opcode_start[6'h33]);
+
+  // Error responses received, by response opcode and status
+  c_rsp_in_rd_slverr :
+  cover property (@(posedge clk) armed && flit_in && response_start[{2'd0, 2'd2}]);
+  c_rsp_in_rd_decerr :
+  cover property (@(posedge clk) armed && flit_in && response_start[{2'd0, 2'd3}]);
+  c_rsp_in_wr_slverr :
+  cover property (@(posedge clk) armed && flit_in && response_start[{2'd1, 2'd2}]);
+  c_rsp_in_wr_decerr :
+  cover property (@(posedge clk) armed && flit_in && response_start[{2'd1, 2'd3}]);
+  c_rsp_in_atm_slverr :
+  cover property (@(posedge clk) armed && flit_in && response_start[{2'd2, 2'd2}]);
+  c_rsp_in_atm_decerr :
+  cover property (@(posedge clk) armed && flit_in && response_start[{2'd2, 2'd3}]);
 
   // Message spans and shared flits
   c_span_two_flits :
