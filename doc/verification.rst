@@ -584,6 +584,19 @@ make test runs pytest on dv, which runs the model tests and the top-level tests.
 alone run with python3 -m pytest dv/model/tests. One top-level test runs with
 python3 -m pytest dv/top -k <name>. The build folder is $DSL_BUILD_DIR and the seed $DSL_SEED.
 
+make coverage runs the same tests on instrumented builds and then the coverage check described
+under Code coverage. CI runs make coverage in place of make test, so every test runs once.
+Setting DSL_COVERAGE=1 gives a single test the instrumented build.
+
+make xreset runs dv/xreset/tb_xreset.v in Icarus Verilog, which starts every register at X.
+dsl_top is built from rtl/dsl_top.f with the behavioural RAM and register-file models and no
+checker. Reset is held for four cycles with every input known and idle, and an APB read is
+presented in the first cycle after reset. From the cycle after reset release, for 400 cycles,
+pcs_tx_valid, pcs_enable, pcs_retrain, every valid and ready of s_axi and m_axi, apb_pready,
+apb_pslverr and irq must be 0 or 1, and s_axi_rlast and m_axi_wlast must be known while their
+valid is high. The target fails when iverilog is missing, when the bench does not finish, or
+when an output is X or Z. CI runs it after make coverage.
+
 ===========================
 Results
 ===========================

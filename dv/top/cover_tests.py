@@ -6,10 +6,12 @@ from __future__ import annotations
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from top_env import BenchError, Env
+from top_env import LOCAL, PEER_NODES, BenchError, Env
 from model import defs as D
+from model.refmodel import SLVERR
+from abort_tests import Observer, make_holding, release, stale_count
 
-TIMEOUT_US = 2000
+TIMEOUT_US = 3000
 APB_WAIT_LIMIT = 8
 
 
@@ -78,4 +80,46 @@ async def apb_first_cycle(dut):
 
     # The register map still answers normally afterwards
     await env.reg_read("a", D.REG_DEV_ID)
+    await env.finish()
+
+
+# ----------------------------------------------------------------------------
+# Quarantine
+# ----------------------------------------------------------------------------
+@top_test()
+async def quarantine_ring_full(dut):
+    """Every write tag times out against a peer that holds its responses, so
+    all of them wait in quarantine at once. Each write is answered SLVERR, the
+    late responses are dropped and counted as stale, and writes to the other
+    peer complete once tags leave quarantine."""
+    tick = 100
+    quarantine = 3000
+    env = Env(dut, peer_latency=30, max_cycles=90000)
+    await env.start()
+    await env.bring_up(names=("a",), timing={D.REG_TMO_TICK: tick, D.REG_QUARANTINE: quarantine,
+                                             D.REG_ABORT_BOUND: 50000})
+    observer = Observer(env)
+    base = await stale_count(env, "a")
+    holder = env.peers[PEER_NODES[0]]
+    make_holding(holder)
+    holder.holding = True
+
+    stuck = [observer.write(LOCAL[1][0] + 0x100 * k, k + 1, 0, 6, axi_id=k % 8, label=f"stuck {k}")
+             for k in range(D.NUM_WTAGS)]
+    await env.wait_done(stuck, limit=30000)
+    for txn in stuck:
+        if txn.b_resp != SLVERR:
+            env.errors.append(f"{txn.label}: BRESP {txn.b_resp} after its timeout, expected SLVERR")
+
+    released = release(holder)
+    holder.holding = False
+    await env.cycles(300)
+    stale_seen = await stale_count(env, "a") - base
+    if stale_seen != released:
+        env.errors.append(f"CNT_TRK_STALE rose by {stale_seen} for {released} responses after the timeout")
+
+    after = [env.write("a", LOCAL[2][0] + 0x100 * k, 1000 + k, 0, 6, axi_id=k % 8, label=f"after {k}")
+             for k in range(64)]
+    await env.wait_done(after, limit=2 * quarantine + 20000)
+    await env.quiesce()
     await env.finish()
