@@ -6,9 +6,9 @@ from __future__ import annotations
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from top_env import LOCAL, PEER_NODES, BenchError, Env
+from top_env import INBOUND_BASE, LOCAL, PEER_NODES, BenchError, Env
 from model import defs as D
-from model.refmodel import SLVERR
+from model.refmodel import DECERR, SLVERR
 from abort_tests import Observer, make_holding, release, stale_count
 
 TIMEOUT_US = 3000
@@ -80,6 +80,48 @@ async def apb_first_cycle(dut):
 
     # The register map still answers normally afterwards
     await env.reg_read("a", D.REG_DEV_ID)
+    await env.finish()
+
+
+# ----------------------------------------------------------------------------
+# Error statuses
+# ----------------------------------------------------------------------------
+@top_test()
+async def inbound_error_statuses(dut):
+    """The network-on-chip of b answers SLVERR in one range and DECERR in
+    another. Reads, writes, an AtomicStore and an AtomicLoad from a into each
+    range return the status that the reference model predicts, and FIXED
+    bursts of several beats are rejected at a."""
+    env = Env(dut)
+    await env.start()
+    await env.bring_up()
+    ranges = ((0x8000, SLVERR), (0xA000, DECERR))
+    for offset, status in ranges:
+        error_range = (INBOUND_BASE + offset, INBOUND_BASE + offset + 0x1000, status)
+        env.sides["b"].mem.error_ranges.append(error_range)
+        env.system.nodes["b"].error_ranges.append(error_range)
+
+    txns = []
+    for index, (offset, status) in enumerate(ranges):
+        base = LOCAL[0][0] + offset
+        name = "SLVERR" if status == SLVERR else "DECERR"
+        txns += [
+            env.read("a", base, 1, axi_id=4 + index, label=f"{name} read"),
+            env.write("a", base + 0x200, 11 + index, 0, axi_id=4 + index, label=f"{name} write"),
+            env.atomic("a", base + 0x400, 3, 0x10, bytes(range(8)), axi_id=0x50 + index,
+                       label=f"{name} AtomicStore"),
+            env.atomic("a", base + 0x440, 3, 0x20, bytes(range(8, 16)), axi_id=0x52 + index,
+                       label=f"{name} AtomicLoad"),
+        ]
+    await env.wait_done(txns)
+
+    fixed = [
+        env.read("a", LOCAL[0][0] + 0x100, 3, 3, D.AXI_BURST_FIXED, axi_id=6, label="FIXED read of 4 beats"),
+        env.write("a", LOCAL[0][0] + 0x180, 21, 3, 3, D.AXI_BURST_FIXED, axi_id=6,
+                  label="FIXED write of 4 beats"),
+    ]
+    await env.wait_done(fixed)
+    await env.quiesce()
     await env.finish()
 
 

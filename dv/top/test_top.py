@@ -62,6 +62,7 @@ RECOVERY_TESTS = [
 
 COVER_TESTS = [
     "apb_first_cycle",
+    "inbound_error_statuses",
     "quarantine_ring_full",
 ]
 
