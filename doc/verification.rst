@@ -262,9 +262,9 @@ test_model_recovery.py     First tag after reset at the reset value of QUARANTIN
 Top-level tests
 ===========================
 
-The top-level tests are in dv/top/top_tests.py, dv/top/abort_tests.py, dv/top/mgmt_tests.py and
-dv/top/recovery_tests.py, with one pytest entry each in dv/top/test_top.py. They are listed in
-the following table.
+The top-level tests are in dv/top/top_tests.py, dv/top/abort_tests.py, dv/top/mgmt_tests.py,
+dv/top/recovery_tests.py and dv/top/cover_tests.py, with one pytest entry each in
+dv/top/test_top.py. They are listed in the following table.
 
 ========================  =====================================================================
 Test                      What it checks
@@ -399,6 +399,17 @@ ntf_entry_change_resend   Manager M1 registers in entry 0 with resends every uni
                           resent once until acknowledged. The entry's acknowledgement timeout,
                           due after the change, must not come. Copies, values, timing and the
                           three notification counters against the notification model
+apb_first_cycle           An APB read of DEV_ID whose access phase falls in the first cycle
+                          after a reset of a gets exactly one wait state and returns the reset
+                          value of the register model without PSLVERR
+inbound_error_statuses    The network-on-chip of b answers SLVERR in one range and DECERR in
+                          another. A read, a write, an AtomicStore and an AtomicLoad from a
+                          into each range return the statuses the reference model predicts,
+                          and a FIXED read and write of four beats are answered SLVERR at a
+quarantine_ring_full      A peer holds the responses of 256 writes, one per write tag, which
+                          all time out (BRESP SLVERR) and wait in quarantine together. The
+                          late responses are counted on CNT_TRK_STALE, and 64 writes to the
+                          other peer complete once tags leave quarantine
 ========================  =====================================================================
 
 The abort tests decide the outcome of every piece after the run. The abort model is given each

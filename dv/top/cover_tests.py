@@ -29,7 +29,18 @@ async def apb_first_cycle(dut):
     env = Env(dut)
     await env.start()
 
-    # Setup phase held through the reset of a, access phase in its first cycle
+    reset = cocotb.start_soon(env.reset_side("a", 8))
+
+    # Setup phase in the last cycle of reset, access phase in the first cycle
+    # after it. Signals are sampled in the middle of the cycle, as the
+    # design sees them at the next rising edge.
+    released = dut.u_a.rst_sync_n
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    if int(released.value) != 0:
+        raise BenchError("a did not enter reset")
+    expected_error, expected = env.system.nodes["a"].csr.apb_read(D.REG_DEV_ID)
+    await FallingEdge(dut.clk)
     dut.a_apb_pwrite.value = 0
     dut.a_apb_paddr.value = D.REG_DEV_ID
     dut.a_apb_pwdata.value = 0
@@ -37,36 +48,28 @@ async def apb_first_cycle(dut):
     dut.a_apb_pprot.value = 0
     dut.a_apb_penable.value = 0
     dut.a_apb_psel.value = 1
-    reset = cocotb.start_soon(env.reset_side("a", 8))
-    expected_error, expected = env.system.nodes["a"].csr.apb_read(D.REG_DEV_ID)
-
-    # The instance leaves reset when its synchronized reset rises
-    released = dut.u_a.rst_sync_n
-    seen_low = False
     for _ in range(64):
         await RisingEdge(dut.clk)
         await ReadOnly()
-        if int(released.value) == 0:
-            seen_low = True
-        elif seen_low:
+        if int(released.value):
             break
     else:
-        raise BenchError("a did not pass through reset")
+        raise BenchError("a did not leave reset")
     await FallingEdge(dut.clk)
     dut.a_apb_penable.value = 1
 
     waits = 0
     while True:
-        await RisingEdge(dut.clk)
         await ReadOnly()
         if int(dut.a_apb_pready.value):
             break
         waits += 1
         if waits > APB_WAIT_LIMIT:
             raise BenchError("APB read in the first cycle after reset never completed")
+        await FallingEdge(dut.clk)
     value = int(dut.a_apb_prdata.value)
     error = int(dut.a_apb_pslverr.value)
-    await FallingEdge(dut.clk)
+    await RisingEdge(dut.clk)
     dut.a_apb_psel.value = 0
     dut.a_apb_penable.value = 0
     await reset
