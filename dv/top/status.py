@@ -7,5 +7,5 @@
 EXPECTED_FAIL = {
     "reset_quarantine_stale": "tags leave reset free instead of quarantined",
     "reset_quarantine_write": "tags leave reset free instead of quarantined",
-    "quarantine_ring_full": "ob_trk changes its stalled request to tx_pack while write tags time out",
+    "quarantine_ring_full": "ob_trk request to tx_pack dropped or changed while stalled",
 }
