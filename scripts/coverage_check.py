@@ -43,25 +43,19 @@ class CheckError(Exception):
 # Test plan tables
 # ----------------------------------------------------------------------------
 def section_text(text, title):
-    """Body of one section of an RST file whose titles are over- and
-    underlined with '='."""
+    """Body of a section whose title is over- and underlined with '=', up to
+    the overline of the next such title."""
     lines = text.splitlines()
-    for index in range(1, len(lines) - 1):
-        if lines[index].strip() == title and re.fullmatch(r"=+", lines[index + 1].strip() or "x"):
-            body = []
-            for line in lines[index + 2 :]:
-                body.append(line)
-            # The next section starts at an overline followed by a title
-            for end in range(len(body) - 2):
-                if (
-                    re.fullmatch(r"=+", body[end].strip() or "x")
-                    and body[end + 1].strip()
-                    and re.fullmatch(r"=+", body[end + 2].strip() or "x")
-                    and " " not in body[end].strip()
-                    and " " not in body[end + 2].strip()
-                ):
-                    return "\n".join(body[:end])
-            return "\n".join(body)
+    rule = re.compile(r"=+$")
+    starts = [
+        index
+        for index in range(1, len(lines) - 1)
+        if rule.match(lines[index - 1]) and rule.match(lines[index + 1]) and lines[index].strip()
+    ]
+    for position, index in enumerate(starts):
+        if lines[index].strip() == title:
+            stop = starts[position + 1] - 1 if position + 1 < len(starts) else len(lines)
+            return "\n".join(lines[index + 2 : stop])
     raise CheckError(f"{PLAN.name} has no section '{title}'")
 
 
