@@ -220,6 +220,24 @@ def read_bench_points(folder):
     return points
 
 
+def built_sources(folder):
+    """RTL files of every build under the folder, from its config.json."""
+    built = set()
+    configs = sorted(folder.glob("sim/*/config.json"))
+    if not configs:
+        raise CheckError(f"no build configuration under {folder}/sim")
+    for path in configs:
+        try:
+            config = json.loads(path.read_text())
+        except json.JSONDecodeError as error:
+            raise CheckError(f"{path} is unreadable: {error}") from None
+        for source in config.get("sources", []):
+            name = rtl_name(source)
+            if name:
+                built.add(name)
+    return built
+
+
 def rtl_exclusions():
     """Every coverage_off region of the RTL as (file, first line, last line)."""
     regions = []
@@ -269,13 +287,17 @@ def check(folder):
     bench_points = read_bench_points(folder)
     failed = False
 
-    # Every RTL file must be in the data
+    # Every RTL file must be built with coverage at least once. A file
+    # compiled without a point holds only structure (instances and assigns).
     sources = sorted(str(p.relative_to(REPO_ROOT)) for p in RTL_DIR.rglob("*.v"))
+    built = built_sources(folder)
     seen = {source for source, _ in lines}
     for source in sources:
-        if source not in seen:
-            print(f"coverage: {source} has no line in the data")
+        if source not in built:
+            print(f"coverage: {source} is in no instrumented build")
             failed = True
+        elif source not in seen:
+            print(f"coverage: {source} has no coverage point (structure only)")
 
     # Lines and branches per unit
     units = {}
