@@ -6,8 +6,9 @@ from __future__ import annotations
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from top_env import INBOUND_BASE, LOCAL, PEER_NODES, BenchError, Env
+from top_env import INBOUND_BASE, LOCAL, MANAGER_NODE, MANAGER_PORT, NODE, PEER_NODES, BenchError, Env
 from model import defs as D
+from model import flit as F
 from model.refmodel import DECERR, SLVERR
 from abort_tests import Observer, make_holding, release, stale_count
 
@@ -124,6 +125,36 @@ async def inbound_error_statuses(dut):
                   label="FIXED write of 4 beats"),
     ]
     await env.wait_done(fixed)
+    await env.quiesce()
+    await env.finish()
+
+
+# ----------------------------------------------------------------------------
+# Management
+# ----------------------------------------------------------------------------
+@top_test()
+async def stray_notification(dut):
+    """An MGT_NTF and an MGT_NTF_ACK that match nothing reach b from a
+    manager. The notification is dropped and counted once on CNT_MGT_BAD,
+    the acknowledgement is dropped without a count, and a management read
+    afterwards is answered as usual."""
+    env = Env(dut)
+    await env.start()
+    await env.bring_up()
+    counter = D.counter_reg(D.CNT_MGT_BAD)
+
+    before = await env.reg_read("b", counter, check=False)
+    notice = F.Mgt(D.OPC_MGT_NTF, dst=NODE["b"], src=MANAGER_NODE, tid=0x1234, manager=0x51,
+                   paddr=D.REG_EVT_STATUS, value=1 << 16)
+    env.switch.route(MANAGER_PORT, notice)
+    ack = F.Mgt(D.OPC_MGT_NTF_ACK, dst=NODE["b"], src=MANAGER_NODE, tid=0x4321, manager=0x51)
+    env.switch.route(MANAGER_PORT, ack)
+    await env.cycles(600)
+    after = await env.reg_read("b", counter, check=False)
+    if after != before + 1:
+        env.errors.append(f"CNT_MGT_BAD went from {before} to {after} for one MGT_NTF and one MGT_NTF_ACK")
+
+    await env.mgt("b", D.MGT_OP_READ, D.REG_DEV_ID, path=False)
     await env.quiesce()
     await env.finish()
 

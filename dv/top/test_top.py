@@ -64,6 +64,7 @@ COVER_TESTS = [
     "apb_first_cycle",
     "inbound_error_statuses",
     "quarantine_ring_full",
+    "stray_notification",
 ]
 
 
