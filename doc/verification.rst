@@ -410,6 +410,9 @@ quarantine_ring_full      A peer holds the responses of 256 writes, one per writ
                           all time out (BRESP SLVERR) and wait in quarantine together. The
                           late responses are counted on CNT_TRK_STALE, and 64 writes to the
                           other peer complete once tags leave quarantine
+stray_notification        An MGT_NTF and an MGT_NTF_ACK that match nothing reach b. CNT_MGT_BAD
+                          counts the notification once and the acknowledgement not at all, and
+                          a management read by ID is answered afterwards
 ========================  =====================================================================
 
 The abort tests decide the outcome of every piece after the run. The abort model is given each
