@@ -701,15 +701,15 @@ Formal proofs (make formal) and place and route (make pnr) were not run.
 
 make coverage was run once on the design of this release with three pytest workers, on a
 shared machine of 8 cores whose load average stayed between 17 and 29. The tests took 4,372 s,
-mostly for compiling the instrumented top-level bench. 339 of the 341 collected tests passed,
-the model tests included. apb_first_cycle failed on
-an error of its own sampling, which was corrected and the test run again on the same
-instrumented build, where it passed. quarantine_ring_full failed on a checker assertion of the
-design (dsl_tx_pack_chk reports a request withdrawn by its source, and dsl_ob_trk_chk in the
-uninstrumented build a request dropped or changed while stalled), so it is listed in
-dv/top/status.py. inbound_error_statuses and stray_notification passed, the latter in a
-separate instrumented run after the full run. The tests of dv/top/recovery_tests.py were not
-part of the run. The line and branch coverage per group is given in the following table.
+of which about 50 minutes went to compiling the instrumented top-level bench. 339 of the 341
+collected tests passed, the model tests included. apb_first_cycle failed on an error of its own
+sampling, which was corrected, and the test then passed on the same instrumented build.
+quarantine_ring_full failed on a checker assertion of the design (dsl_tx_pack_chk reports a
+request withdrawn by its source, and dsl_ob_trk_chk in an uninstrumented build a request dropped
+or changed while stalled), so it is listed in dv/top/status.py. inbound_error_statuses passed,
+and stray_notification passed in a separate instrumented run after the full run. The tests of
+dv/top/recovery_tests.py were not part of the run. The line and branch coverage per group is
+given in the following table.
 
 =========  ====================  ====================  ======
 Group      Lines                 Branches              Result
