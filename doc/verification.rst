@@ -406,6 +406,10 @@ inbound_error_statuses    The network-on-chip of b answers SLVERR in one range a
                           another. A read, a write, an AtomicStore and an AtomicLoad from a
                           into each range return the statuses the reference model predicts,
                           and a FIXED read and write of four beats are answered SLVERR at a
+loss_during_replay        Every flit from a is dropped, so a replays 40 outstanding writes again
+                          and again with RETRAIN_LIMIT 0. LINK_CTRL.EN is cleared while a replay
+                          is in progress, every write completes with SLVERR, and after
+                          re-attach a write and a read of the same bytes complete OKAY
 quarantine_ring_full      A peer holds the responses of 256 writes, one per write tag, which
                           all time out (BRESP SLVERR) and wait in quarantine together. The
                           late responses are counted on CNT_TRK_STALE, and 64 writes to the
@@ -551,10 +555,6 @@ check accepts a count of zero only for these points.
 =====================================  =====================================================
 Cover point                            Reason
 =====================================  =====================================================
-c_loss_during_replay                   No test loses the link while a replay is in
-                                       progress. The link faults of the tests end in a loss
-                                       only after replays have stopped, and a test that cuts
-                                       the link inside a replay is not written yet
 c_ntf_behind_stall                     Neither the dsl_mgt unit bench nor a top-level test
                                        stalls tx_pack while a notification waits behind
                                        held packets
@@ -707,8 +707,9 @@ sampling, which was corrected, and the test then passed on the same instrumented
 quarantine_ring_full failed on a checker assertion of the design (dsl_tx_pack_chk reports a
 request withdrawn by its source, and dsl_ob_trk_chk in an uninstrumented build a request dropped
 or changed while stalled), so it is listed in dv/top/status.py. inbound_error_statuses passed,
-and stray_notification passed in a separate instrumented run after the full run. The tests of
-dv/top/recovery_tests.py were not part of the run. The line and branch coverage per group is
+and stray_notification and loss_during_replay passed in separate instrumented runs after the full
+run, whose data were added to it. The tests of dv/top/recovery_tests.py were not part of the
+run. The line and branch coverage per group is
 given in the following table.
 
 =========  ====================  ====================  ======
@@ -730,9 +731,8 @@ Design     2894 of 2910, 99.5%   1398 of 1418, 98.6%   Pass
 =========  ====================  ====================  ======
 
 dsl_top.v holds only instances, so it has no coverage point. No code is excluded. Of the 166
-cover points, 164 were hit, and the two of the table of points not hit remain. All 19 unlabelled
-cover properties of the checkers were hit. With the two points listed as not hit, the check
-passes on this data. make xreset passed with 400 cycles checked.
+cover points, 165 were hit, and c_ntf_behind_stall, listed among the points not hit, was not.
+All 19 unlabelled cover properties of the checkers were hit. The check passes on this data. make xreset passed with 400 cycles checked.
 
 The following are not yet tested at the top level:
 
@@ -746,8 +746,7 @@ The following are not yet tested at the top level:
   of both ends together (the switch-port rule is covered in the model tests),
 * APB and management access ordering in one cycle,
 * the R gap and RREADY-low cases of the manager port (the memory agent never interleaves and
-  returns bursts whole),
-* a link loss in the middle of a replay (cover point c_loss_during_replay).
+  returns bursts whole).
 
 ===========================
 Interpretations

@@ -10,7 +10,7 @@ from top_env import INBOUND_BASE, LOCAL, MANAGER_NODE, MANAGER_PORT, NODE, PEER_
 from model import defs as D
 from model import flit as F
 from model.refmodel import DECERR, SLVERR
-from abort_tests import Observer, make_holding, release, stale_count
+from abort_tests import TIMEOUT_NEVER, Observer, make_holding, release, stale_count
 
 TIMEOUT_US = 3000
 APB_WAIT_LIMIT = 8
@@ -125,6 +125,63 @@ async def inbound_error_statuses(dut):
                   label="FIXED write of 4 beats"),
     ]
     await env.wait_done(fixed)
+    await env.quiesce()
+    await env.finish()
+
+
+# ----------------------------------------------------------------------------
+# Link
+# ----------------------------------------------------------------------------
+@top_test()
+async def loss_during_replay(dut):
+    """Every flit from a is lost, so a replays its outstanding writes again
+    and again without a retrain request. LINK_CTRL.EN is cleared while a
+    replay is in progress. Every write completes with SLVERR by its abort
+    deadline, and after re-attach a write and a read of the same bytes
+    complete OKAY."""
+    abort_bound = 3000
+    env = Env(dut, max_cycles=60000)
+    await env.start()
+    await env.bring_up(names=("a",), timing={D.REG_TMO_TICK: TIMEOUT_NEVER, D.REG_ABORT_BOUND: abort_bound})
+    await env.reg_write("a", D.REG_REPLAY_TMO, 100)
+    await env.reg_write("a", D.REG_RETRAIN_LIMIT, 0)
+    _, from_a = env.channels("a")
+    observer = Observer(env)
+
+    from_a.drop_rate = 1.0
+    stuck = [observer.write(LOCAL[1][0] + 0x400 * k, 50 + k, 1, 7, axi_id=k % 4, label=f"stuck {k}")
+             for k in range(40)]
+    active = dut.u_a.u_tx_rply.rply_active_q
+    replays = 0
+    was_active = False
+    for _ in range(20000):
+        await env.cycles(1)
+        now = bool(int(active.value))
+        if now and not was_active:
+            replays += 1
+        was_active = now
+        if now and replays >= 3:
+            break
+    else:
+        from_a.drop_rate = 0.0
+        raise BenchError(f"a replayed {replays} times without staying in a replay")
+    await observer.disable_loss()
+    from_a.drop_rate = 0.0
+    # A write aborted at the loss may or may not have been performed
+    env._effects_uncertain(stuck, None)
+
+    await env.wait_done(stuck, limit=4 * abort_bound)
+    for txn in stuck:
+        if txn.b_resp != SLVERR:
+            env.errors.append(f"{txn.label}: BRESP {txn.b_resp} after the loss, expected SLVERR")
+
+    await observer.reattach()
+    await env.reg_write("a", D.REG_REPLAY_TMO, D.RST_REPLAY_TMO)
+    await env.reg_write("a", D.REG_RETRAIN_LIMIT, D.RST_RETRAIN_LIMIT)
+    check = env.write("a", LOCAL[1][0] + 0x20000, 7, 1, 7, axi_id=5, label="write after re-attach")
+    await env.wait_done([check])
+    check = env.read("a", LOCAL[1][0] + 0x20000, 1, 7, axi_id=5, label="read after re-attach")
+    await env.wait_done([check])
     await env.quiesce()
     await env.finish()
 

@@ -63,6 +63,7 @@ RECOVERY_TESTS = [
 COVER_TESTS = [
     "apb_first_cycle",
     "inbound_error_statuses",
+    "loss_during_replay",
     "quarantine_ring_full",
     "stray_notification",
 ]
