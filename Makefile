@@ -25,7 +25,7 @@ UNITS     ?= dsl_ob_axi dsl_ob_trk dsl_tx_pack dsl_tx_rply dsl_rx_chk dsl_rx_unp
 FLOP_LIMIT = 85000
 
 # Targets that CI runs, in order. The coverage run is the test run of CI.
-CI_TARGETS := lint elab coverage xreset mutants
+CI_TARGETS := lint elab coverage xreset formal mutants
 
 BUILD_ABS = $(abspath $(BUILD))
 
