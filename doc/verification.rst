@@ -532,6 +532,7 @@ c_pack_stall                                                        mgt         
 c_ntf_behind_stall                                                  mgt               A notification waits behind a stall
 c_all_slots                                                         mgt_ntf           All eight notification slots are active
 c_resend_merge                                                      mgt_ntf           A resend falls due while the notification waits
+c_change_in_round                                                   mgt_ntf           The registrant of an active entry changes during a round
 c_irq_{attach,detach,retrain,fw_done,timeout,denied,nowin,dstmis}   csr               The interrupt status bit of the class is set
 c_irq_{malformed,mgt_bad,axi_err,crc,ntf_tmo,abort,stale}           csr               The interrupt status bit of the class is set
 c_apb_first_cycle                                                   csr               An APB access is presented in the first cycle after reset
@@ -699,7 +700,7 @@ of the 120-byte body bandwidth
 
 Formal proofs (make formal) and place and route (make pnr) were not run.
 
-make coverage was run once on the design of this release with three pytest workers, on a
+make coverage was run once on an earlier state of the design with three pytest workers, on a
 shared machine of 8 cores whose load average stayed between 17 and 29. The tests took 4,372 s,
 of which about 50 minutes went to compiling the instrumented top-level bench. 339 of the 341
 collected tests passed, the model tests included. apb_first_cycle failed on an error of its own
@@ -732,7 +733,10 @@ Design     2894 of 2910, 99.5%   1398 of 1418, 98.6%   Pass
 
 dsl_top.v holds only instances, so it has no coverage point. No code is excluded. Of the 166
 cover points, 165 were hit, and c_ntf_behind_stall, listed among the points not hit, was not.
-All 19 unlabelled cover properties of the checkers were hit. The check passes on this data. make xreset passed with 400 cycles checked.
+All 19 unlabelled cover properties of the checkers were hit, and the check passed on this data.
+The run predates the registered credit consume, the transmit path changes of dsl_tx_pack,
+dsl_tx_rply and dsl_ob_trk, and the checker point c_change_in_round, so those were not
+measured. make xreset passed with 400 cycles checked.
 
 The following are not yet tested at the top level:
 
