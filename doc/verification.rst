@@ -698,7 +698,8 @@ of the 120-byte body bandwidth
 256-byte write stream, payload share               88.0%       85%       Met
 =================================================  ==========  ========  =====================
 
-Formal proofs (make formal) and place and route (make pnr) were not run.
+make formal passed with its one proof (dv/formal/crd.sby). Place and route (make pnr) was not
+run.
 
 make coverage was run once on an earlier state of the design with three pytest workers, on a
 shared machine of 8 cores whose load average stayed between 17 and 29. The tests took 4,372 s,
@@ -710,8 +711,7 @@ request withdrawn by its source, and dsl_ob_trk_chk in an uninstrumented build a
 or changed while stalled), so it is listed in dv/top/status.py. inbound_error_statuses passed,
 and stray_notification and loss_during_replay passed in separate instrumented runs after the full
 run, whose data were added to it. The tests of dv/top/recovery_tests.py were not part of the
-run. The line and branch coverage per group is
-given in the following table.
+run. The line and branch coverage per group is given in the following table.
 
 =========  ====================  ====================  ======
 Group      Lines                 Branches              Result
