@@ -736,7 +736,9 @@ cover points, 165 were hit, and c_ntf_behind_stall, listed among the points not 
 All 19 unlabelled cover properties of the checkers were hit, and the check passed on this data.
 The run predates the registered credit consume, the transmit path changes of dsl_tx_pack,
 dsl_tx_rply and dsl_ob_trk, and the checker point c_change_in_round, so those were not
-measured. make xreset passed with 400 cycles checked.
+measured. On the current design the five tests of dv/top/cover_tests.py were run again without
+coverage. Four passed, and quarantine_ring_full failed on the same dsl_ob_trk_chk assertion.
+make xreset passed with 400 cycles checked.
 
 The following are not yet tested at the top level:
 
