@@ -6,4 +6,5 @@
 
 EXPECTED_FAIL = {
     "reset_quarantine_stale": "tags leave reset free instead of quarantined",
+    "quarantine_ring_full": "ob_trk request to tx_pack dropped or changed while stalled",
 }

@@ -60,6 +60,14 @@ RECOVERY_TESTS = [
     "ntf_entry_change_resend",
 ]
 
+COVER_TESTS = [
+    "apb_first_cycle",
+    "inbound_error_statuses",
+    "loss_during_replay",
+    "quarantine_ring_full",
+    "stray_notification",
+]
+
 
 def _params():
     modules = (
@@ -67,6 +75,7 @@ def _params():
         ("abort_tests", ABORT_TESTS),
         ("mgmt_tests", MGMT_TESTS),
         ("recovery_tests", RECOVERY_TESTS),
+        ("cover_tests", COVER_TESTS),
     )
     for module, names in modules:
         for name in names:
