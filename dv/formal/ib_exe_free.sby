@@ -16,7 +16,7 @@ setundef -anyseq
 prep -top ib_exe_free_fv
 
 [files]
-ib_exe_free_fv.sv
-../../rtl/dsl_ib_exe_free.v
-../../rtl/dsl_ib_exe_rfq.v
-../../rtl/common/dsl_rf_1r1w.v
+dv/formal/ib_exe_free_fv.sv
+rtl/dsl_ib_exe_free.v
+rtl/dsl_ib_exe_rfq.v
+rtl/common/dsl_rf_1r1w.v

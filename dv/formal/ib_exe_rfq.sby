@@ -16,6 +16,6 @@ setundef -anyseq
 prep -top ib_exe_rfq_fv
 
 [files]
-ib_exe_rfq_fv.sv
-../../rtl/dsl_ib_exe_rfq.v
-../../rtl/common/dsl_rf_1r1w.v
+dv/formal/ib_exe_rfq_fv.sv
+rtl/dsl_ib_exe_rfq.v
+rtl/common/dsl_rf_1r1w.v
