@@ -41,6 +41,10 @@ module dsl_tx_rply (
   `include "dsl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Replay buffer size. The formal proofs use a smaller one.
+  parameter integer REPLAY_DEPTH = RPLY_DEPTH;
+  localparam integer REPLAY_IDX_W = $clog2(REPLAY_DEPTH);
+
   // Output FIFO depth. The select stage, two CRC stages and one FIFO entry
   // in flight at full rate take four credits, so a fifth keeps the rate.
   localparam integer OUT_DEPTH = 5;
@@ -62,7 +66,7 @@ module dsl_tx_rply (
   localparam integer RW_COLS = FLIT_W / 256;
 
   localparam [SEQ_W-1:0] SEQ_LAST = SEQ_MOD[SEQ_W-1:0] - 1'b1;
-  localparam [SEQ_W-1:0] WINDOW_SEQ = RPLY_DEPTH[SEQ_W-1:0];
+  localparam [SEQ_W-1:0] WINDOW_SEQ = REPLAY_DEPTH[SEQ_W-1:0];
   localparam [KEEP_W-1:0] KEEP_LIMIT = KEEPALIVE_IDLE[KEEP_W-1:0];
 
   // ==========================================================================
@@ -147,14 +151,14 @@ module dsl_tx_rply (
 
   dsl_ram_1p #(
       .WIDTH    (FLIT_W),
-      .DEPTH    (RPLY_DEPTH),
+      .DEPTH    (REPLAY_DEPTH),
       .COL_WIDTH(256),
       .MACRO    ("fakeram7_256x256")
   ) u_ram (
       .clk   (clk),
       .en    (sel_new | sel_rply),
       .we    (sel_new),
-      .addr  (sel_new ? next_seq_q[RPLY_IDX_W-1:0] : read_seq_q[RPLY_IDX_W-1:0]),
+      .addr  (sel_new ? next_seq_q[REPLAY_IDX_W-1:0] : read_seq_q[REPLAY_IDX_W-1:0]),
       .col_we({RW_COLS{1'b1}}),
       .wdata (ram_wdata),
       .rdata (ram_rdata)
