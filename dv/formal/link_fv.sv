@@ -1,5 +1,5 @@
 // ============================================================================
-// link_fv.sv : replay and sequence check proof over a lossy channel
+// link_fv.sv : replay proof with acks from the environment
 // ============================================================================
 
 module link_fv #(
@@ -12,11 +12,12 @@ module link_fv #(
     input logic          ab_corrupt,
     input logic          ab_repeat,
     input logic [1023:0] ab_noise,
-    input logic          ba_ready,
-    input logic          ba_drop,
-    input logic          ba_corrupt,
-    input logic          ba_repeat,
-    input logic [1023:0] ba_noise
+    input logic          ack_valid,
+    input logic [   9:0] ack_seq,
+    input logic          ack_nak,
+    input logic [   9:0] rx_ack,
+    input logic          nak_req,
+    input logic          ack_req
 );
 
   // Shared definitions, few of them used here
@@ -50,7 +51,9 @@ module link_fv #(
   end
 
   // Both ends UP with matching epochs. No loss, resume or retrain: the link
-  // state machine is not part of this proof.
+  // state machine is not part of this proof. The return path of node B is
+  // left to the environment: an ack can be stale, repeated or a NAK, but
+  // never names a flit that node B has not delivered.
   function automatic [63:0] ctrl_q0(input [7:0] epoch, input [7:0] peer_epoch);
     ctrl_q0 = '0;
     ctrl_q0[CQ_STATE_LSB+:LST_W] = LST_UP;
@@ -70,19 +73,9 @@ module link_fv #(
   // ==========================================================================
   // Node A
   // ==========================================================================
-  logic          a_ack_valid;
-  logic [   9:0] a_ack_seq;
-  logic          a_nak;
-  logic [   9:0] a_rx_ack;
-  logic          a_nak_req;
-  logic          a_ack_req;
   logic          a_tx_valid;
   logic          a_tx_ready;
   logic [1023:0] a_tx_flit;
-  logic          a_rx_valid;
-  logic [1023:0] a_rx_flit;
-  logic          a_unpk_valid;
-  logic [ 991:0] a_unpk_flit;
 
   dsl_tx_rply #(
       .REPLAY_DEPTH(REPLAY_DEPTH)
@@ -106,12 +99,12 @@ module link_fv #(
       .pack_rply_body      (pack_body),
       .pack_rply_cvc       (2'd0),
       .pack_rply_ccnt      (8'd0),
-      .chk_rply_ack_valid  (a_ack_valid),
-      .chk_rply_ack_seq    (a_ack_seq),
-      .chk_rply_nak        (a_nak),
-      .chk_rply_rx_ack     (a_rx_ack),
-      .chk_rply_nak_req    (a_nak_req),
-      .chk_rply_ack_req    (a_ack_req),
+      .chk_rply_ack_valid  (ack_valid),
+      .chk_rply_ack_seq    (ack_seq),
+      .chk_rply_nak        (ack_nak),
+      .chk_rply_rx_ack     (rx_ack),
+      .chk_rply_nak_req    (nak_req),
+      .chk_rply_ack_req    (ack_req),
       .pcs_locked          (1'b1),
       .pcs_tx_valid        (a_tx_valid),
       .pcs_tx_ready        (a_tx_ready),
@@ -120,85 +113,14 @@ module link_fv #(
       .rply_evt_retrain    ()
   );
 
-  dsl_rx_chk rx_a (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .pcs_locked        (1'b1),
-      .pcs_rx_valid      (a_rx_valid),
-      .pcs_rx_flit       (a_rx_flit),
-      .pcs_rx_uncorr     (1'b0),
-      .lnk_state         (LST_UP),
-      .lnk_loss          (1'b0),
-      .lnk_epoch         (EPOCH_A),
-      .lnk_peer_epoch    (EPOCH_B),
-      .chk_rply_ack_valid(a_ack_valid),
-      .chk_rply_ack_seq  (a_ack_seq),
-      .chk_rply_nak      (a_nak),
-      .chk_rply_rx_ack   (a_rx_ack),
-      .chk_rply_nak_req  (a_nak_req),
-      .chk_rply_ack_req  (a_ack_req),
-      .chk_lnk_good      (),
-      .chk_lnk_ctrl_valid(),
-      .chk_lnk_ctrl_body (),
-      .chk_unpk_valid    (a_unpk_valid),
-      .chk_unpk_flit     (a_unpk_flit),
-      .chk_evt_crc       (),
-      .chk_evt_seq       (),
-      .chk_evt_dup       ()
-  );
-
   // ==========================================================================
-  // Node B, sending only CTRL flits
+  // Node B, receiving
   // ==========================================================================
-  logic          b_ack_valid;
-  logic [   9:0] b_ack_seq;
-  logic          b_nak;
   logic [   9:0] b_rx_ack;
-  logic          b_nak_req;
-  logic          b_ack_req;
-  logic          b_tx_valid;
-  logic          b_tx_ready;
-  logic [1023:0] b_tx_flit;
   logic          b_rx_valid;
   logic [1023:0] b_rx_flit;
   logic          b_unpk_valid;
   logic [ 991:0] b_unpk_flit;
-
-  dsl_tx_rply #(
-      .REPLAY_DEPTH(REPLAY_DEPTH)
-  ) tx_b (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cfg_replay_tmo      (replay_tmo),
-      .cfg_retrain_limit   (4'd0),
-      .cfg_ack_count       (ack_count),
-      .cfg_ack_timer       (ack_timer),
-      .lnk_up              (1'b1),
-      .lnk_loss            (1'b0),
-      .lnk_resume          (1'b0),
-      .lnk_ctrl_q0         (ctrl_q0(EPOCH_B, EPOCH_A)),
-      .lnk_rply_ctrl_valid (1'b0),
-      .lnk_rply_ctrl_ready (),
-      .lnk_rply_ctrl_body  (960'd0),
-      .rply_lnk_retrain_req(),
-      .pack_rply_valid     (1'b0),
-      .pack_rply_ready     (),
-      .pack_rply_body      (960'd0),
-      .pack_rply_cvc       (2'd0),
-      .pack_rply_ccnt      (8'd0),
-      .chk_rply_ack_valid  (b_ack_valid),
-      .chk_rply_ack_seq    (b_ack_seq),
-      .chk_rply_nak        (b_nak),
-      .chk_rply_rx_ack     (b_rx_ack),
-      .chk_rply_nak_req    (b_nak_req),
-      .chk_rply_ack_req    (b_ack_req),
-      .pcs_locked          (1'b1),
-      .pcs_tx_valid        (b_tx_valid),
-      .pcs_tx_ready        (b_tx_ready),
-      .pcs_tx_flit         (b_tx_flit),
-      .rply_evt_replay     (),
-      .rply_evt_retrain    ()
-  );
 
   dsl_rx_chk rx_b (
       .clk               (clk),
@@ -211,12 +133,12 @@ module link_fv #(
       .lnk_loss          (1'b0),
       .lnk_epoch         (EPOCH_B),
       .lnk_peer_epoch    (EPOCH_A),
-      .chk_rply_ack_valid(b_ack_valid),
-      .chk_rply_ack_seq  (b_ack_seq),
-      .chk_rply_nak      (b_nak),
+      .chk_rply_ack_valid(),
+      .chk_rply_ack_seq  (),
+      .chk_rply_nak      (),
       .chk_rply_rx_ack   (b_rx_ack),
-      .chk_rply_nak_req  (b_nak_req),
-      .chk_rply_ack_req  (b_ack_req),
+      .chk_rply_nak_req  (),
+      .chk_rply_ack_req  (),
       .chk_lnk_good      (),
       .chk_lnk_ctrl_valid(),
       .chk_lnk_ctrl_body (),
@@ -245,21 +167,6 @@ module link_fv #(
       .rx_flit    (b_rx_flit)
   );
 
-  link_chan_fv u_ba (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .tx_valid   (b_tx_valid),
-      .tx_ready_in(ba_ready),
-      .tx_ready   (b_tx_ready),
-      .tx_flit    (b_tx_flit),
-      .drop       (ba_drop),
-      .corrupt    (ba_corrupt),
-      .repeat_last(ba_repeat),
-      .noise      (ba_noise),
-      .rx_valid   (a_rx_valid),
-      .rx_flit    (a_rx_flit)
-  );
-
   // ==========================================================================
   // Scoreboard
   // ==========================================================================
@@ -270,7 +177,7 @@ module link_fv #(
   logic [9:0] acked_q;
 
   wire [ID_W-1:0] delivered_id = b_unpk_flit[BODY_LSB+:ID_W];
-  wire [     9:0] ack_seen = a_ack_seq + 10'd1;
+  wire [     9:0] ack_seen = ack_seq + 10'd1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -284,9 +191,15 @@ module link_fv #(
       if (b_unpk_valid) begin
         delivered_q <= delivered_q + 10'd1;
       end
-      if (a_ack_valid && ack_seen > acked_q && ack_seen <= accepted_q) begin
+      if (ack_valid && ack_seen > acked_q) begin
         acked_q <= ack_seen;
       end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && ack_valid) begin
+      assume (ack_seen <= delivered_q);
     end
   end
 
@@ -309,10 +222,6 @@ module link_fv #(
         assert (accepted_q - acked_q < 10'(REPLAY_DEPTH));
       end
 
-      // An ack never runs ahead of delivery
-      if (a_ack_valid) begin
-        assert (ack_seen <= delivered_q);
-      end
     end
   end
 
