@@ -55,8 +55,40 @@ module dsl_csr_chk #(
     input logic [            IRQ_W-1:0] irq_status_q,
     input logic [            IRQ_W-1:0] irq_enable_q,
     input logic [          CNT_NUM-1:0] cnt_clear,
-    input logic [       CNT_NUM*32-1:0] cnt_words
+    input logic [       CNT_NUM*32-1:0] cnt_words,
+    // Management compare-and-write
+    input logic [                  2:0] mgt_op,
+    input logic [                 31:0] mgt_mgr,
+    input logic [                 15:0] mgt_addr,
+    input logic [                  2:0] mgt_access,
+    input logic [                 31:0] mgt_reset,
+    input logic [                 31:0] mgt_rd_data,
+    input logic [                 31:0] mgt_cur,
+    input logic [                 31:0] mgt_value,
+    input logic [                 31:0] port_owner
 );
+
+  // ==========================================================================
+  // Claim registers: compare-and-write against the reset value only
+  // ==========================================================================
+  localparam logic [2:0] OP_CWRITE = 3'd2;
+  localparam logic [2:0] OP_RESET = 3'd3;
+  localparam logic [2:0] ACC_CLAIM = 3'd2;
+  localparam logic [15:0] PORT_OWNER = 16'h000C;
+  localparam logic [31:0] OWNER_FREE = 32'h0000_0000;
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   mgt_commit && mgt_op == OP_CWRITE && mgt_access == ACC_CLAIM |-> mgt_rd_data == mgt_reset)
+  else $error("dsl_csr: conditional write of a claim register not at its reset value");
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   mgt_in_commit && mgt_access == ACC_CLAIM |-> mgt_cur == mgt_rd_data)
+  else $error("dsl_csr: claim register compared against a stale value");
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   mgt_commit && mgt_addr == PORT_OWNER && port_owner != OWNER_FREE |->
+                   mgt_op == OP_RESET && mgt_mgr == port_owner && mgt_value == OWNER_FREE)
+  else $error("dsl_csr: owned port taken by manager %08h", mgt_mgr);
 
   // ==========================================================================
   // APB port: at most one wait state, and only in a management commit cycle
@@ -282,5 +314,14 @@ bind dsl_csr dsl_csr_chk #(
     .irq_status_q      (irq_status_q),
     .irq_enable_q      (irq_enable_q),
     .cnt_clear         (cnt_clear),
-    .cnt_words         (cnt_words)
+    .cnt_words         (cnt_words),
+    .mgt_op            (u_mgt.op_q),
+    .mgt_mgr           (u_mgt.mgr_q),
+    .mgt_addr          (mgt_addr),
+    .mgt_access        (mgt_attr[REG_DATA_W+:ACC_W]),
+    .mgt_reset         (mgt_attr[0+:REG_DATA_W]),
+    .mgt_rd_data       (mgt_rd_data),
+    .mgt_cur           (u_mgt.cur_q),
+    .mgt_value         (mgt_value),
+    .port_owner        (port_owner_q)
 );

@@ -97,6 +97,15 @@ module dsl_ib_exe_rfq_chk #(
   ))
   else $error("dsl_ib_exe_rfq: pop side dropped or changed while stalled");
 
+  // The count follows every push and pop
+  assert property (@(posedge clk) disable iff (!checking)
+                   1 |=> count == $past(count) + COUNT_W'($past(push_valid && push_ready)) -
+                                  COUNT_W'($past(pop_valid && pop_ready)))
+  else $error("dsl_ib_exe_rfq: count does not follow the pushes and pops");
+
+  assert property (@(posedge clk) disable iff (!checking) pop_valid |-> count != '0)
+  else $error("dsl_ib_exe_rfq: entry offered from an empty queue");
+
   // A waiting entry reaches the output within two cycles
   assert property (@(posedge clk) disable iff (!checking)
                    count != '0 && !pop_valid |=> ##[0:1] pop_valid)

@@ -11,7 +11,9 @@ module dsl_ob_trk_abort_chk (
     input logic [23:0] timer1,
     input logic        mark_valid,
     input logic        mark_epoch,
-    input logic [ 1:0] marked
+    input logic [ 1:0] marked,
+    input logic [23:0] cfg_abort_bound,
+    input logic [23:0] timer_load
 );
 
   localparam logic [1:0] ES_IDLE = 2'd0;
@@ -29,6 +31,31 @@ module dsl_ob_trk_abort_chk (
       timer1
   ) - 24'd1)
   else $error("ob_trk abort: epoch 1 deadline moved");
+
+  // No running deadline is further out than a fresh one, so a loss that
+  // joins a busy epoch is flushed no later than its own bound. The bound
+  // can be changed at run time, so the largest load seen is the limit.
+  localparam logic [23:0] SWEEP_ALLOW = 24'd528;
+
+  logic [23:0] load_max;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_max <= 24'd0;
+    end else if (timer_load > load_max) begin
+      load_max <= timer_load;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(rst_n) && $stable(cfg_abort_bound) |->
+                   timer_load == ((cfg_abort_bound > SWEEP_ALLOW) ? cfg_abort_bound - SWEEP_ALLOW : 24'd0))
+  else $error("ob_trk abort: deadline load differs from the bound less the sweep allowance");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state0 == ES_RUN |-> timer0 <= load_max)
+  else $error("ob_trk abort: epoch 0 deadline beyond every programmed bound");
+  assert property (@(posedge clk) disable iff (!rst_n) state1 == ES_RUN |-> timer1 <= load_max)
+  else $error("ob_trk abort: epoch 1 deadline beyond every programmed bound");
 
   // Tags are marked only into a started epoch
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -52,5 +79,7 @@ bind dsl_ob_trk_abort dsl_ob_trk_abort_chk u_dsl_ob_trk_abort_chk (
     .timer1    (timer_q[1]),
     .mark_valid(mark_valid_q),
     .mark_epoch(mark_epoch_q),
-    .marked    (rtags_marked | wtags_marked)
+    .marked         (rtags_marked | wtags_marked),
+    .cfg_abort_bound(cfg_abort_bound),
+    .timer_load     (timer_load_q)
 );

@@ -78,6 +78,11 @@ module dsl_ob_trk_ring_chk #(
   // Read and buffer bounds
   assert property (@(posedge clk) disable iff (!rst_n) file_read |-> !file_empty)
   else $error("ob_trk ring: file read while empty");
+  // The head stays offered, unchanged, until it is taken
+  assert property (@(posedge clk) disable iff (!checking)
+                   pop_valid && !pop_ready |=> pop_valid && $stable(pop_data))
+  else $error("ob_trk ring: head withdrawn or changed before it was taken");
+
   assert property (@(posedge clk) disable iff (!rst_n)
                    land |-> buf_count != 2'd3 || (pop_valid && pop_ready))
   else $error("ob_trk ring: landing entry finds the buffer full");

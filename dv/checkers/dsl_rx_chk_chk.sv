@@ -77,6 +77,11 @@ module dsl_rx_chk_chk (
                    chk_unpk_valid |-> chk_rply_rx_ack == chk_unpk_flit[10:1])
   else $error("dsl_rx_chk: receiver ack differs from the last delivered seq");
 
+  // The receiver ack moves only with a delivery, or back to the start at a loss
+  assert property (@(posedge clk) disable iff (!checking)
+                   !lnk_loss ##1 !chk_unpk_valid |-> $stable(chk_rply_rx_ack))
+  else $error("dsl_rx_chk: receiver ack changed without a delivery");
+
   assert property (@(posedge clk) disable iff (!checking) chk_rply_nak_req |-> !naked)
   else $error("dsl_rx_chk: second NAK requested in one error episode");
 

@@ -2,7 +2,9 @@
 // dsl_tx_rply_chk.sv : assertions for dsl_tx_rply
 // ============================================================================
 
-module dsl_tx_rply_chk (
+module dsl_tx_rply_chk #(
+    parameter int REPLAY_DEPTH = 256
+) (
     input logic          clk,
     input logic          rst_n,
     input logic          lnk_up,
@@ -59,7 +61,7 @@ module dsl_tx_rply_chk (
 
   assign checking = active_q && (reset_seen.size() != 0);
 
-  localparam logic [9:0] WINDOW = 10'd256;
+  localparam logic [9:0] WINDOW = 10'(REPLAY_DEPTH);
   localparam logic [2:0] DEPTH = 3'd5;
 
   logic [9:0] outstanding;
@@ -85,6 +87,11 @@ module dsl_tx_rply_chk (
 
   assert property (@(posedge clk) disable iff (!checking) sel_new |-> outstanding < WINDOW)
   else $error("dsl_tx_rply: replay entry overwritten while unacknowledged");
+
+  // An ack moves the window forward, never past the last flit sent
+  assert property (@(posedge clk) disable iff (!checking)
+                   !lnk_loss |=> 10'(ack_seq - $past(ack_seq)) <= $past(outstanding))
+  else $error("dsl_tx_rply: ack moved the window back or past the flits sent");
 
   assert property (@(posedge clk) disable iff (!checking) rply_active |-> read_dist < outstanding)
   else $error("dsl_tx_rply: replay read pointer outside the window");
@@ -181,7 +188,9 @@ module dsl_tx_rply_chk (
 
 endmodule
 
-bind dsl_tx_rply dsl_tx_rply_chk u_dsl_tx_rply_chk (
+bind dsl_tx_rply dsl_tx_rply_chk #(
+    .REPLAY_DEPTH(REPLAY_DEPTH)
+) u_dsl_tx_rply_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .lnk_up             (lnk_up),

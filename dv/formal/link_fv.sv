@@ -221,7 +221,29 @@ module link_fv #(
       if (accept) begin
         assert (accepted_q - acked_q < 10'(REPLAY_DEPTH));
       end
+    end
+  end
 
+  // ==========================================================================
+  // Reach
+  // ==========================================================================
+  // Replay entries reused, a replay round, and a flit delivered from a
+  // replay after the channel lost its first copy
+  logic lost_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_q <= 1'b0;
+    end else if (u_ab.new_q && ab_drop) begin
+      lost_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (accept && accepted_q == 10'(REPLAY_DEPTH + 1));
+      cover (tx_a.rply_evt_replay);
+      cover (b_unpk_valid && lost_q && delivered_q == 10'd2);
     end
   end
 
