@@ -474,6 +474,78 @@ Every management status               management status <code>
 ====================================  ==============================================
 
 ===========================
+Formal proofs
+===========================
+
+The proofs in dv/formal run with SymbiYosys under make formal, each job in a .sby file with a
+harness (<job>_fv.sv). A harness instantiates the module, resets it in the first cycle, limits
+its inputs to what the enclosing unit can drive and states the properties as immediate
+assertions, because Yosys takes only immediate assertions and single-expression clocked
+assertions through read_slang. Properties on internal state use hierarchical references. Every
+proved property is also written as concurrent SVA in the module's bound checker, so it is checked
+again under the unit tests. A job passes only on a PASS status. A bounded job states its depth in
+its .sby file. Each job except link_pair and link_reach was seen to fail with a fault seeded in
+its module before it was kept.
+
+The jobs are listed in the following table. Times are wall-clock times of one make formal run
+on one core, including the Yosys front end.
+
+=============  ====================================  ========================  ==========  ==========================  ======
+Job            Property                              Module and size           Engine      Bounded or unbounded        Time
+=============  ====================================  ========================  ==========  ==========================  ======
+link           Every flit delivered once, in order,  dsl_tx_rply (replay       abc bmc3    Bounded, 21 cycles          {link}
+               with its own data. A replay entry is  depth 4) and dsl_rx_chk,
+               overwritten only after its flit was   sequence numbers modulo
+               acknowledged                          1,024
+link_reach     Replay entry reuse, a replay round    as link                   smtbmc      Cover, within 21 cycles     {link_reach}
+               and a delivery by replay after a                                yices
+               drop are reached
+link_pair      As link, with both link ends and the  two dsl_tx_rply and two   abc bmc3    Bounded, 20 cycles          {link_pair}
+               real return path                      dsl_rx_chk, replay
+                                                     depth 4
+csr_claim      A conditional write of a claim        dsl_csr with              smtbmc      Unbounded (k-induction,     {csr_claim}
+               register succeeds only on its reset   dsl_csr_mgt, full size    yices       depth 12)
+               value. An owned PORT_OWNER changes
+               only by its holder's reset
+ib_exe_rfq     Entries leave the write queue in      dsl_ib_exe_rfq, 4         abc pdr     Unbounded                   {ib_exe_rfq}
+               push order, none lost or repeated     entries of 3 bits
+ib_exe_free    No slot handed out twice. Fresh,      dsl_ib_exe_free, 4 slots  abc pdr     Unbounded                   {ib_exe_free}
+               queued and held slots add up to the
+               slot count
+ob_trk_ring    Tags leave the ring in push order,    dsl_ob_trk_ring, 4        abc pdr     Unbounded                   {ob_trk_ring}
+               none lost or repeated                 entries of 3 bits
+ob_trk_abort   The tags of a loss are marked into    dsl_ob_trk_abort, 24-bit  smtbmc      Unbounded (k-induction,     {ob_trk_abort}
+               an epoch that flushes at most two     bound                     yices       depth 4)
+               cycles after ABORT_BOUND less 528
+ob_trk_tags    No tag handed out twice. A tag is     dsl_ob_trk_tags, 256      abc bmc3    Bounded, 10 cycles from     {ob_trk_tags}
+               exactly one of free, outstanding and  tags                                  reset
+               completed. A quarantined tag waits
+               two quarantine ticks. Tags of one ID
+               are delivered in allocation order
+=============  ====================================  ========================  ==========  ==========================  ======
+
+The link jobs replace dsl_crc32 with dv/formal/link_crc_abs.v, which has the same latency and a
+zero CRC. The channel marks a corrupted flit by a nonzero CRC field, so every corruption is
+detected, and a corruption that the real CRC misses is outside the proof. Both ends are UP with
+matching epochs, and the link state machine is not part of the proof (no loss, resume or
+retrain, RETRAIN_LIMIT 0). In link, node B's return path is replaced by acks from the
+environment that can be stale, repeated or NAKs but never name an undelivered flit. The replay
+depth is reduced through the REPLAY_DEPTH parameter of dsl_tx_rply. The sequence numbers keep
+their 10-bit header fields.
+
+csr_claim drives the management request port of dsl_csr freely and APB under the protocol
+rules, so it covers every request sequence of dsl_mgt, which itself is not in the proof.
+
+The inbound write order of dsl_ib_exe rests on the order of its write queue (u_write_q), which
+ib_exe_rfq proves. The path from the queue to the AW FIFO and the unit's own slot frees are
+checked only in simulation, by dsl_ib_exe_chk and dsl_ib_exe_free_chk.
+
+ob_trk_tags runs at the full 256 tags, so within its depth only fresh tags are handed out and
+reuse from the free and quarantine rings is not reached. The ring order itself is proved by
+ob_trk_ring. ob_trk_abort proves the flush deadline. That every marked tag completes within the
+two sweeps that follow the flush is not proved.
+
+===========================
 Running
 ===========================
 
@@ -561,8 +633,8 @@ of the 120-byte body bandwidth
 256-byte write stream, payload share               88.0%       85%       Met
 =================================================  ==========  ========  =====================
 
-Coverage (make coverage), formal proofs (make formal) and place and route (make pnr) were not
-run.
+Coverage (make coverage) and place and route (make pnr) were not run. The formal proofs (make
+formal) are reported in their own section.
 
 The following are not yet tested at the top level:
 

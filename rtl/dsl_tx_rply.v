@@ -41,7 +41,7 @@ module dsl_tx_rply (
   `include "dsl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Replay buffer size. The formal proofs use a smaller one.
+  // Replay buffer entries, fewer only in the formal proofs
   parameter integer REPLAY_DEPTH = RPLY_DEPTH;
   localparam integer REPLAY_IDX_W = $clog2(REPLAY_DEPTH);
 
