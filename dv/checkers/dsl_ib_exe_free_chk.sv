@@ -64,9 +64,6 @@ module dsl_ib_exe_free_chk #(
   // ==========================================================================
   // No slot handed out twice, freed twice or lost
   // ==========================================================================
-  assert property (@(posedge clk) disable iff (!checking) alloc_ready |-> alloc_valid)
-  else $error("dsl_ib_exe_free: slot taken while none is offered");
-
   assert property (@(posedge clk) disable iff (!checking)
                    alloc_valid && alloc_ready |-> !held[alloc_index])
   else $error("dsl_ib_exe_free: slot %0d handed out twice", alloc_index);

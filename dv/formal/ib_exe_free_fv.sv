@@ -70,11 +70,9 @@ module ib_exe_free_fv #(
     end
   end
 
-  // The unit takes a slot only when one is offered, and frees only a slot
-  // it holds
+  // The unit frees only a slot it holds
   always_comb begin
     if (rst_n) begin
-      assume (!alloc_ready || alloc_valid);
       assume (!free_valid || held_q[free_index]);
     end
   end
