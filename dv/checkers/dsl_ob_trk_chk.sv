@@ -231,7 +231,10 @@ module dsl_ob_trk_tags_chk (
     input logic [7:0] prom_next,
     input logic [7:0] cmp_tag,
     input logic       prom_has_next,
-    input logic [2:0] prom_next_state
+    input logic [2:0] prom_next_state,
+    input logic [7:0] alloc_tag,
+    input logic [7:0] alloc_id,
+    input logic [7:0] dlv_tag
 );
 
   localparam logic [2:0] TS_FREE = 3'd0;
@@ -278,6 +281,35 @@ module dsl_ob_trk_tags_chk (
                    prom_push && cmp_push |-> prom_next != cmp_tag)
   else $error("ob_trk tags: tag pushed to both deliverable rings");
 
+  // Tags of one ID are delivered in allocation order: each tag takes the
+  // next number of its ID at allocation, and deliveries of the ID count up
+  logic [7:0] tag_id   [256];
+  int         tag_rank [256];
+  int         id_issued[256];
+  int         id_served[256];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 256; i++) begin
+        id_issued[i] <= 0;
+        id_served[i] <= 0;
+      end
+    end else begin
+      if (alloc_fire) begin
+        tag_id[alloc_tag]   <= alloc_id;
+        tag_rank[alloc_tag] <= id_issued[alloc_id];
+        id_issued[alloc_id] <= id_issued[alloc_id] + 1;
+      end
+      if (dlv_valid && dlv_ready) begin
+        id_served[tag_id[dlv_tag]] <= id_served[tag_id[dlv_tag]] + 1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dlv_valid && dlv_ready |-> tag_rank[dlv_tag] == id_served[tag_id[dlv_tag]])
+  else $error("ob_trk tags: tag %0d delivered out of its ID's allocation order", dlv_tag);
+
 endmodule
 
 bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
@@ -300,7 +332,10 @@ bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
     .prom_next      (prom_next),
     .cmp_tag        (cmp_tag),
     .prom_has_next  (prom_has_next),
-    .prom_next_state(state_q[prom_next])
+    .prom_next_state(state_q[prom_next]),
+    .alloc_tag      (alloc_tag),
+    .alloc_id       (alloc_id),
+    .dlv_tag        (dlv_tag)
 );
 
 // ----------------------------------------------------------------------------
