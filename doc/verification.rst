@@ -506,8 +506,9 @@ link_pair      As link, with both link ends and the  two dsl_tx_rply and two   a
                                                      depth 4
 csr_claim      A conditional write of a claim        dsl_csr with              smtbmc      Unbounded (k-induction,     72 s
                register succeeds only on its reset   dsl_csr_mgt, full size    yices       depth 12)
-               value. An owned PORT_OWNER changes
-               only by its holder's reset
+               value. Management changes an owned
+               PORT_OWNER only by its holder's
+               reset
 ib_exe_rfq     Entries leave the write queue in      dsl_ib_exe_rfq, 4         abc pdr     Unbounded                   4 s
                push order, none lost or repeated     entries of 3 bits
 ib_exe_free    No slot handed out twice. Fresh,      dsl_ib_exe_free, 4 slots  abc pdr     Unbounded                   12 s
@@ -535,7 +536,8 @@ depth is reduced through the REPLAY_DEPTH parameter of dsl_tx_rply. The sequence
 their 10-bit header fields.
 
 csr_claim drives the management request port of dsl_csr freely and APB under the protocol
-rules, so it covers every request sequence of dsl_mgt, which itself is not in the proof.
+rules, so it covers every request sequence of dsl_mgt, which itself is not in the proof. APB
+writes to PORT_OWNER are left free and are not restricted by the proof.
 
 The inbound write order of dsl_ib_exe rests on the order of its write queue (u_write_q), which
 ib_exe_rfq proves. The path from the queue to the AW FIFO and the unit's own slot frees are

@@ -1,7 +1,7 @@
 # Management compare-and-write (dsl_csr with dsl_csr_mgt): a conditional
-# write of a claim register succeeds only on the reset value, and an owned
-# PORT_OWNER changes only by its holder's reset. Any APB traffic and any
-# management request sequence. Unbounded (k-induction).
+# write of a claim register succeeds only on the reset value, and management
+# changes an owned PORT_OWNER only by its holder's reset. Any APB traffic
+# and any management request sequence. Unbounded (k-induction).
 
 [options]
 mode prove
