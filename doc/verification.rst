@@ -488,38 +488,38 @@ its .sby file. Each job except link_pair and link_reach was seen to fail with a 
 its module before it was kept.
 
 The jobs are listed in the following table. Times are the wall-clock times of each job in one
-make formal run on a shared machine, including the Yosys front end. The whole run took seven
+make formal run on a shared machine, including the Yosys front end. The whole run took five
 minutes.
 
 =============  ====================================  ========================  ==========  ==========================  ======
 Job            Property                              Module and size           Engine      Bounded or unbounded        Time
 =============  ====================================  ========================  ==========  ==========================  ======
-link           Every flit delivered once, in order,  dsl_tx_rply (replay       abc bmc3    Bounded, 21 cycles          68 s
+link           Every flit delivered once, in order,  dsl_tx_rply (replay       abc bmc3    Bounded, 21 cycles          63 s
                with its own data. A replay entry is  depth 4) and dsl_rx_chk,
                overwritten only after its flit was   sequence numbers modulo
                acknowledged                          1,024
-link_reach     Replay entry reuse, a replay round    as link                   smtbmc      Cover, within 21 cycles     52 s
+link_reach     Replay entry reuse, a replay round    as link                   smtbmc      Cover, within 21 cycles     34 s
                and a delivery by replay after a                                yices
                drop are reached
-link_pair      As link, with both link ends and the  two dsl_tx_rply and two   abc bmc3    Bounded, 20 cycles          56 s
+link_pair      As link, with both link ends and the  two dsl_tx_rply and two   abc bmc3    Bounded, 20 cycles          44 s
                real return path                      dsl_rx_chk, replay
                                                      depth 4
-csr_claim      A conditional write of a claim        dsl_csr with              smtbmc      Unbounded (k-induction,     72 s
+csr_claim      A conditional write of a claim        dsl_csr with              smtbmc      Unbounded (k-induction,     33 s
                register succeeds only on its reset   dsl_csr_mgt, full size    yices       depth 12)
                value. Management changes an owned
                PORT_OWNER only by its holder's
                reset
-ib_exe_rfq     Entries leave the write queue in      dsl_ib_exe_rfq, 4         abc pdr     Unbounded                   4 s
+ib_exe_rfq     Entries leave the write queue in      dsl_ib_exe_rfq, 4         abc pdr     Unbounded                   2 s
                push order, none lost or repeated     entries of 3 bits
-ib_exe_free    No slot handed out twice. Fresh,      dsl_ib_exe_free, 4 slots  abc pdr     Unbounded                   12 s
+ib_exe_free    No slot handed out twice. Fresh,      dsl_ib_exe_free, 4 slots  abc pdr     Unbounded                   10 s
                queued and held slots add up to the
                slot count
-ob_trk_ring    Tags leave the ring in push order,    dsl_ob_trk_ring, 4        abc pdr     Unbounded                   4 s
+ob_trk_ring    Tags leave the ring in push order,    dsl_ob_trk_ring, 4        abc pdr     Unbounded                   2 s
                none lost or repeated                 entries of 3 bits
-ob_trk_abort   The tags of a loss are marked into    dsl_ob_trk_abort, 24-bit  smtbmc      Unbounded (k-induction,     3 s
+ob_trk_abort   The tags of a loss are marked into    dsl_ob_trk_abort, 24-bit  smtbmc      Unbounded (k-induction,     1 s
                an epoch that flushes at most two     bound                     yices       depth 4)
                cycles after ABORT_BOUND less 528
-ob_trk_tags    No tag handed out twice. A tag is     dsl_ob_trk_tags, 256      abc bmc3    Bounded, 10 cycles from     135 s
+ob_trk_tags    No tag handed out twice. A tag is     dsl_ob_trk_tags, 256      abc bmc3    Bounded, 10 cycles from     88 s
                exactly one of free, outstanding and  tags                                  reset
                completed. A quarantined tag waits
                two quarantine ticks. Tags of one ID
