@@ -7,10 +7,13 @@ BUILD  ?= build
 PYTHON ?= python3
 TOP    := dsl_top
 
+# Test workers, and C++ compile jobs of each Verilator build
 ifeq ($(CI),true)
-  JOBS ?= $(shell nproc)
+  JOBS       ?= $(shell nproc)
+  BUILD_JOBS ?= 4
 else
-  JOBS ?= 2
+  JOBS       ?= 2
+  BUILD_JOBS ?= 2
 endif
 
 SIM_FILELIST := rtl/dsl_top.f
@@ -111,7 +114,7 @@ test:
 coverage:
 	@rm -rf $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
 	@status=0; start=$$(date +%s); \
-	DSL_COVERAGE=1 DSL_BUILD_DIR=$(BUILD_ABS)/coverage $(PYTEST) $(PYTEST_ARGS) dv || status=$$?; \
+	DSL_COVERAGE=1 DSL_BUILD_JOBS=$(BUILD_JOBS) DSL_BUILD_DIR=$(BUILD_ABS)/coverage $(PYTEST) $(PYTEST_ARGS) dv || status=$$?; \
 	echo "coverage: tests took $$(( $$(date +%s) - start )) s"; \
 	$(PYTHON) scripts/coverage_check.py $(BUILD)/coverage || status=1; \
 	exit $$status
