@@ -11,7 +11,7 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang -I. -USYNTHESIS csr_claim_fv.sv dsl_csr.v dsl_csr_mgt.v dsl_csr_rd.v dsl_csr_win.v dsl_csr_cnt.v dsl_rf_1r1w.v dsl_ram_1p.v --top csr_claim_fv
+read_slang -I. -USYNTHESIS csr_claim_fv.sv dsl_csr.v dsl_csr_mgt.v dsl_csr_rd.v dsl_csr_win.v dsl_csr_win_ob.v dsl_csr_win_ib.v dsl_csr_cnt.v dsl_rf_1r1w.v dsl_ram_1p.v --top csr_claim_fv
 hierarchy -top csr_claim_fv
 proc
 setundef -undriven -anyseq
@@ -23,6 +23,8 @@ rtl/dsl_csr.v
 rtl/dsl_csr_mgt.v
 rtl/dsl_csr_rd.v
 rtl/dsl_csr_win.v
+rtl/dsl_csr_win_ob.v
+rtl/dsl_csr_win_ib.v
 rtl/dsl_csr_cnt.v
 rtl/common/dsl_rf_1r1w.v
 rtl/common/dsl_ram_1p.v
