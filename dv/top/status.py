@@ -5,6 +5,5 @@
 # passes is reported as XPASS and fails the run, so the list stays current.
 
 EXPECTED_FAIL = {
-    "reset_quarantine_stale": "tags leave reset free instead of quarantined",
     "quarantine_ring_full": "ob_trk request to tx_pack dropped or changed while stalled",
 }

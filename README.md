@@ -73,8 +73,9 @@ every table over 4 Kbit.
 
 ## Build and test
 
-The tools are Verilator 5, Yosys with `read_slang`, slang, Python 3.11 with the packages in
-`dv/requirements.txt`, rumur for the models, and the OpenROAD flow for synthesis and layout.
+The tools are Verilator 5, Yosys with `read_slang`, slang, SymbiYosys with its solvers, Icarus
+Verilog, Python 3.11 with the packages in `dv/requirements.txt`, rumur for the models, and the
+OpenROAD flow for synthesis and layout.
 
 The test command is:
 
@@ -82,12 +83,12 @@ The test command is:
 make ci
 ```
 
-It runs `lint`, `elab`, `test` and `mutants`, about 30 minutes on 8 cores. `.ci/run` installs
-the packages and runs the same command.
-Other targets are `model` (rumur, outside CI), `synth` (full design, flop count and timing
-before placement, about 50 minutes), `synth-units` (each unit alone), `pnr` (unit by unit
-layout), `coverage` and `formal`. `pnr`, `coverage` and `formal` have not been run in this
-release, and `formal` has no proofs yet.
+It runs `lint`, `elab`, `coverage` (every unit and top-level test on builds with line, branch
+and user coverage, in place of the plain `test` run), `xreset` (the RTL started from X in
+Icarus), `formal` and `mutants`, @CI_TIME@ on 8 cores. `.ci/run` installs the packages and runs
+the same command. Other targets are `test` (the same tests without coverage), `model` (rumur,
+outside CI), `synth` (full design, flop count and timing before placement, about 50 minutes),
+`synth-units` (each unit alone) and `pnr` (unit by unit layout).
 
 ## Results
 
@@ -96,36 +97,59 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Figure | Requirement | Measured | Target that measured it |
 |---|---|---|---|
 | Idle latency, AXI AR to first flit at the PCS | at most 14 cycles | 12 cycles | `make test` (`target_idle_latency`) |
-| Idle latency, inbound flit to local AR | at most 14 cycles | 11 cycles | `make test` (`target_idle_latency`) |
+| Idle latency, inbound flit to local AR | at most 14 cycles | 12 cycles | `make test` (`target_idle_latency`) |
 | Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make test` (`target_write_stream`) |
-| 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.1% | `make test` (`target_read_stream`) |
-| Flip-flops outside SRAM macros, whole design | at most 85,000 | 69,394 | `make synth` |
-| Worst setup slack before placement, whole design, slow corner | no negative slack | 254.1 ps, on the credit loop from the packer's start decision into the dsl_crd counters | `make synth` |
-| Protocol models (replay, handshake, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock | pass, variants fail as expected, 5 min 48 s | `make model` |
-| Mutants (deliberate one-line faults) | every one killed, at most two waived | 45 rows: 43 killed, 2 waived | `make mutants` |
+| 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.3% | `make test` (`target_read_stream`) |
+| Flip-flops outside SRAM macros, whole design | at most 85,000 | @FLOPS@ | `make synth` |
+| Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | @SLACK@ | `make synth` |
+| RTL lines and branches covered, whole design and every unit | at least 90% | @COVERAGE@ | `make coverage` (in `make ci`) |
+| Cover points of the test plan | every one hit | @COVERPOINTS@ | `make coverage` |
+| Formal proofs | every one passes, bounded ones state their depth | 10 jobs pass: 6 unbounded, 3 bounded (link 21 cycles, link between two ends 20, tags 10 from reset), 1 reachability job | `make formal` (in `make ci`) |
+| Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
+| Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | pass, variants fail as expected; the slowest model 202 s on a loaded machine | `make model` |
+| Mutants (deliberate one-line faults) | every one killed, at most two waived | 45 rows: 43 killed, 2 waived | `make mutants` (in `make ci`) |
+| Layout of every unit or partition | routed, no DRC, no negative setup slack at WC or hold slack at BC | not met: one attempt (dsl_tx_rply), stopped in clock tree synthesis, see below | `make pnr` |
+
+The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
+before the measurement window opens.
 
 The flops, cells and worst setup slack before placement of each unit alone are given below,
-with the unit budgets of the architecture. The slack is taken at the slow corner with every port
-given 20% of the cycle as external delay, and the cell counts plan the layout. dsl_rx_unpk is 99
-flops over its budget, which the architecture allows because the sum stays under 75,000.
+with the unit budgets of the architecture. Except where the row says otherwise, the slack was
+taken at the slow corner with every port given 20% of the cycle as external delay, before the
+partition port budgets of `syn/constraints.sdc` (section Timing closure and layout of the
+Design Description) were introduced. dsl_rx_unpk is 99 flops over its budget, which the
+architecture allows because the sum stays under 75,000.
 
 | Unit | Budget | Flops | Cells | Slack (ps) | Target |
 |---|---|---|---|---|---|
 | dsl_ob_axi | 9,000 | 8,884 | 46,543 | 1,070.5 | `make synth-units` |
-| dsl_ob_trk | 12,000 | 11,154 | 91,973 | 84.3 | `make synth-units` |
-| dsl_tx_pack | 11,000 | 9,729 | 146,987 | 181.5 | `make synth-units` |
-| dsl_tx_rply | 8,000 | 6,513 | 41,467 | 928.5 | `make synth-units` |
+| dsl_ob_trk | 12,000 | 11,242 | 78,538 | 746.2 | `make synth-units` |
+| dsl_tx_pack | 11,000 | 10,006 | 145,551 | 304.3 | `make synth-units` |
+| dsl_tx_rply | 8,000 | 6,533 | 41,467 | 571.5 with the partition port budgets | `make synth-units` |
 | dsl_rx_chk | 4,500 | 4,388 | 23,280 | 1,303.1 | `make synth-units` |
 | dsl_rx_unpk | 7,000 | 7,099 | 108,643 | 810.2 | `make synth-units` |
-| dsl_ib_exe | 12,000 | 11,827 | 73,782 | 290.3 | `make synth-units` |
-| dsl_mgt | 2,500 | 1,710 | 9,385 | 1,084.1 | `make synth-units` |
-| dsl_csr | 8,000 | 7,777 | 70,756 | 734.7 | `make synth-units` |
-| dsl_lnk and dsl_crd | 1,000 | 311 | 3,383 | 889.3 | `make synth-units` |
-| Sum of the units | 75,000 | 69,392 | 616,199 | | |
+| dsl_ib_exe | 12,000 | 11,784 | 72,795 | 718.1 | `make synth-units` |
+| dsl_mgt | 2,500 | 1,838 | 9,696 | 907.3 | `make synth-units` |
+| dsl_csr | 8,000 | 7,777 | 70,843 | 879.0 | `make synth-units` |
+| dsl_lnk and dsl_crd | 1,000 | 317 | 3,376 | 928.7 | `make synth-units` |
+| Sum of the units | 75,000 | 69,868 | 600,732 | | |
+
+@AREA@
+
+The layout attempts are given in the following table. The replay partition (dsl_tx_rply) was
+run first because it holds the replay SRAM.
+
+| Partition | Cells | Macros | Result | Run time | Target |
+|---|---|---|---|---|---|
+| dsl_tx_rply, attempt 1 | 41,298 | 4 x fakeram7_256x256 | Stopped in clock tree synthesis: hold repair reached its buffer limit after 9,571 buffers, with -376 ps of hold slack left on the replay SRAM write data. The ports were then timed from an ideal clock while the macro clock pins were reached about 530 ps (WC) after the clock root, and the unit's two ready outputs ran from inputs without a flop. Both are fixed since (port clock latency in `syn/constraints.sdc`, registered readies), and the partition is rerun next. | 56 min of flow steps to the stop | `make pnr UNITS=dsl_tx_rply` |
+
+No other unit or partition has been laid out. The proposed partitions of the five large units
+(each under about 50,000 cells) are listed in the Design Description, and their configurations
+are not written yet.
 
 The unit tests of every unit, the pure-Python model tests and the top-level tests in `dv/top`
-run under `make test`. A top-level test that fails is listed in `dv/top/status.py`, which pytest
-runs as a strict expected failure. The list is empty in this release.
+run under `make coverage` in CI and under `make test`. A top-level test that fails is listed in
+`dv/top/status.py`, which pytest runs as a strict expected failure.
 
 The bench drives the AXI5 subordinate ports with an AXI5 driver and network-on-chip memory of
 its own wherever a test carries atomics, WRAP or FIXED bursts, sparse write strobes or programmed
@@ -141,18 +165,23 @@ found by review, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout not run | `make pnr` was not run. tx_pack (147,000 cells), rx_unpk (109,000), ob_trk (92,000), ib_exe (74,000) and csr (71,000) are beyond the about 60,000 cells that the flow lays out on these machines in one piece, so they need reduced sizes, which are not yet defined. Coverage and formal proofs were not run either. |
-| Thin timing margin before placement | The whole design leaves 254 ps before placement, on the credit loop from the packer's start decision into the dsl_crd counters. Alone, with 20% of the cycle as external delay on its ports, ob_trk leaves 84 ps (the response-valid input through the tag match into the reorder SRAM address) and tx_pack 182 ps (the same start decision to `pack_crd_consume`). Wires and placement buffering are not in these figures, so closure at 480 MHz after placement is not shown. |
-| Register-file area in ob_trk | ob_trk keeps fifteen 256-entry files of 8 to 19 bits in 30 fakeregfile_128x64 macros, 14% of their bits. Folding several entries into one macro word would let a write and a read of neighbouring entries meet on one macro address, which the macro returns as unknown, so it needs read retries that were not designed. The request queue of tx_pack (6 x 134 bits) likewise takes three fakeregfile_32x46 macros. |
-| tx_pack copies each line once | The packer keeps one 2,048-bit response line register and one 2,304-bit request line register, copied from the senders' output registers, where the architecture has the receiving unit read the sender's register in place. Reading in place would leave the next SRAM read of the write stream one cycle late and cost a padded flit. |
-| rx_unpk over its unit budget | 7,099 flops against 7,000. The two remaining savings lengthen paths into the 2048-bit rotators. The sum of the units stays under 75,000. |
+| Layout not complete | Only dsl_tx_rply has been attempted, and the attempt stopped in clock tree synthesis (see Results). The five large units are split into proposed partitions of at most about 50,000 cells in the Design Description, but no partition configuration is written and nothing is routed. |
+| Pre-placement rule not met everywhere | The rule asks for 520 ps before placement. dsl_tx_pack alone leaves 304 ps, on the response header length through the start decision to `pack_crd_consume`. Only dsl_tx_rply has been timed with the partition port budgets; dsl_ib_exe with them leaves about 430 ps on its 2,048-bit response line output, and the other units are not checked against them. |
+| Partition port budgets need registered outputs | The budgets give a partition output two fifths of the cycle and forbid a path from a partition input to a partition output without a flop. dsl_tx_rply meets this; the other units have not been reworked for it. |
+| `quarantine_ring_full` fails | With all 256 write tags timed out, `dsl_ob_trk_chk` reports a request to tx_pack dropped or changed while stalled (in the instrumented build, `dsl_tx_pack_chk` reports it withdrawn by its source). The test is a strict expected failure in `dv/top/status.py`; the cause in dsl_ob_trk is not found yet. |
+| @STALE_ITEM@ |
+| Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
+| Formal proofs are partial | The link proofs are bounded at 21 cycles (one end) and 20 cycles (two ends), use a stand-in that flags every corrupted flit instead of the CRC, and have no link state machine. The tag proof is bounded at 10 cycles from reset, so tag reuse from the rings is not reached. That every marked tag completes after a loss is not proved, only the flush deadline. dsl_ib_exe is proved in its write queue and slot allocator, not as a whole. |
+| Cover point not hit | `c_ntf_behind_stall` (a notification waiting behind a stalled management response) is not reached by any test. |
+| Register-file area in ob_trk | ob_trk keeps its tag records, generations, order links, per-ID tails and tag rings in 34 fakeregfile_128x64 macros, most of them at a small fraction of their bits. Folding several entries into one macro word would let a write and a read of neighbouring entries meet on one macro address, which the macro returns as unknown. The request queue of tx_pack (6 x 134 bits) likewise takes three fakeregfile_32x46 macros. |
+| tx_pack copies each line once | The packer keeps one 2,048-bit response line register and one 2,304-bit request line register, copied from the senders' output registers. ob_trk also registers the response line once more next to its reorder SRAM for timing. |
+| rx_unpk over its unit budget | 7,099 flops against 7,000. The remaining savings lengthen paths into the 2048-bit rotators. The sum of the units stays under 75,000. |
 | Two flop stores over 4 Kbit | The PCS output FIFO of tx_rply (5 x 992 bits) and the W staging of ib_exe (2 x 2304 bits) are read and written every cycle, so they stay in flops; they are listed with the reason in `syn/elab_staging.txt`. |
 | A fifth data atomic can wait behind RREADY | Plain reads hold at most 252 read tags, leaving four for data atomics. With RREADY held low and four data atomics waiting for their R beat, a fifth waits for a read tag and the writes behind it on the write intake wait too. |
-| Responses from far peers across a reset | Generations restart at reset. The specification relies on the quiet period after reset and the loss rule, under which the switch drops the port's messages, so a response still in the fabric beyond the switch port at a reset of this controller could match a new tag. No test drives such a response. |
-| Retrain can outlast RETRAIN_TMO | Taking the peer's new round restarts RETRAIN_TMO, so a peer that keeps retraining can hold a side in RETRAIN longer than one RETRAIN_TMO in all. |
-| Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. An APB write of a different nonzero manager into NTF_REG during resends sends the remaining resends to the new manager. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
-| Transmit FIFO change not reviewed | The tx_rply change that writes the flit into the output FIFO at header insertion and its CRC two cycles later was written after the storage review and had no independent review. Its checker and the link tests run on it. |
+| A CTRL flit loaded before a loss still leaves | dsl_lnk keeps a CTRL body that it loaded before a loss until tx_rply takes it, so one PARAM, RESUME or IDLE flit of the old epochs can leave after the loss. The peer ignores or loses on it, as the handshake model allows, but it is not sent by design. |
+| Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
 | Ack coalescing registers rarely act | Every flit carries the current ack, so ACK_COAL can only place an ack-only flit ahead of new DATA after a cycle with no flit selected. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
-| tx_rply model near its time limit | `model/tx_rply.m` takes about 160 s, and once reached the five-minute limit on a loaded machine. |
+| Netlist tests not run | @NETLIST_ITEM@ |
+| Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 202 s on a loaded machine, and a variant of the handshake model once reached the five-minute limit under load. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
 | cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream; with its default depth of 2 the stream measured 66.7%. |
