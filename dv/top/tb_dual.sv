@@ -203,7 +203,12 @@ module tb_dual (
   // --------------------------------------------------------------------------
   // Instance a
   // --------------------------------------------------------------------------
+  // DSL_GATE_A puts the synthesized netlist in place of the RTL
+`ifdef DSL_GATE_A
+  dsl_top_gate u_a (
+`else
   dsl_top u_a (
+`endif
       .clk(clk),
       .rst_n(a_rst_n),
       .pcs_tx_valid(a_pcs_tx_valid),

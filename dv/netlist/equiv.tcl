@@ -1,0 +1,85 @@
+# ============================================================================
+# equiv.tcl : AIGER miter of one unit's RTL and netlist
+# ============================================================================
+# Run as `yosys -c dv/netlist/equiv.tcl` from the repository root with
+# FLOW_HOME, DSL_FILELIST, DSL_UNIT, DSL_NETLIST and DSL_EQUIV_DIR set.
+# Writes miter.aig, whose output trigger is high where the two differ.
+
+set file_list $::env(DSL_FILELIST)
+set unit      $::env(DSL_UNIT)
+set netlist   $::env(DSL_NETLIST)
+set out_dir   $::env(DSL_EQUIV_DIR)
+set lib_dir   $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+set cell_libs [lsort [glob -directory $lib_dir asap7sc7p5t_*_RVT_SS_nldm_2*.lib*]]
+if {[llength $cell_libs] != 5} {
+  error "expected 5 ASAP7 RVT SS libraries in $lib_dir, found [llength $cell_libs]"
+}
+
+# Macros are cut out, their outputs become inputs and their inputs outputs.
+# Both sides name them by instance path, so the miter, which pairs ports by
+# name, fails if they do not line up.
+#
+# The flops start in their reset state. The netlist keeps reset flops in
+# cells that store the inverted value, so an all-zero start would not be the
+# same state on both sides. One cycle with rst_n low sets the reset flops,
+# and the flops without reset start at zero on both sides.
+proc cut_and_reset {} {
+  yosys expose -evert t:fakeram* t:fakeregfile*
+  yosys sim -resetn rst_n -rstlen 1 -n 1 -w
+  yosys setundef -undriven -init -zero
+}
+
+# ----------------------------------------------------------------------------
+# RTL
+# ----------------------------------------------------------------------------
+yosys read_slang -DSYNTHESIS --top $unit -f $file_list syn/macros_bb.v
+yosys hierarchy -check -top $unit
+yosys proc
+yosys flatten
+yosys memory
+yosys opt_clean
+cut_and_reset
+yosys rename $unit rtl
+yosys design -stash rtl
+
+# ----------------------------------------------------------------------------
+# Netlist
+# ----------------------------------------------------------------------------
+foreach lib $cell_libs {
+  yosys read_liberty -ignore_miss_func $lib
+}
+yosys read_verilog -lib syn/macros_bb.v
+yosys read_verilog $netlist
+yosys hierarchy -check -top $unit
+yosys delete t:TAPCELL* t:FILLER* t:DECAP*
+yosys setattr -mod -unset keep_hierarchy
+yosys flatten
+yosys hierarchy -top $unit
+yosys select -assert-none t:*_ASAP7_75t_*
+yosys opt_clean
+cut_and_reset
+yosys rename $unit gate
+yosys design -stash gate
+
+# ----------------------------------------------------------------------------
+# Miter
+# ----------------------------------------------------------------------------
+# Asynchronous resets act at the next sample on both sides
+yosys design -reset
+yosys design -copy-from rtl -as rtl rtl
+yosys design -copy-from gate -as gate gate
+yosys async2sync
+yosys tee -q -o $out_dir/sides.stat stat
+yosys miter -equiv -flatten rtl gate miter
+yosys hierarchy -top miter
+yosys techmap
+yosys opt -fast
+yosys dffunmap
+yosys aigmap
+
+# Mapping leaves undefined constants, and AIGER has none
+yosys setundef -zero
+yosys opt_clean
+yosys tee -q -o $out_dir/miter.stat stat
+yosys write_aiger -zinit -map $out_dir/miter.map $out_dir/miter.aig
