@@ -2,6 +2,13 @@
 // tb_dual.sv : two controllers with every port brought out
 // ============================================================================
 
+// DSL_GATE_A puts the synthesized netlist in place of the RTL of instance a
+`ifdef DSL_GATE_A
+`define DSL_TOP_A dsl_top_gate
+`else
+`define DSL_TOP_A dsl_top
+`endif
+
 module tb_dual (
     input logic clk,
     input logic a_rst_n,
@@ -203,12 +210,7 @@ module tb_dual (
   // --------------------------------------------------------------------------
   // Instance a
   // --------------------------------------------------------------------------
-  // DSL_GATE_A puts the synthesized netlist in place of the RTL
-`ifdef DSL_GATE_A
-  dsl_top_gate u_a (
-`else
-  dsl_top u_a (
-`endif
+  `DSL_TOP_A u_a (
       .clk(clk),
       .rst_n(a_rst_n),
       .pcs_tx_valid(a_pcs_tx_valid),
