@@ -284,7 +284,7 @@ equiv: filelists
 	    yosys -q -l $$dir/miter.log -c dv/netlist/equiv.tcl > /dev/null 2>&1 \
 	    || { tail -n 20 $$dir/miter.log; exit 1; }; \
 	  status=0; \
-	  timeout $(EQUIV_TIMEOUT) yosys-abc -c "read_aiger $$dir/miter.aig; dprove" > $$dir/dprove.log 2>&1 \
+	  ( cd $$dir && timeout $(EQUIV_TIMEOUT) yosys-abc -c "read_aiger miter.aig; dprove" > dprove.log 2>&1 ) \
 	    || status=$$?; \
 	  grep -E '^Networks are' $$dir/dprove.log || true; \
 	  if [ $$status -eq 124 ]; then echo "error: the $$run proof did not finish in $(EQUIV_TIMEOUT) s" >&2; exit 1; fi; \

@@ -580,6 +580,87 @@ The following are not yet tested at the top level:
 * the cover-point counts, because coverage was not run.
 
 ===========================
+Gate-level netlist
+===========================
+
+The netlist that make synth writes (1_2_yosys.v of the dsl_top flow run in $(BUILD)/synth) is
+checked by the three targets of the following table. Each reads the flow results in its BUILD
+folder and fails with an error when the netlist is absent, so a missing netlist is never a
+pass.
+
+==============  ===============================================================================
+Target          What it does
+==============  ===============================================================================
+netlist-test    Runs rw_directed with the flattened netlist as instance a of tb_dual and the
+                RTL as instance b, under Verilator
+netlist-xreset  Starts the cell netlist from unknown state in Icarus, holds reset, and checks
+                the control outputs every cycle after release
+equiv           Proves the netlist of one unit (EQUIV_UNIT, dsl_tx_rply by default) equal to
+                its RTL from reset, with yosys-abc
+==============  ===============================================================================
+
+Simulation netlists
+===================
+
+dv/netlist/gate_netlist.tcl renames the top to dsl_top_gate and writes two files into
+$(BUILD)/netlist/dsl_top. The cell netlist keeps the ASAP7 cells and is simulated with the
+PDK's RVT cell models from $FLOW_HOME. The flat netlist replaces every cell by its Liberty
+function and is flattened, because Verilator cannot read the UDP tables of the cell models.
+The SRAM macros stay instances in both and take their models from syn/models. Tap, filler and
+decap cells are deleted.
+
+Netlist test
+============
+
+With DSL_GATE_A defined, tb_dual.sv instantiates dsl_top_gate as u_a. dv/netlist/netlist_test.py
+builds the bench with the flat netlist and runs rw_directed of dv/top/top_tests.py unchanged
+(DSL_GATE_TEST selects another test). The checkers bind to RTL modules, so they watch instance b
+only. The build turns off --public-flat-rw and makes only the ports of tb_dual public
+(dv/netlist/gate_public.vlt), because the tests reach nothing else and a public net per
+netlist wire would keep Verilator from optimizing the netlist. The file is not named test_*.py,
+so make test does not collect it.
+
+Reset from unknown state
+========================
+
+dv/netlist/tb_xreset.v drives every input of dsl_top_gate to a known value (readies and
+pcs_locked high, everything else low), holds rst_n low for 8 cycles and releases it. Nothing
+in the netlist, the cell models or the macro models has an initial value, and the target fails
+if the netlist contains one. On each falling edge of the 2,600 cycles after release, which run
+past the quiet period of 2,048 cycles, the following control outputs must each be 0 or 1:
+
+* pcs_tx_valid, pcs_enable, pcs_retrain,
+* s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid,
+* m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready,
+* apb_pready, apb_pslverr, irq.
+
+The bench is run a second time with +no_reset, which never asserts rst_n. That run must see an
+unknown control output, which shows that the check can fail.
+
+Equivalence
+===========
+
+dv/netlist/equiv.tcl reads the unit's RTL with -DSYNTHESIS and its netlist with the cell
+functions from the Liberty files, and flattens both. The macros are cut out on both sides,
+their outputs becoming free inputs and their inputs outputs, and are paired by instance path.
+Both sides start in their reset state. The netlist keeps reset flops in cells that store the
+inverted value (DFFASRHQNx1), so an all-zero start is not the same state on both sides. A
+Yosys simulation step with rst_n low therefore sets every reset flop, and the flops without
+reset start at zero on both sides (setundef -init -zero). That is the same state only while
+those flops are cells that store the true value, as the DFFHQx4 cells of dsl_tx_rply and
+dsl_mgt do. Asynchronous resets are turned into
+resets sampled at the clock (async2sync) on both sides. Yosys builds a miter that pairs the
+ports by name and writes it as AIGER, and yosys-abc's dprove, the sequential equivalence engine
+behind dsec, proves its output constant. A proof that ends undecided or runs past EQUIV_TIMEOUT
+(3,600 s) fails the target. The run is then repeated with one AND2x2 cell of the netlist made
+an OR2x2, which must be found different.
+
+Netlist results
+===============
+
+RESULTS_PLACEHOLDER
+
+===========================
 Interpretations
 ===========================
 
