@@ -202,7 +202,7 @@ IVERILOG      ?= iverilog
 VVP           ?= vvp
 EQUIV_UNIT    ?= dsl_tx_rply
 
-# Simulation netlists with the top renamed, one of cells and one flattened
+# Simulation netlists with the top renamed, for Icarus and for Verilator
 netlist-gate:
 	@test -n "$(FLOW_HOME)" -a -d "$(CELL_MODELS)" \
 	  || { echo "error: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
@@ -223,7 +223,7 @@ netlist-gate:
 
 # rw_directed with the netlist as instance a and the RTL as instance b
 netlist-test: netlist-gate
-	DSL_BUILD_DIR=$(BUILD_ABS)/netlist DSL_GATE_NETLIST=$(GATE_DIR)/$(GATE_TOP)_flat.v \
+	DSL_BUILD_DIR=$(BUILD_ABS)/netlist DSL_GATE_NETLIST=$(GATE_DIR)/$(GATE_TOP)_sim.v \
 	  $(PYTEST) -p no:xdist dv/netlist/netlist_test.py
 
 # Reset from unknown state in Icarus with the ASAP7 cell models. The run

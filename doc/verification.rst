@@ -591,8 +591,8 @@ pass.
 ==============  ===============================================================================
 Target          What it does
 ==============  ===============================================================================
-netlist-test    Runs rw_directed with the flattened netlist as instance a of tb_dual and the
-                RTL as instance b, under Verilator
+netlist-test    Runs rw_directed with the netlist as instance a of tb_dual and the RTL as
+                instance b, under Verilator
 netlist-xreset  Starts the cell netlist from unknown state in Icarus, holds reset, and checks
                 the control outputs every cycle after release
 equiv           Proves the netlist of one unit (EQUIV_UNIT, dsl_tx_rply by default) equal to
@@ -603,17 +603,18 @@ Simulation netlists
 ===================
 
 dv/netlist/gate_netlist.tcl renames the top to dsl_top_gate and writes two files into
-$(BUILD)/netlist/dsl_top. The cell netlist keeps the ASAP7 cells and is simulated with the
-PDK's RVT cell models from $FLOW_HOME. The flat netlist replaces every cell by its Liberty
-function and is flattened, because Verilator cannot read the UDP tables of the cell models.
-The SRAM macros stay instances in both and take their models from syn/models. Tap, filler and
-decap cells are deleted.
+$(BUILD)/netlist/dsl_top. The cell netlist (dsl_top_gate_cells.v) is simulated in Icarus with
+the PDK's RVT cell models from $FLOW_HOME. Verilator cannot read the UDP tables of those
+models, so its netlist (dsl_top_gate_sim.v) also holds a model of every used cell written by
+Yosys from the cell's Liberty function. That netlist is not flattened, because flattening the
+integrated design in Yosys passed 12 GB. The SRAM macros stay instances in both and take their
+models from syn/models. Tap, filler and decap cells are deleted.
 
 Netlist test
 ============
 
 With DSL_GATE_A defined, tb_dual.sv instantiates dsl_top_gate as u_a. dv/netlist/netlist_test.py
-builds the bench with the flat netlist and runs rw_directed of dv/top/top_tests.py unchanged
+builds the bench with dsl_top_gate_sim.v and runs rw_directed of dv/top/top_tests.py unchanged
 (DSL_GATE_TEST selects another test). The checkers bind to RTL modules, so they watch instance b
 only. The build turns off --public-flat-rw and makes only the ports of tb_dual public
 (dv/netlist/gate_public.vlt), because the tests reach nothing else and a public net per
@@ -658,7 +659,35 @@ an OR2x2, which must be found different.
 Netlist results
 ===============
 
-RESULTS_PLACEHOLDER
+make synth was run on the integrated design with NUM_CORES=2. Yosys took 4,750 s with a peak
+of 2.2 GB and wrote a netlist of 619,143 cells, with 49,108 DFFHQx4 and 20,286 DFFASRHQNx1
+flops and 92 macros. The runs of the targets on that netlist and on the unit netlists of make
+synth-units are listed in the following table.
+
+======================================  ===========================================  ============
+Run                                     Result                                       Wall time
+======================================  ===========================================  ============
+make equiv EQUIV_UNIT=dsl_mgt           Equal, proved by dprove in 63 s, the         2.5 min
+                                        changed netlist found different
+make equiv (dsl_tx_rply)                Not finished, dprove ended UNDECIDED after   32 min
+                                        1,659 s with 1,993 flops left in the
+                                        reduced miter
+Cell netlist for Icarus (netlist-gate)  Written, 3.6 GB or more                      3 min
+Flat netlist for Verilator              Stopped at 12 GB during flatten, replaced    10 min
+                                        by the unflattened netlist
+Icarus build of tb_xreset.v             Built, 2.5 GB in vvp                         4.5 min
+netlist-xreset                          Not finished, the simulation was still       Not known
+                                        running
+netlist-test                            Not finished, the Verilator build was still  Not known
+                                        running
+======================================  ===========================================  ============
+
+PDR on the reduced dsl_tx_rply miter did not finish in 1,100 s, and BMC on it found no
+difference in 5 cycles in 600 s, so that proof is open. The machine was shared with other
+runs throughout (load 18 to 30 on 8 cores), so the times are long. Partitioned equivalence with
+eqy, which pairs the flops by name, was tried on dsl_mgt and did not get past combining the
+designs, so it is not used. The gate-level bench itself was checked by running rw_directed
+with a copy of the RTL renamed dsl_top_gate as instance a, which passed.
 
 ===========================
 Interpretations

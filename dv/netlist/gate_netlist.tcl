@@ -5,9 +5,9 @@
 # FLOW_HOME, DSL_NETLIST, DSL_DESIGN, DSL_GATE_TOP and DSL_GATE_DIR set.
 #
 # Two files are written to DSL_GATE_DIR:
-#   <top>_cells.v  ASAP7 cells kept, for Icarus with the PDK cell models
-#   <top>_flat.v   cells replaced by their Liberty functions and flattened,
-#                  for Verilator
+#   <top>_cells.v  ASAP7 cells, for Icarus with the PDK cell models
+#   <top>_sim.v    the same with a model of every used cell made from its
+#                  Liberty function, for Verilator
 # The SRAM macros stay instances in both, and syn/models supplies them.
 
 set netlist  $::env(DSL_NETLIST)
@@ -47,21 +47,15 @@ yosys tee -o $out_dir/${gate_top}_cells.stat stat
 yosys write_verilog -noattr $out_dir/${gate_top}_cells.v
 
 # ----------------------------------------------------------------------------
-# Flat netlist for Verilator
+# Netlist for Verilator
 # ----------------------------------------------------------------------------
+# Verilator cannot read the UDP tables of the cell models, so every cell used
+# gets a model made from its Liberty function. The design is not flattened,
+# because flattening 600,000 cells took more than 12 GB.
 yosys design -reset
 foreach lib $cell_libs {
   yosys read_liberty -ignore_miss_func $lib
 }
 read_design $netlist $design $gate_top
-
-# Hierarchical synthesis marks every module to be kept
-yosys setattr -mod -unset keep_hierarchy
-yosys flatten -noscopeinfo
-yosys hierarchy -top $gate_top
-
-# Every standard cell must have become logic, only the macros stay instances
-yosys select -assert-none t:*_ASAP7_75t_*
-yosys opt_clean
-yosys tee -o $out_dir/${gate_top}_flat.stat stat
-yosys write_verilog -noattr $out_dir/${gate_top}_flat.v
+yosys tee -o $out_dir/${gate_top}_sim.stat stat
+yosys write_verilog -noattr $out_dir/${gate_top}_sim.v

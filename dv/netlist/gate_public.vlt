@@ -4,6 +4,6 @@
 `verilator_config
 
 // The netlist build turns off --public-flat-rw, which would keep every net of
-// the flattened netlist as its own variable. The tests only reach the ports of
+// the netlist as its own variable. The tests only reach the ports of
 // the bench, so those alone are made public.
 public_flat_rw -module "tb_dual" -var "*"
