@@ -672,14 +672,14 @@ make equiv EQUIV_UNIT=dsl_mgt           Equal, proved by dprove in 63 s, the    
 make equiv (dsl_tx_rply)                Not finished, dprove ended UNDECIDED after   32 min
                                         1,659 s with 1,993 flops left in the
                                         reduced miter
-Cell netlist for Icarus (netlist-gate)  Written, 3.6 GB or more                      3 min
-Flat netlist for Verilator              Stopped at 12 GB during flatten, replaced    10 min
+Flat netlist, first netlist-gate        Stopped at 12 GB during flatten, replaced    10 min
                                         by the unflattened netlist
+netlist-gate, both netlists             Written, 5.8 GB peak in Yosys                4.7 min
 Icarus build of tb_xreset.v             Built, 2.5 GB in vvp                         4.5 min
-netlist-xreset                          Not finished, the simulation was still       Not known
-                                        running
-netlist-test                            Not finished, the Verilator build was still  Not known
-                                        running
+Icarus run of tb_xreset.v with reset    Not finished, no result after 14 min of      Not known
+                                        simulation
+netlist-test                            Not finished, Verilator was still            Not known
+                                        verilating after 7 min at 6.4 GB
 ======================================  ===========================================  ============
 
 PDR on the reduced dsl_tx_rply miter did not finish in 1,100 s, and BMC on it found no
@@ -687,7 +687,10 @@ difference in 5 cycles in 600 s, so that proof is open. The machine was shared w
 runs throughout (load 18 to 30 on 8 cores), so the times are long. Partitioned equivalence with
 eqy, which pairs the flops by name, was tried on dsl_mgt and did not get past combining the
 designs, so it is not used. The gate-level bench itself was checked by running rw_directed
-with a copy of the RTL renamed dsl_top_gate as instance a, which passed.
+with a copy of the RTL renamed dsl_top_gate as instance a, which passed, and tb_xreset.v was
+checked the same way in Icarus, where the RTL passed with reset and failed with +no_reset.
+Neither requirement on the integrated netlist (a passing top-level test, known control outputs
+after reset) has a result yet.
 
 ===========================
 Interpretations
