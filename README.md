@@ -169,7 +169,6 @@ found by review, with its reason.
 | Pre-placement rule not met everywhere | The rule asks for 520 ps before placement. dsl_tx_pack alone leaves 304 ps, on the response header length through the start decision to `pack_crd_consume`. Only dsl_tx_rply has been timed with the partition port budgets; dsl_ib_exe with them leaves about 430 ps on its 2,048-bit response line output, and the other units are not checked against them. |
 | Partition port budgets need registered outputs | The budgets give a partition output two fifths of the cycle and forbid a path from a partition input to a partition output without a flop. dsl_tx_rply meets this; the other units have not been reworked for it. |
 | `quarantine_ring_full` fails | With all 256 write tags timed out, `dsl_ob_trk_chk` reports a request to tx_pack dropped or changed while stalled (in the instrumented build, `dsl_tx_pack_chk` reports it withdrawn by its source). The test is a strict expected failure in `dv/top/status.py`; the cause in dsl_ob_trk is not found yet. |
-| @STALE_ITEM@ |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
 | Formal proofs are partial | The link proofs are bounded at 21 cycles (one end) and 20 cycles (two ends), use a stand-in that flags every corrupted flit instead of the CRC, and have no link state machine. The tag proof is bounded at 10 cycles from reset, so tag reuse from the rings is not reached. That every marked tag completes after a loss is not proved, only the flush deadline. dsl_ib_exe is proved in its write queue and slot allocator, not as a whole. |
 | Cover point not hit | `c_ntf_behind_stall` (a notification waiting behind a stalled management response) is not reached by any test. |
@@ -182,6 +181,6 @@ found by review, with its reason.
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
 | Ack coalescing registers rarely act | Every flit carries the current ack, so ACK_COAL can only place an ack-only flit ahead of new DATA after a cycle with no flit selected. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
-| Netlist tests not run | @NETLIST_ITEM@ |
+| Netlist tests not run | `make netlist-test` (rw_directed with the synthesized netlist as instance a) and `make netlist-xreset` (the netlist from X in Icarus) exist, but neither has given a result on the full 620,000-cell netlist: the Verilator build of the netlist was stopped at 6.4 GB while still translating, and the Icarus run gave no verdict within 14 minutes. Flattening the netlist in Yosys took more than 12 GB. `make equiv` proved the dsl_mgt netlist equal to its RTL in 63 s; the dsl_tx_rply proof stayed undecided after 1,659 s with 1,993 flops unproved, so it is not a pass. |
 | Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 202 s on a loaded machine, and a variant of the handshake model once reached the five-minute limit under load. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
 | cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream; with its default depth of 2 the stream measured 66.7%. |
