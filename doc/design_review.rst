@@ -41,9 +41,10 @@ mutants) checks that the unit tests catch faults in every unit.
        from CTRL flits of the current epochs only. The resume handshake follows the same
        pattern.
      - Handshake model handshake.m. Unit test_link.py lost_param, lost_up_flit,
-       one_sided_reset, one_way_corruption and retrain_lost_resume. Top-level bringup_switch and
-       bringup_direct. Top-level link_faults and short_reset_peer_loss fail, listed as a known
-       issue.
+       one_sided_reset, one_way_corruption and retrain_lost_resume. Top-level bringup_switch,
+       bringup_direct, link_faults and short_reset_peer_loss. Formal link and link_pair (every
+       flit delivered once and in order over a channel that drops, corrupts and repeats flits,
+       bounded at 21 and 20 cycles).
    * - 2
      - A read request starts in the last quantum of one flit, so its second header quantum and
        a whole second request arrive in the next flit. The receive path, which cannot stall,
@@ -66,7 +67,10 @@ mutants) checks that the unit tests catch faults in every unit.
      - Late response after timeout: unit test_ob_trk.py timeout. The assertion that each
        generation completes at most once is in the ob_trk checker. A response after its tag's
        abort: unit test_ob_trk.py abort_commit_race, quarantine, and top-level
-       abort_random_reattach and timeout_stale_quarantine.
+       abort_random_reattach and timeout_stale_quarantine. Responses held across a reset of the
+       controller: unit test_ob_trk.py reset_quarantine and top-level reset_quarantine_stale.
+       Formal ob_trk_tags (no tag handed out twice, tag state as its history gives, bounded at
+       10 cycles from reset).
    * - 4
      - The request queue is flushed while a write piece is half sent. After re-attach the next
        header is sent with the old data tail, and every later write is shifted by one piece. An
@@ -76,8 +80,9 @@ mutants) checks that the unit tests catch faults in every unit.
        line index, started messages are dropped whole, the parser restarts, and incomplete
        inbound slots are freed before free slots are advertised.
      - Unit test_tx_pack.py loss_mid_message, test_rx_unpk.py link_loss and test_ib_exe.py
-       link_loss. Top-level credits_after_loss fails, listed as a known issue. A loss at every
-       cycle offset: not yet written.
+       link_loss. Top-level credits_after_loss and loss_during_replay. A loss at every cycle
+       offset of the transmitter: unit test_rply_flush.py loss_flush_sweep. A loss at every
+       cycle offset across the whole path is not written.
    * - 5
      - The network-on-chip interleaves R beats of three IDs. Both staging lines fill with
        incomplete bursts, no burst completes, and a response already started in the packer stops
@@ -93,7 +98,8 @@ mutants) checks that the unit tests catch faults in every unit.
      - Major
      - The manager port requires Ordered_Write_Observation, stated in the specification.
      - AW order assertion in the ib_exe checker, and unit test_ib_exe.py
-       same_source_write_order.
+       same_source_write_order. Formal ib_exe_rfq (the write queue keeps push order,
+       unbounded).
    * - 7
      - Peers stream reads from this node, so a response is ready at every message boundary, and
        claim responses and notifications wait until the stream ends.
@@ -109,7 +115,8 @@ mutants) checks that the unit tests catch faults in every unit.
      - A reset of the port owner or of a notification entry succeeds only for the current owner
        or registrant.
      - Ownership model owner.m. Unit test_mgt.py claims and back_to_back_cwrite. Top-level
-       management.
+       management. Formal csr_claim (a conditional write succeeds only on the reset value,
+       unbounded).
    * - 9
      - A long read waits for tags when the link drops, and its later pieces take tags after the
        abort capture and finish only at the tag timeout. A link that flaps faster than the abort
@@ -119,15 +126,16 @@ mutants) checks that the unit tests catch faults in every unit.
        deadline, and a later loss never extends it (two abort epochs).
      - Per-piece link check: unit test_ob_trk.py link_down_local. Flapping link: unit
        test_ob_trk.py abort_flapping, top-level abort_two_losses. A long read across a loss:
-       top-level abort_same_id_peers.
+       top-level abort_same_id_peers. Formal ob_trk_abort (the deadline of a loss's epoch,
+       unbounded).
    * - 10
      - Two staging lines for outbound write data sustain about 44% of flit bandwidth against the
        85% target, and more lines in flops break the 4 Kbit rule.
      - Critical
      - An outbound write memory of 64 lines of data and mask, with headers carrying the line
        index.
-     - Top-level target_write_stream fails, listed as a known issue. Unit test_ob_axi.py
-       full_rate_writes and test_tx_pack.py full_rate_writes.
+     - Top-level target_write_stream (88.0%). Unit test_ob_axi.py full_rate_writes and
+       test_tx_pack.py full_rate_writes.
    * - 11
      - Write tags held from allocation in a deep queue give 83% at a 1.2 us round trip. Inbound
        slots held until the local B leave the network-on-chip about 19 cycles.
@@ -135,8 +143,8 @@ mutants) checks that the unit tests catch faults in every unit.
      - Write tags are allocated when a piece enters the short request queue. Inbound slots are
        freed at W readout or read issue, with 128 separate contexts. The write target's round
        trip is stated.
-     - Top-level target_read_stream. Top-level target_write_stream fails, listed as a known
-       issue. Unit test_ib_exe.py write_stream_rate and read_stream_rate.
+     - Top-level target_read_stream and target_write_stream. Unit test_ib_exe.py
+       write_stream_rate and read_stream_rate.
    * - 12
      - 256 flits cover 533 ns against a 530 ns round trip, with no room for the controllers' own
        pipeline and the ack wait, so the link runs at 94%.
@@ -144,22 +152,24 @@ mutants) checks that the unit tests catch faults in every unit.
      - The round trip is defined as the whole loop. The specification itemizes the controller
        share (17 cycles) and the channel allowance (239 cycles). Acks are taken from the header
        ahead of parsing, and an ack-only flit goes out in the first free cycle.
-     - Unit test_link.py window_stall and only_ack_corrupted. Top-level target_write_stream
-       fails, listed as a known issue.
+     - Unit test_link.py window_stall and only_ack_corrupted. Top-level
+       target_write_stream.
    * - 13
      - Three chained header decodes with length adds take over 3.3 ns in the receive parse
        loop, and the response header had no offset to size its data.
      - Major
      - Every header carries its length in quanta. Next starts for all positions are computed a
        stage ahead, and the packer precomputes head lengths.
-     - Synthesis timing of the receive parser and the packer: not yet run.
+     - make synth-units: dsl_rx_unpk leaves 810.2 ps and dsl_tx_pack 304.3 ps before
+       placement. The packer misses the 520 ps rule, listed as a known issue.
    * - 14
      - Inbound byte masks, inbound slot headers and per-tag expected sources exceed 4 Kbit but
        were neither memories nor in the flop budget.
      - Major
      - Inbound lines widened to carry the mask, slot headers split between memory and flops,
        and expected sources held in flops as two tables of 2.5 Kbit.
-     - Synthesis flop count and a check that no flop array exceeds 4 Kbit: not yet run.
+     - make synth flop count, and make elab, which fails on a flop array over 4 Kbit that
+       syn/elab_staging.txt does not list with its reason.
    * - 15
      - A B waits behind an R whose RREADY is low, and a manager that waits for the B before
        taking R deadlocks.
@@ -200,8 +210,9 @@ table.
      - The counts are captured once on entry to PARAM and repeated unchanged in every PARAM
        flit of that epoch. Slots freed later are returned through DATA flit credits, and
        returns pending at the capture are cleared.
-     - Unit test_crd.py capture_rule. Top-level credits_after_loss fails, listed as a known
-       issue.
+     - Unit test_crd.py capture_rule and last_credit. Top-level credits_after_loss. Formal
+       crd (credits conserved across consume, return and loss, and no start without a credit,
+       unbounded).
    * - 2
      - A controller is reset and starts again with the epoch it used before. Its peer, still
        UP, takes the new PARAM flits as repeats of the old session and never declares the
@@ -243,8 +254,8 @@ The storage rework moved per-tag and per-context records, list links and queue l
 multi-ported flop arrays into one-read one-write register files and one-port SRAMs, and dropped
 the duplicate line registers between units. The plans of dsl_ob_trk, dsl_ib_exe, dsl_tx_pack,
 dsl_rx_unpk and dsl_ob_axi were reviewed before the RTL changes by a reviewer who had only the
-requirements and the plans. The plan of the link-layer transmit FIFO was written later and was
-not reviewed. The findings are listed in the following table. The designs they refer to are
+requirements and the plans. The link-layer transmit FIFO was changed later and was reviewed
+on its own (Transmit FIFO review below). The findings are listed in the following table. The designs they refer to are
 described in the Design Description.
 
 .. list-table::
