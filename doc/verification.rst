@@ -697,14 +697,13 @@ when an output is X or Z. CI runs it after make coverage.
 Results
 ===========================
 
-The results below are those of make test on the integrated design, which runs the unit tests,
-the model tests (python3 -m pytest dv/model/tests, 71 tests) and the top-level suite. make test
-passed with 338 tests and no expected failure, and every top-level test passed, as listed in
-the following table.
+The results below are those of the instrumented run of make coverage in make ci on the
+integrated design, which runs the unit tests, the model tests and the top-level suite with
+coverage on. @CI_TESTS@ The top-level results are listed in the following table.
 
-=========================  ====================================================================
+==========================  ====================================================================
 Test                       Result
-=========================  ====================================================================
+==========================  ====================================================================
 bringup_switch             Pass
 bringup_peers              Pass
 bringup_direct             Pass
@@ -731,16 +730,26 @@ timeout_stale_quarantine   Pass
 rready_stall_writes        Pass
 bready_stall_reads         Pass
 reset_mid_abort            Pass
-notifications              Pass
 interrupts                 Pass
 firewall_under_reads       Pass
 resume_missed_echo         Pass
 resume_missed_echo_port    Pass
-=========================  ====================================================================
+notifications              Pass
+reset_quarantine_stale     Pass
+reset_quarantine_write     Pass
+retrain_rounds_bounded     Pass
+retrain_cut_bounded        Pass
+ntf_entry_change_resend    Pass
+apb_first_cycle            Pass
+inbound_error_statuses     Pass
+loss_during_replay         Pass
+quarantine_ring_full       Expected failure (dv/top/status.py)
+stray_notification         Pass
+==========================  ====================================================================
 
 Tests that are expected to fail are held in dv/top/status.py, and pytest runs them as strict
-expected failures. An entry whose test passes fails the run, so the list stays current. The list
-is empty in this release.
+expected failures. An entry whose test passes fails the run, so the list stays current. It
+holds quarantine_ring_full, whose failure is listed in the README's known issues.
 
 The units with a testbench of their own have their tests in the folders of the following table,
 each run by pytest through make test.
@@ -767,14 +776,15 @@ The targets measured in that run are given in the following table.
 Target                                             Measured    Limit     Result
 =================================================  ==========  ========  =====================
 Idle latency, AR to the first flit on pcs_tx       12 cycles   14        Met
-Idle latency, last inbound flit to local AR        13 cycles   14        Met
-256-byte reads at a 1.2 us peer round trip, share  85.8%       80%       Met
+Idle latency, last inbound flit to local AR        12 cycles   14        Met
+256-byte reads at a 1.2 us peer round trip, share  86.3%       80%       Met
 of the 120-byte body bandwidth
 256-byte write stream, payload share               88.0%       85%       Met
 =================================================  ==========  ========  =====================
 
-The formal proofs (make formal) are reported in their own section. Place and route (make pnr)
-was not run.
+The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
+before the measurement window opens. The formal proofs (make formal) are reported in their own
+section. Place and route (make pnr) was attempted for dsl_tx_rply only, as the README states.
 
 make coverage was run once on an earlier state of the design with three pytest workers, on a
 shared machine of 8 cores whose load average stayed between 17 and 29. The tests took 4,372 s,
