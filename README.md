@@ -102,8 +102,8 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.3% | `make test` (`target_read_stream`) |
 | Flip-flops outside SRAM macros, whole design | at most 85,000 | @FLOPS@ | `make synth` |
 | Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | @SLACK@ | `make synth` |
-| RTL lines and branches covered, whole design and every unit | at least 90% | @COVERAGE@ | `make coverage` (in `make ci`) |
-| Cover points of the test plan | every one hit | @COVERPOINTS@ | `make coverage` |
+| RTL lines and branches covered, whole design and every unit | at least 90% | 99.6% of lines and 98.8% of branches; every unit at least 95.7% of lines and 91.8% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
+| Cover points of the test plan | every one hit | 166 of 167 hit; c_ntf_behind_stall not hit (known issue) | `make coverage` |
 | Formal proofs | every one passes, bounded ones state their depth | 10 jobs pass: 6 unbounded, 3 bounded (link 21 cycles, link between two ends 20, tags 10 from reset), 1 reachability job | `make formal` (in `make ci`) |
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | pass, variants fail as expected; the slowest model 202 s on a loaded machine | `make model` |
