@@ -787,44 +787,34 @@ The read stream is measured with QUARANTINE at 400 cycles, so that the reset qua
 before the measurement window opens. The formal proofs (make formal) are reported in their own
 section. Place and route (make pnr) was attempted for dsl_tx_rply only, as the README states.
 
-make coverage was run once on an earlier state of the design with three pytest workers, on a
-shared machine of 8 cores whose load average stayed between 17 and 29. The tests took 4,372 s,
-of which about 50 minutes went to compiling the instrumented top-level bench. 339 of the 341
-collected tests passed, the model tests included. apb_first_cycle failed on an error of its own
-sampling, which was corrected, and the test then passed on the same instrumented build.
-quarantine_ring_full failed on a checker assertion of the design (dsl_tx_pack_chk reports a
-request withdrawn by its source, and dsl_ob_trk_chk in an uninstrumented build a request dropped
-or changed while stalled), so it is listed in dv/top/status.py. inbound_error_statuses passed,
-and stray_notification and loss_during_replay passed in separate instrumented runs after the full
-run, whose data were added to it. The tests of dv/top/recovery_tests.py were not part of the
-run. The line and branch coverage per group is given in the following table.
+make coverage ran inside make ci on the integrated design, with eight pytest workers and four
+compile jobs per build on 8 cores. The tests took 945 s. 383 tests passed, the model tests
+included, and quarantine_ring_full failed as listed in dv/top/status.py (dsl_ob_trk_chk reports a
+request to tx_pack dropped or changed while stalled). The line and branch coverage per group is
+given in the following table.
 
 =========  ====================  ====================  ======
 Group      Lines                 Branches              Result
 =========  ====================  ====================  ======
 common     127 of 127, 100.0%    60 of 60, 100.0%      Pass
-crd        79 of 79, 100.0%      35 of 35, 100.0%      Pass
-csr        439 of 441, 99.5%     186 of 188, 98.9%     Pass
-ib_exe     462 of 464, 99.6%     253 of 259, 97.7%     Pass
-lnk        222 of 234, 94.9%     88 of 97, 90.7%       Pass
-mgt        154 of 154, 100.0%    63 of 63, 100.0%      Pass
+crd        87 of 87, 100.0%      35 of 35, 100.0%      Pass
+csr        453 of 455, 99.6%     190 of 192, 99.0%     Pass
+ib_exe     495 of 495, 100.0%    255 of 259, 98.5%     Pass
+lnk        224 of 234, 95.7%     89 of 97, 91.8%       Pass
+mgt        157 of 157, 100.0%    61 of 61, 100.0%      Pass
 ob_axi     253 of 253, 100.0%    107 of 107, 100.0%    Pass
-ob_trk     471 of 471, 100.0%    229 of 229, 100.0%    Pass
+ob_trk     490 of 490, 100.0%    240 of 240, 100.0%    Pass
 rx_chk     55 of 55, 100.0%      12 of 12, 100.0%      Pass
 rx_unpk    171 of 171, 100.0%    130 of 131, 99.2%     Pass
-tx_pack    304 of 304, 100.0%    154 of 154, 100.0%    Pass
-tx_rply    157 of 157, 100.0%    81 of 83, 97.6%       Pass
-Design     2894 of 2910, 99.5%   1398 of 1418, 98.6%   Pass
+tx_pack    334 of 334, 100.0%    161 of 161, 100.0%    Pass
+tx_rply    176 of 176, 100.0%    93 of 96, 96.9%       Pass
+Design     3022 of 3034, 99.6%   1433 of 1451, 98.8%   Pass
 =========  ====================  ====================  ======
 
-dsl_top.v holds only instances, so it has no coverage point. No code is excluded. Of the 166
-cover points, 165 were hit, and c_ntf_behind_stall, listed among the points not hit, was not.
-All 19 unlabelled cover properties of the checkers were hit, and the check passed on this data.
-The run predates the registered credit consume, the transmit path changes of dsl_tx_pack,
-dsl_tx_rply and dsl_ob_trk, and the checker point c_change_in_round, so those were not
-measured. On the current design the five tests of dv/top/cover_tests.py were run again without
-coverage. Four passed, and quarantine_ring_full failed on the same dsl_ob_trk_chk assertion.
-make xreset passed with 400 cycles checked.
+dsl_top.v and dsl_csr_win.v hold only instances and wiring, so they have no coverage point. No
+code is excluded. Of the 167 cover points, 166 were hit, and c_ntf_behind_stall, listed among
+the points not hit, was not. All 24 unlabelled cover properties of the checkers were hit. make
+xreset passed with 400 cycles checked.
 
 The following are not yet tested at the top level:
 
