@@ -1237,6 +1237,11 @@ packer's start decision and the dsl_crd counters, is registered and checked agai
 less the consumption still in flight. The address, enables and write data of a macro leave
 registers through little logic, because the macros are placed away from most of their drivers.
 
+make synth of the whole design leaves 675.9 ps before placement at the slow corner, on the parse
+position of dsl_rx_unpk, and the credit loop through dsl_tx_pack and dsl_crd leaves 924.8 ps.
+dsl_tx_pack alone, with the ports of the previous constraints, leaves 304.3 ps, so it does not
+meet the rule yet.
+
 Port budgets
 ============
 

@@ -100,8 +100,8 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Idle latency, inbound flit to local AR | at most 14 cycles | 12 cycles | `make test` (`target_idle_latency`) |
 | Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make test` (`target_write_stream`) |
 | 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.3% | `make test` (`target_read_stream`) |
-| Flip-flops outside SRAM macros, whole design | at most 85,000 | @FLOPS@ | `make synth` |
-| Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | @SLACK@ | `make synth` |
+| Flip-flops outside SRAM macros, whole design | at most 85,000 | 69,870 (595,494 cells) | `make synth` |
+| Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 675.9 ps (dsl_rx_unpk parse position into its malformed-message flag); the credit loop leaves 924.8 ps | `make synth` |
 | RTL lines and branches covered, whole design and every unit | at least 90% | 99.6% of lines and 98.8% of branches; every unit at least 95.7% of lines and 91.8% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
 | Cover points of the test plan | every one hit | 166 of 167 hit; c_ntf_behind_stall not hit (known issue) | `make coverage` |
 | Formal proofs | every one passes, bounded ones state their depth | 10 jobs pass: 6 unbounded, 3 bounded (link 21 cycles, link between two ends 20, tags 10 from reset), 1 reachability job | `make formal` (in `make ci`) |
@@ -134,7 +134,22 @@ architecture allows because the sum stays under 75,000.
 | dsl_lnk and dsl_crd | 1,000 | 317 | 3,376 | 928.7 | `make synth-units` |
 | Sum of the units | 75,000 | 69,868 | 600,732 | | |
 
-@AREA@
+The area of each unit in the whole-design synthesis is given below, split into standard cells
+and SRAM or register-file macros, in square micrometres rounded to 100.
+
+| Unit | Logic | Macros | Total | Target |
+|---|---|---|---|---|
+| dsl_ob_axi | 6,800 | 13,700 | 20,500 | `make synth` |
+| dsl_ob_trk | 10,400 | 31,700 | 42,100 | `make synth` |
+| dsl_tx_pack | 17,000 | 200 | 17,200 | `make synth` |
+| dsl_tx_rply | 6,000 | 11,000 | 17,000 | `make synth` |
+| dsl_rx_chk | 3,800 | 0 | 3,800 | `make synth` |
+| dsl_rx_unpk | 12,800 | 0 | 12,800 | `make synth` |
+| dsl_ib_exe | 9,700 | 34,600 | 44,400 | `make synth` |
+| dsl_mgt | 1,400 | 0 | 1,400 | `make synth` |
+| dsl_csr | 8,300 | 0 | 8,300 | `make synth` |
+| dsl_lnk and dsl_crd | 400 | 0 | 400 | `make synth` |
+| Whole design | 76,700 | 91,300 | 168,000 | `make synth` |
 
 The layout attempts are given in the following table. The replay partition (dsl_tx_rply) was
 run first because it holds the replay SRAM.
