@@ -85,7 +85,7 @@ make ci
 
 It runs `lint`, `elab`, `coverage` (every unit and top-level test on builds with line, branch
 and user coverage, in place of the plain `test` run), `xreset` (the RTL started from X in
-Icarus), `formal` and `mutants`, @CI_TIME@ on 8 cores. `.ci/run` installs the packages and runs
+Icarus), `formal` and `mutants`, about 40 minutes on 8 cores. `.ci/run` installs the packages and runs
 the same command. Other targets are `test` (the same tests without coverage), `model` (rumur,
 outside CI), `synth` (full design, flop count and timing before placement, about 50 minutes),
 `synth-units` (each unit alone) and `pnr` (unit by unit layout).
