@@ -27,13 +27,24 @@ UNITS     ?= dsl_ob_axi dsl_ob_trk dsl_tx_pack dsl_tx_rply dsl_rx_chk dsl_rx_unp
              dsl_crd dsl_ib_exe dsl_lnk dsl_mgt dsl_csr
 FLOP_LIMIT = 85000
 
+# Layout partitions: the units laid out whole (syn/units) and the partitions
+# of the five larger units (syn/parts). Both tag classes of dsl_ob_trk are
+# instances of dsl_ob_trk_tags and share one layout.
+PARTITIONS ?= dsl_tx_rply dsl_mgt dsl_lnk dsl_crd dsl_rx_chk dsl_ob_axi \
+              dsl_ob_trk_tags dsl_ob_trk_part_core \
+              dsl_ib_exe_part_issue dsl_ib_exe_part_ctx dsl_ib_exe_part_wdata \
+              dsl_csr_part_ob dsl_csr_part_regs \
+              dsl_rx_unpk_part_parse dsl_rx_unpk_part_req dsl_rx_unpk_part_rsp \
+              dsl_tx_pack_part_req dsl_tx_pack_part_rsp dsl_tx_pack_part_rot \
+              dsl_tx_pack_part_ctl
+
 # Targets that CI runs, in order. The coverage run is the test run of CI.
 CI_TARGETS := lint elab coverage xreset formal mutants
 
 BUILD_ABS = $(abspath $(BUILD))
 
 .PHONY: all ci lint lint-verilator lint-slang elab test coverage xreset formal mutants \
-        model synth synth-units pnr clean filelists netlist-gate netlist-test \
+        model synth synth-units synth-parts pnr clean filelists netlist-gate netlist-test \
         netlist-xreset equiv
 
 # Targets run one after another, so their logs stay readable
@@ -184,17 +195,20 @@ synth: filelists
 	$(PYTHON) scripts/flop_count.py --limit $(FLOP_LIMIT) \
 	  $(BUILD)/synth/$(TOP)/reports/asap7/$(TOP)/base/synth_stat.txt
 
-# Each unit alone from its own configuration, for its cell count, flops and
-# timing before placement. The flop limit applies to the whole design only.
+# Each unit or layout partition alone from its own configuration, for its
+# cell count, flops and timing before placement. The flop limit applies to the
+# whole design only.
 synth-units: filelists
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
 	  || { echo "error: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
 	@set -e; for unit in $(UNITS); do \
+	  config=$$(ls syn/units/$$unit.mk syn/parts/$$unit.mk 2>/dev/null | head -n 1); \
+	  test -n "$$config" || { echo "error: no configuration for $$unit" >&2; exit 1; }; \
 	  mkdir -p $(BUILD)/synth/$$unit; \
 	  echo "synth-units: $$unit"; \
 	  ( cd $(BUILD)/synth/$$unit && \
-	    $(FLOW_ENV) $(FLOW_MAKE) SYNTH_HIERARCHICAL=1 DESIGN_CONFIG=$(CURDIR)/syn/units/$$unit.mk synth && \
-	    $(FLOW_ENV) $(FLOW_MAKE) SYNTH_HIERARCHICAL=1 DESIGN_CONFIG=$(CURDIR)/syn/units/$$unit.mk \
+	    $(FLOW_ENV) $(FLOW_MAKE) SYNTH_HIERARCHICAL=1 DESIGN_CONFIG=$(CURDIR)/$$config synth && \
+	    $(FLOW_ENV) $(FLOW_MAKE) SYNTH_HIERARCHICAL=1 DESIGN_CONFIG=$(CURDIR)/$$config \
 	      run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl ) > $(BUILD)/synth/$$unit.log 2>&1 \
 	    || { tail -n 40 $(BUILD)/synth/$$unit.log; exit 1; }; \
 	  $(PYTHON) scripts/flop_count.py --limit $(FLOP_LIMIT) \
@@ -202,16 +216,28 @@ synth-units: filelists
 	  grep -m 1 'worst slack' $(BUILD)/synth/$$unit/reports/asap7/$$unit/base/synth_timing.txt; \
 	done
 
+# Every layout partition alone, before placement
+synth-parts:
+	$(MAKE) synth-units UNITS="$(PARTITIONS)"
+
+# Every partition is run even when an earlier one fails, and the target fails
+# if any of them did.
 pnr: filelists
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
 	  || { echo "error: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
-	@set -e; for unit in $(UNITS); do \
-	  mkdir -p $(BUILD)/pnr/$$unit; \
-	  echo "pnr: $$unit"; \
-	  ( cd $(BUILD)/pnr/$$unit && $(FLOW_ENV) $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/units/$$unit.mk finish ) \
-	    > $(BUILD)/pnr/$$unit.log 2>&1 || { tail -n 40 $(BUILD)/pnr/$$unit.log; exit 1; }; \
-	  $(PYTHON) scripts/pnr_check.py $(BUILD)/pnr/$$unit $$unit; \
-	done
+	@failed=; for part in $(PARTITIONS); do \
+	  config=$$(ls syn/units/$$part.mk syn/parts/$$part.mk 2>/dev/null | head -n 1); \
+	  if [ -z "$$config" ]; then echo "error: no configuration for partition $$part" >&2; failed="$$failed $$part"; continue; fi; \
+	  mkdir -p $(BUILD)/pnr/$$part; \
+	  echo "pnr: $$part ($$config)"; \
+	  if ( cd $(BUILD)/pnr/$$part && $(FLOW_ENV) $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/$$config finish ) \
+	      > $(BUILD)/pnr/$$part.log 2>&1; then \
+	    $(PYTHON) scripts/pnr_check.py $(BUILD)/pnr/$$part $$part || failed="$$failed $$part"; \
+	  else \
+	    tail -n 40 $(BUILD)/pnr/$$part.log; echo "error: the flow stopped on $$part" >&2; failed="$$failed $$part"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed" >&2; exit 1; fi
 
 # ----------------------------------------------------------------------------
 # Gate-level netlist

@@ -1264,3 +1264,54 @@ A path between two partitions leaves the driver within 2/5 of the cycle and reac
 within the remaining 3/5, so the budgets of two neighbours add up to one cycle and each side is
 closed alone. A partition output therefore leaves a flop through little logic, and no path runs
 from a partition input to a partition output without a flop.
+
+Partition configurations
+========================
+
+A unit of up to about 50,000 cells is laid out whole from its configuration in syn/units. Each
+partition of the five larger units has a configuration of its own in syn/parts, which names the
+unit as DESIGN_NAME and lists either the instances that it cuts out (DSL_PART_CUT) or the
+sibling instances that it keeps alone (DSL_PART_KEEP). The flow's canonicalize step runs
+syn/partition_cut.tcl on the elaborated unit. A cut instance is removed and its pins become
+ports of the partition, so the parent keeps exactly the logic that no other partition holds.
+A kept group is moved into a module of its own, the rest of the unit is dropped, and the
+signals that crossed the edge of the group become ports. A nested instance (u_win/u_ob) is
+reached by flattening its parent instance into the unit first. The partition keeps the module
+name of its unit, because every later step of the flow elaborates DESIGN_NAME, and its results
+are kept under the configuration name (DESIGN_NICKNAME).
+
+The partitions and their configurations are given in the following table. Both tag classes of
+dsl_ob_trk are instances of dsl_ob_trk_tags without parameters, so one layout stands for both.
+
+==========================  ============================  ==============================================
+Configuration               Unit                          Instances
+==========================  ============================  ==============================================
+dsl_ob_axi                  dsl_ob_axi                    whole unit
+dsl_tx_rply                 dsl_tx_rply                   whole unit
+dsl_rx_chk                  dsl_rx_chk                    whole unit
+dsl_mgt                     dsl_mgt                       whole unit
+dsl_lnk                     dsl_lnk                       whole unit
+dsl_crd                     dsl_crd                       whole unit
+dsl_ob_trk_tags             dsl_ob_trk_tags               module of u_rtags and u_wtags
+dsl_ob_trk_part_core        dsl_ob_trk                    all but u_rtags and u_wtags
+dsl_ib_exe_part_issue       dsl_ib_exe                    all but u_ctx, u_wr and the data SRAM rows
+dsl_ib_exe_part_ctx         dsl_ib_exe                    u_ctx
+dsl_ib_exe_part_wdata       dsl_ib_exe                    u_wr and the two data SRAM rows
+dsl_csr_part_ob             dsl_csr                       u_win/u_ob
+dsl_csr_part_regs           dsl_csr                       all but u_win/u_ob
+dsl_rx_unpk_part_parse      dsl_rx_unpk                   all but the request and response groups
+dsl_rx_unpk_part_req        dsl_rx_unpk                   u_rot_req, u_line_req, u_mask
+dsl_rx_unpk_part_rsp        dsl_rx_unpk                   u_rot_rsp, u_line_rsp, u_mgt
+dsl_tx_pack_part_req        dsl_tx_pack                   u_req
+dsl_tx_pack_part_rsp        dsl_tx_pack                   u_rsp, u_rsp_rot
+dsl_tx_pack_part_rot        dsl_tx_pack                   u_req_rot, u_mgt_rot
+dsl_tx_pack_part_ctl        dsl_tx_pack                   all but the four groups above
+==========================  ============================  ==============================================
+
+A port created by a cut takes the budgets between partitions. A cut parent can pass a net from
+one neighbour straight to another through at most one buffer. Such a net is not timed inside
+the parent, because it belongs to the paths of the two neighbours, whose budgets already add up
+to one cycle (syn/constraints.sdc). make synth-parts synthesizes every partition alone and
+reports its cells, flops and worst slack before placement, and make pnr lays out the list
+PARTITIONS of the Makefile one partition after another and judges each with
+scripts/pnr_check.py.

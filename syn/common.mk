@@ -30,6 +30,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     :=
 
+# A layout partition cuts its neighbours out of the unit (syn/parts)
+export SYNTH_CANONICALIZE_TCL = $(DSL_ROOT)/syn/partition_cut.tcl
+
 # The flop storage listed in syn/elab_staging.txt is read and written every
 # cycle, so it stays in flops; every larger table is a macro behind dsl_ram_1p
 export SYNTH_MEMORY_MAX_BITS = 5120
@@ -49,7 +52,10 @@ DSL_MACROS = fakeram7_256x256 \
 export ADDITIONAL_LEFS  = $(foreach m,$(DSL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(DSL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# With 2 um the macro placer left a 1.1 um channel between the replay SRAMs
+# of dsl_tx_rply that the power grid could not repair (PDN-0179)
+export MACRO_PLACE_HALO = 5 5
 
 # Setup at WC and hold at BC are reported apart after the final report
 export POST_FINAL_REPORT_TCL = $(DSL_ROOT)/syn/pnr_corners.tcl

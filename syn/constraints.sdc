@@ -85,3 +85,37 @@ if {[llength $part_outputs] > 0} {
   set_output_delay -max $part_output_max -clock io_clk $part_outputs
   set_output_delay -min $part_output_min -clock io_clk $part_outputs
 }
+
+# ----------------------------------------------------------------------------
+# Nets through a partition
+# ----------------------------------------------------------------------------
+# A partition cut from its parent can pass a net from one neighbour straight
+# to another, through one buffer at most. That net belongs to the paths of
+# the two neighbours, whose budgets already add up to one cycle, so it is not
+# timed again here.
+foreach port $part_outputs {
+  set net [get_nets -quiet [get_full_name $port]]
+  if {[llength $net] == 0} {
+    continue
+  }
+  set from [get_ports -quiet -of_objects $net -filter "direction==input"]
+  if {[llength $from] == 0} {
+    set driver [get_pins -quiet -of_objects $net -filter "direction==output"]
+    if {[llength $driver] != 1} {
+      continue
+    }
+    set cell [get_cells -quiet -of_objects $driver]
+    set inputs [get_pins -quiet -of_objects $cell -filter "direction==input"]
+    if {[llength $inputs] != 1
+        || ![string match BUF* [get_property [get_lib_cells -of_objects $cell] name]]} {
+      continue
+    }
+    set from [get_ports -quiet -of_objects [get_nets -quiet -of_objects $inputs] \
+      -filter "direction==input"]
+  }
+  foreach source $from {
+    if {[lsearch -exact $part_inputs $source] >= 0} {
+      set_false_path -from $source -to $port
+    }
+  }
+}

@@ -1,0 +1,11 @@
+# ============================================================================
+# dsl_ib_exe_part_ctx.mk : layout partition, dsl_ib_exe contexts
+# ============================================================================
+
+export DESIGN_NAME      = dsl_ib_exe
+export DESIGN_NICKNAME  = dsl_ib_exe_part_ctx
+export DSL_PART_KEEP    = u_ctx
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY    = 0.55
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
