@@ -68,6 +68,14 @@ COVER_TESTS = [
     "stray_notification",
 ]
 
+RELEASE_TESTS = [
+    "ntf_behind_stalled_response",
+    "regmap_apb_reset_access",
+    "fault_modes_seeded",
+    "ntf_timeout_under_faults",
+    "reset_side_direct_abort",
+]
+
 
 def _params():
     modules = (
@@ -76,6 +84,7 @@ def _params():
         ("mgmt_tests", MGMT_TESTS),
         ("recovery_tests", RECOVERY_TESTS),
         ("cover_tests", COVER_TESTS),
+        ("release_tests", RELEASE_TESTS),
     )
     for module, names in modules:
         for name in names:
