@@ -263,8 +263,8 @@ Top-level tests
 ===========================
 
 The top-level tests are in dv/top/top_tests.py, dv/top/abort_tests.py, dv/top/mgmt_tests.py,
-dv/top/recovery_tests.py and dv/top/cover_tests.py, with one pytest entry each in
-dv/top/test_top.py. They are listed in the following table.
+dv/top/recovery_tests.py, dv/top/cover_tests.py and dv/top/release_tests.py, with one pytest
+entry each in dv/top/test_top.py. They are listed in the following table.
 
 ========================  =====================================================================
 Test                      What it checks
@@ -417,7 +417,41 @@ quarantine_ring_full      A peer holds the responses of 256 writes, one per writ
 stray_notification        An MGT_NTF and an MGT_NTF_ACK that match nothing reach b. CNT_MGT_BAD
                           counts the notification once and the acknowledgement not at all, and
                           a management read by ID is answered afterwards
+ntf_behind_stall          The switch frees none of a's MGT slots. The attach notification and
+                          three responses use the four credits, a fourth response stalls, and
+                          the first resend falls due behind it while three requests wait.
+                          Nothing leaves without a credit, one credit releases only the
+                          stalled response, and with all credits back the resend leaves ahead
+                          of the waiting responses. Responses, copies, due cycles, the entry
+                          timeout and the notification counters against the models
+regmap_apb_reset_access   Every register of the register table read over APB after reset
+                          against the table's reset value (the link state fields may have
+                          left DISABLED), 20 unmapped and misaligned addresses answer PSLVERR
+                          with zero, and two write patterns per register give the PSLVERR of
+                          its access type and the value of the reference model
+fault_modes_seeded        Seeded traffic both ways and to the peers under corrupted, dropped,
+                          delayed and uncorrectable flits in turn, without a detach, a short
+                          cut ridden out in RETRAIN, a long cut to a loss with every
+                          outstanding request done within the abort completion bound from
+                          the loss seen at irq, a re-attach, then all faults at once
+ntf_timeout_under_faults  Two managers registered by path, one silent and one acknowledging
+                          after the first resend. A flap of a under corruption, drops and
+                          delay with traffic. Copies against the notification model, the
+                          silent entry's timeout irq exactly 2 + 1,024 x TIMEOUT cycles after
+                          the attach irq, the three notification counters
+reset_side_direct_abort   Flit-for-flit mode with corrupted flits and traffic both ways. b is
+                          reset mid-traffic, a declares the loss and completes every request
+                          outstanding within the abort completion bound, and traffic both ways
+                          resumes after b is configured again
 ========================  =====================================================================
+
+dv/top/test_regmap.py compares the register chapter of the specification with
+rtl/include/dsl_regs.vh, sw/dsl_regs.h and the register model of the reference model, without
+a simulator. It reads the tables of doc/registers.rst and checks every register's address,
+stride and reset value, the access type of every register against the model, the position,
+width and stated value of every field, the timing fields in both tables, the counter addresses,
+indexes and width, and the interrupt bits. A row of the document that the test cannot map to a
+constant fails it, so a new register or field is not skipped.
 
 The abort tests decide the outcome of every piece after the run. The abort model is given each
 piece's tag allocation (its AXI acceptance), its request at the switch, its response as

@@ -39,6 +39,7 @@ STALL_INTERVAL = 1
 STALL_TIMEOUT = 4
 STALL_READS = (D.REG_DEV_ID, D.REG_PORT_OWNER, D.REG_TMO_TICK)
 HELD_READS = (D.REG_DEV_VENDOR, D.REG_DEV_VERSION, D.ntf_reg(D.REG_NTF_TIMING, 0), D.REG_QUARANTINE)
+LATE_READS = (D.REG_ABORT_BOUND, D.REG_LINK_CTRL)
 
 
 class RecordingManager(Manager):
@@ -75,7 +76,7 @@ async def stall_wait(env, manager, tid, expected, limit=20000):
 
 
 @release_test()
-async def ntf_behind_stalled_response(dut):
+async def ntf_behind_stall(dut):
     """The switch withholds a's MGT credits. After the attach notification
     and three responses have used all four, a fourth response stalls in the
     agent's output, and the first resend of the notification falls due
@@ -115,12 +116,14 @@ async def ntf_behind_stalled_response(dut):
     for paddr in STALL_READS:
         tid, expected = await stall_request(env, manager, paddr)
         await stall_wait(env, manager, tid, expected)
+    await env.cycles(4)
     first_exam = attach + 1 + NTF_UNIT
     if env.cycle + 64 >= first_exam:
         raise BenchError(f"the credits were used up only in cycle {env.cycle}, the first resend falls due "
                          f"in {first_exam}")
     if len(env.switch.held_frees) != D.MGT_SLOTS:
-        raise BenchError(f"{len(env.switch.held_frees)} MGT slots held at the switch, expected {D.MGT_SLOTS}")
+        raise BenchError(f"{len(env.switch.held_frees)} MGT slots held at the switch, expected {D.MGT_SLOTS}, "
+                         f"the manager received {manager.arrivals}, attach in {attach}")
 
     # A fourth response stalls, three more requests wait behind it, and the
     # resend falls due meanwhile
@@ -130,6 +133,11 @@ async def ntf_behind_stalled_response(dut):
     early = manager.since(stalled_since)
     if early:
         env.errors.append(f"a sent {early} without an MGT credit")
+
+    # Requests that reach a only after the resend fell due, so at most one
+    # of their responses may be loaded ahead of it
+    late = [await stall_request(env, manager, paddr) for paddr in LATE_READS]
+    await env.cycles(200)
 
     # One credit: the stalled response leaves, and the resend takes the output
     one_credit = env.cycle
@@ -145,14 +153,14 @@ async def ntf_behind_stalled_response(dut):
     all_credits = env.cycle
     env.switch.hold_vc = set()
     await stall_wait(env, manager, *waiting[0])
-    for tid, expected in waiting[1:]:
+    for tid, expected in waiting[1:] + late:
         await stall_wait(env, manager, tid, expected)
     order = [(opcode, tid) for _, opcode, tid in manager.since(all_credits)]
-    resend = [k for k, (opcode, _) in enumerate(order) if opcode == D.OPC_MGT_NTF]
-    first_response = next((k for k, (opcode, _) in enumerate(order) if opcode == D.OPC_MGT_RSP), None)
-    if not resend or first_response is None or resend[0] > first_response:
+    resend = next((k for k, (opcode, _) in enumerate(order) if opcode == D.OPC_MGT_NTF), None)
+    last_late = order.index((D.OPC_MGT_RSP, late[-1][0])) if (D.OPC_MGT_RSP, late[-1][0]) in order else None
+    if resend is None or last_late is None or resend > last_late:
         env.errors.append(f"after the credits returned a sent {order}, expected the resend ahead of the "
-                          "responses that waited behind the stall")
+                          f"response to tid {late[-1][0]}, whose request arrived after the resend fell due")
 
     # Rest of the round, to the entry timeout
     await env.cycles(attach + 2 + NTF_UNIT * STALL_TIMEOUT + 200 - env.cycle)
@@ -293,6 +301,13 @@ async def regmap_apb_reset_access(dut):
         for pattern in PATTERNS:
             if access == "CMD":
                 pattern &= ~(1 << D.FW_CMD_START)
+                csr.apb_write(addr, pattern)
+                _, error = await apb_access(env, "a", addr, write=True, value=pattern)
+                value, _ = await apb_access(env, "a", addr)
+                if error or value & ~(1 << D.FW_CMD_WRITE):
+                    env.errors.append(f"{name} ({access}) write of {pattern:#x}: PSLVERR {error}, read {value:#x}, "
+                                      "only WRITE may read back")
+                continue
             model_error = csr.apb_write(addr, pattern)
             _, error = await apb_access(env, "a", addr, write=True, value=pattern)
             documented = access == "RO"
@@ -322,12 +337,13 @@ FAULT_TIMING = {
 }
 FAULT_LINK = LinkConfig(param_interval=256, retrain_tmo=3000)
 FAULT_MODES = (
-    ("corrupt", {"corrupt_rate": 0.01}),
-    ("drop", {"drop_rate": 0.01}),
+    ("corrupt", {"corrupt_rate": 0.05}),
+    ("drop", {"drop_rate": 0.05}),
     ("delay", {"delay_max": 40}),
-    ("uncorrectable", {"uncorr_rate": 0.01}),
+    ("uncorrectable", {"uncorr_rate": 0.05}),
 )
-MIXED_FAULTS = {"corrupt_rate": 0.004, "drop_rate": 0.004, "uncorr_rate": 0.004, "delay_max": 12}
+MIXED_FAULTS = {"corrupt_rate": 0.02, "drop_rate": 0.02, "uncorr_rate": 0.02, "delay_max": 12}
+MIN_FAULTS = 8
 SHORT_CUT = 300
 # The bench's cycle of the irq rise and the loss may differ by a few cycles
 # either way, so the bound is checked with this allowance
@@ -480,8 +496,8 @@ async def fault_modes_seeded(dut):
         await traffic.run(24)
         set_faults(env, {})
         injected = fault_count(env) - before
-        if mode != "delay" and not injected:
-            env.errors.append(f"{mode}: the switch model injected no fault")
+        if mode != "delay" and injected < MIN_FAULTS:
+            env.errors.append(f"{mode}: the switch model injected {injected} faults, the phase needs {MIN_FAULTS}")
         summary.append(f"{mode} {injected}")
     if await detach_counts(env) != base:
         env.errors.append(f"detach counts went from {base} to {await detach_counts(env)} under single faults")
@@ -513,7 +529,10 @@ async def fault_modes_seeded(dut):
     set_faults(env, MIXED_FAULTS)
     await traffic.run(36)
     set_faults(env, {})
-    summary.append(f"mixed {fault_count(env) - before}")
+    injected = fault_count(env) - before
+    if injected < MIN_FAULTS:
+        env.errors.append(f"mixed faults: the switch model injected {injected} faults, the phase needs {MIN_FAULTS}")
+    summary.append(f"mixed {injected}")
     report(dut, f"faults per phase: {', '.join(summary)}")
     await env.quiesce()
     await env.finish()
@@ -561,7 +580,10 @@ async def ntf_timeout_under_faults(dut):
     # Flap of a under faults
     set_faults(env, MIXED_FAULTS, names=("a",))
     await env.reg_write("a", D.REG_IRQ_STATUS, (1 << D.IRQ_W) - 1)
+    await env.cycles(8)
     flap = env.cycle
+    if probe.last["a"]:
+        raise BenchError("irq still high after IRQ_STATUS was cleared")
     await env.link_enable("a", False)
     model.detach(env.cycle)
     env.system.nodes["a"].link_up = False

@@ -69,7 +69,7 @@ COVER_TESTS = [
 ]
 
 RELEASE_TESTS = [
-    "ntf_behind_stalled_response",
+    "ntf_behind_stall",
     "regmap_apb_reset_access",
     "fault_modes_seeded",
     "ntf_timeout_under_faults",
