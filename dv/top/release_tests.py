@@ -261,15 +261,56 @@ def documented_registers():
             yield row.base + k * row.stride, f"{name}{suffix}", row.access, row.reset
 
 
+async def mgt_reset_values(env, registers, limit=40000):
+    """The link comes up by itself, because LINK_CTRL.EN resets to 1, and a
+    manager reads every register by path. Only the link state, the attach
+    count and its counter and interrupt bit may differ from reset."""
+    await env.wait_link_state("a", D.LST_UP)
+    for _ in range(limit):
+        if env.ends["a"].data_allowed():
+            break
+        await env.cycles(1)
+    else:
+        raise BenchError("the switch port never saw a UP")
+    live = {
+        D.REG_EVT_STATUS: (D.LST_UP << D.EVT_STATE_LSB) | 1,
+        D.REG_LINK_STATUS: D.LST_UP,
+        D.counter_reg(D.CNT_ATTACH): 1,
+        D.REG_IRQ_STATUS: 1 << D.IRQ_ATTACH,
+    }
+    sent = {}
+    for addr, name, _, reset in registers:
+        tid, _ = env.mgt_send("a", D.MGT_OP_READ, addr)
+        sent[tid] = (addr, name, live.get(addr, reset))
+    for addr in UNMAPPED_PROBES:
+        tid, _ = env.mgt_send("a", D.MGT_OP_READ, addr)
+        sent[tid] = (addr, f"unmapped {addr:#06x}", None)
+    for _ in range(limit):
+        if all(tid in env.manager.mgt_responses for tid in sent):
+            break
+        await env.cycles(1)
+    else:
+        missing = [sent[tid][1] for tid in sent if tid not in env.manager.mgt_responses]
+        raise BenchError(f"{len(missing)} management reads got no response, first {missing[:4]}")
+    for tid, (addr, name, expected) in sent.items():
+        _, rsp = env.manager.mgt_responses.pop(tid)
+        want = (D.MGT_ST_OK, expected) if expected is not None else (D.MGT_ST_BADADDR, 0)
+        if (rsp.status, rsp.value) != want:
+            env.errors.append(f"management READ of {name}: status {rsp.status}, value {rsp.value:#x}, "
+                              f"expected status {want[0]}, value {want[1]:#x}")
+
+
 @release_test()
 async def regmap_apb_reset_access(dut):
     """Every register of the register table is read over APB right after
     reset and must hold the table's reset value. The link state fields may
-    have left DISABLED, because LINK_CTRL.EN resets to 1. Unmapped and
+    have left DISABLED, because LINK_CTRL.EN resets to 1. Once the link is
+    UP, a manager reads every register by path in the parameter space and
+    gets the same values. Unmapped and
     misaligned addresses answer PSLVERR with zero. Every register is then
-    written with two patterns, and the PSLVERR of each write follows its
-    access type in the table, and the value read back follows the
-    reference model."""
+    written with two patterns (LINK_CTRL.EN kept clear), and the PSLVERR
+    of each write follows its access type in the table, and the value read
+    back follows the reference model."""
     env = Env(dut)
     await start_at_reset(env)
     registers = list(documented_registers())
@@ -288,6 +329,7 @@ async def regmap_apb_reset_access(dut):
         if value != reset:
             env.errors.append(f"{name} at {addr:#06x}: {value:#010x} after reset, the register table gives "
                               f"{reset:#010x}")
+    await mgt_reset_values(env, registers)
     for addr in UNMAPPED_PROBES:
         value, error = await apb_access(env, "a", addr)
         if not error or value:
@@ -296,9 +338,14 @@ async def regmap_apb_reset_access(dut):
         if not error:
             env.errors.append(f"unmapped {addr:#06x}: write without PSLVERR")
 
-    # Access types
+    # Access types, with the link held down so no event sets a status bit
+    await env.link_enable("a", False)
+    await env.wait_link_state("a", D.LST_DISABLED)
+    await env.cycles(64)
     for addr, name, access, _ in registers:
         for pattern in PATTERNS:
+            if addr == D.REG_LINK_CTRL:
+                pattern &= ~(1 << D.LINK_CTRL_EN)
             if access == "CMD":
                 pattern &= ~(1 << D.FW_CMD_START)
                 csr.apb_write(addr, pattern)
@@ -317,8 +364,12 @@ async def regmap_apb_reset_access(dut):
                 env.errors.append(f"{name} ({access}): the reference model gives PSLVERR {int(model_error)}")
             value, error = await apb_access(env, "a", addr)
             _, expected = csr.apb_read(addr)
-            if expected is None:
-                expected = 0 if access in ("RC", "W1C") else None
+            if access == "W1C":
+                # Bits written 1 read back clear, others keep their events
+                value &= pattern
+                expected = 0
+            elif expected is None:
+                expected = 0 if access == "RC" else None
             if error or (expected is not None and access != "RO" and value != expected):
                 env.errors.append(f"{name} ({access}) after writing {pattern:#x}: read {value:#x} with PSLVERR "
                                   f"{error}, expected {expected if expected is None else hex(expected)}")
