@@ -443,6 +443,12 @@ reset_side_direct_abort   Flit-for-flit mode with corrupted flits and traffic bo
                           reset mid-traffic, a declares the loss and completes every request
                           outstanding within the abort completion bound, and traffic both ways
                           resumes after b is configured again
+replay_run_limit          Every DATA flit from a is lost and its CTRL flits pass. With
+                          RETRAIN_LIMIT 4 and REPLAY_TMO 200, pcs_retrain rises 800 cycles
+                          after the first DATA flit (4 early to 40 late), after three replays,
+                          with one retrain counted and IRQ_STATUS.RETRAIN set, and the write
+                          completes after the resume. With RETRAIN_LIMIT 0, 700 cycles of the
+                          same loss give at least three replays and no retrain request
 ========================  =====================================================================
 
 dv/top/test_regmap.py compares the register chapter of the specification with
@@ -857,7 +863,6 @@ The following are not yet tested at the top level:
   are covered in the model tests only),
 * window and identifier reprogramming under traffic at the stated cycle distances (the
   firewall case is covered by firewall_under_reads),
-* the replay run limit at the RTL (it is covered in the model tests),
 * a RESUME of the other round received in UP at the RTL, because the PCS model drops the lock
   of both ends together (the switch-port rule is covered in the model tests),
 * APB and management access ordering in one cycle,

@@ -744,3 +744,100 @@ async def reset_side_direct_abort(dut):
     report(dut, f"reset of b in {reset_at}, loss at a in {loss}, {len(pending)} requests aborted by {bound}")
     await env.quiesce()
     await env.finish()
+
+
+# ----------------------------------------------------------------------------
+# Replay run limit
+# ----------------------------------------------------------------------------
+RUN_REPLAY_TMO = 200
+RUN_LIMIT = 4
+# The retrain request follows the first DATA flit by RETRAIN_LIMIT replay
+# timeouts. Each replay start may lag its trigger by a few cycles, and
+# pcs_retrain is a flop behind the request.
+RUN_EARLY = 4
+RUN_LATE = 40
+# The switch port sees no CRC-good flit from a while its DATA flits are lost,
+# so the run stays well below the loss limit of 1,024 cycles
+IDLE_RUN_CYCLES = 700
+
+
+def is_data(flit):
+    return flit[0] & 1 == D.KIND_DATA
+
+
+async def counter(env, name, index):
+    return await env.reg_read(name, D.counter_reg(index), check=False)
+
+
+@release_test()
+async def replay_run_limit(dut):
+    """Every DATA flit from a is lost while its CTRL flits pass, so its
+    replays make no ack progress. With RETRAIN_LIMIT 4, the fourth trigger
+    requests a retrain instead of a replay, RETRAIN_LIMIT x REPLAY_TMO
+    cycles after the first DATA flit, after three replays, with one retrain
+    counted and IRQ_STATUS.RETRAIN set. The link resumes and the write
+    completes. With RETRAIN_LIMIT 0 the replays go on and no retrain is
+    requested."""
+    env = Env(dut)
+    await env.start()
+    await env.bring_up(names=("a",), timing={**FAULT_TIMING, D.REG_REPLAY_TMO: RUN_REPLAY_TMO,
+                                             D.REG_RETRAIN_LIMIT: RUN_LIMIT})
+    _, from_a = env.channels("a")
+    monitor = env.sides["a"].monitor
+    await env.reg_write("a", D.REG_IRQ_STATUS, (1 << D.IRQ_W) - 1)
+    replays = await counter(env, "a", D.CNT_REPLAY)
+    retrains = await counter(env, "a", D.CNT_RETRAIN)
+
+    # Run to the limit
+    start = env.cycle
+    from_a.drop_filter = is_data
+    txn = env.write("a", LOCAL[1][0] + 0x3000, 31, 1, 7, axi_id=2)
+    for _ in range(RUN_LIMIT * RUN_REPLAY_TMO + 400):
+        if env.sides["a"].retrain:
+            break
+        await env.cycles(1)
+    else:
+        from_a.drop_filter = None
+        raise BenchError("a did not request a retrain after its replay run")
+    request = env.cycle
+    from_a.drop_filter = None
+    first = next((cycle for cycle in monitor.data_flit_cycles if cycle >= start), None)
+    if first is None:
+        raise BenchError("a sent no DATA flit")
+    expected = first + RUN_LIMIT * RUN_REPLAY_TMO
+    if not expected - RUN_EARLY <= request <= expected + RUN_LATE:
+        env.errors.append(f"pcs_retrain rose in cycle {request}, {request - first} cycles after the first DATA flit, "
+                          f"expected {RUN_LIMIT} x {RUN_REPLAY_TMO}")
+    replayed = await counter(env, "a", D.CNT_REPLAY) - replays
+    retrained = await counter(env, "a", D.CNT_RETRAIN) - retrains
+    if (replayed, retrained) != (RUN_LIMIT - 1, 1):
+        env.errors.append(f"{replayed} replays and {retrained} retrains counted, expected {RUN_LIMIT - 1} and 1")
+    status = await env.reg_read("a", D.REG_IRQ_STATUS, check=False)
+    if not status >> D.IRQ_RETRAIN & 1:
+        env.errors.append(f"IRQ_STATUS {status:#x} without RETRAIN")
+    await env.wait_link_state("a", D.LST_UP)
+    await env.wait_done([txn])
+
+    # No limit
+    await env.reg_write("a", D.REG_RETRAIN_LIMIT, 0)
+    replays = await counter(env, "a", D.CNT_REPLAY)
+    retrains = await counter(env, "a", D.CNT_RETRAIN)
+    start = env.cycle
+    from_a.drop_filter = is_data
+    txn = env.write("a", LOCAL[1][0] + 0x4000, 32, 1, 7, axi_id=2)
+    raised = False
+    for _ in range(IDLE_RUN_CYCLES):
+        raised = raised or bool(env.sides["a"].retrain)
+        await env.cycles(1)
+    from_a.drop_filter = None
+    replayed = await counter(env, "a", D.CNT_REPLAY) - replays
+    retrained = await counter(env, "a", D.CNT_RETRAIN) - retrains
+    floor = (IDLE_RUN_CYCLES - 2 * RUN_LATE) // RUN_REPLAY_TMO
+    if raised or retrained or replayed < floor:
+        env.errors.append(f"with RETRAIN_LIMIT 0: pcs_retrain {'rose' if raised else 'stayed low'}, {replayed} "
+                          f"replays and {retrained} retrains in {IDLE_RUN_CYCLES} cycles, expected at least "
+                          f"{floor} replays and no retrain")
+    await env.wait_done([txn])
+    report(dut, f"retrain requested {request - first} cycles after the first DATA flit")
+    await env.quiesce()
+    await env.finish()

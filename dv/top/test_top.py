@@ -74,6 +74,7 @@ RELEASE_TESTS = [
     "fault_modes_seeded",
     "ntf_timeout_under_faults",
     "reset_side_direct_abort",
+    "replay_run_limit",
 ]
 
 
