@@ -439,10 +439,11 @@ ntf_timeout_under_faults  Two managers registered by path, one silent and one ac
                           delay with traffic. Copies against the notification model, the
                           silent entry's timeout irq exactly 2 + 1,024 x TIMEOUT cycles after
                           the attach irq, the three notification counters
-reset_side_direct_abort   Flit-for-flit mode with corrupted flits and traffic both ways. b is
-                          reset mid-traffic, a declares the loss and completes every request
-                          outstanding within the abort completion bound, and traffic both ways
-                          resumes after b is configured again
+reset_side_direct_abort   Flit-for-flit mode with corrupted flits and traffic both ways, and
+                          ABORT_BOUND 100, below the minimum of 528. b is reset mid-traffic,
+                          a declares the loss and completes every request outstanding within
+                          the abort completion bound and none with SLVERR before the loss,
+                          and traffic both ways resumes after b is configured again
 replay_run_limit          Every DATA flit from a is lost and its CTRL flits pass. With
                           RETRAIN_LIMIT 4 and REPLAY_TMO 200, pcs_retrain rises 800 cycles
                           after the first DATA flit (4 early to 40 late), after three replays,
@@ -859,8 +860,7 @@ xreset passed with 400 cycles checked.
 The following are not yet tested at the top level:
 
 * the growth term of the abort completion bound for pieces waiting for tags,
-* an abort with ABORT_BOUND below 528 and a tag that joins an epoch after its deadline (both
-  are covered in the model tests only),
+* a tag that joins an abort epoch after its deadline (covered in the model tests only),
 * window and identifier reprogramming under traffic at the stated cycle distances (the
   firewall case is covered by firewall_under_reads),
 * a RESUME of the other round received in UP at the RTL, because the PCS model drops the lock

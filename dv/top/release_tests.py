@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from top_env import CLOCK_NS, LOCAL, NODE, PORT, BenchError, Env, other
 from model import defs as D
 from model.linkend import LinkConfig
-from model.refmodel import NotificationModel, abort_completion_bound
+from model.refmodel import SLVERR, NotificationModel, abort_completion_bound
 from model.switch import Manager
 from mgmt_tests import FAST_TIMING, IrqProbe
 from recovery_tests import IRQ_DELAY, NTF_LATENCY
@@ -489,6 +489,10 @@ def check_abort_bound(env, name, txns, loss, abort_bound):
     bound_r = abort_completion_bound(loss, abort_bound, "R", beats) + LOSS_SLACK
     bound_b = abort_completion_bound(loss, abort_bound, "B", writes) + LOSS_SLACK
     late = []
+    early = [txn.label for txn in txns if txn.done_cycle is not None and txn.done_cycle < loss - LOSS_SLACK
+             and SLVERR in txn.r_resp + [txn.b_resp]]
+    if early:
+        env.errors.append(f"{name}: {len(early)} requests answered SLVERR before the loss in {loss}: {early[:4]}")
     for txn in txns:
         if txn.accepted is None or txn.accepted > loss:
             continue
@@ -700,18 +704,23 @@ async def ntf_timeout_under_faults(dut):
 # ----------------------------------------------------------------------------
 # Reset of one side under traffic
 # ----------------------------------------------------------------------------
+# An ABORT_BOUND below 528 puts the deadline two cycles after the loss, and
+# the bound counts 528
+SHORT_ABORT_TIMING = {**FAULT_TIMING, D.REG_ABORT_BOUND: 100}
+
 @release_test()
 async def reset_side_direct_abort(dut):
     """The two instances joined flit for flit carry seeded traffic both ways
     with corrupted flits, and b is reset in the middle of it. a must declare
-    the loss, complete every request it had outstanding within the abort
-    completion bound of that loss, and after b is configured again the link
-    comes back and traffic both ways is checked against the reference
+    the loss and complete every request it had outstanding within the abort
+    completion bound of that loss, with ABORT_BOUND 100, below the minimum
+    of 528, and none with SLVERR before it. After b is configured again the
+    link comes back and traffic both ways is checked against the reference
     model."""
     env = Env(dut, mode="direct", wire_latency=12, max_cycles=80000)
     probe = IrqProbe(env)
     await env.start()
-    await env.bring_up(timing=FAULT_TIMING)
+    await env.bring_up(timing=SHORT_ABORT_TIMING)
     traffic = Traffic(env, seed=2303, windows=(0,))
     for channel in (env.ab, env.ba):
         channel.corrupt_rate = 0.005
@@ -730,10 +739,10 @@ async def reset_side_direct_abort(dut):
         raise BenchError("a did not report the loss")
     loss = rise - IRQ_DELAY
     pending = [txn for txn in survivors if txn.accepted is not None and txn.accepted <= loss]
-    bound = check_abort_bound(env, "a", pending, loss, FAULT_TIMING[D.REG_ABORT_BOUND])
+    bound = check_abort_bound(env, "a", pending, loss, SHORT_ABORT_TIMING[D.REG_ABORT_BOUND])
     await env.reg_write("a", D.REG_IRQ_ENABLE, 0)
 
-    await env.configure("b", timing=FAULT_TIMING)
+    await env.configure("b", timing=SHORT_ABORT_TIMING)
     await env.link_enable("b")
     await env.wait_link_state("b", D.LST_UP)
     await env.wait_link_state("a", D.LST_UP)
