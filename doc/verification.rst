@@ -450,6 +450,12 @@ replay_run_limit          Every DATA flit from a is lost and its CTRL flits pass
                           with one retrain counted and IRQ_STATUS.RETRAIN set, and the write
                           completes after the resume. With RETRAIN_LIMIT 0, 700 cycles of the
                           same loss give at least three replays and no retrain request
+window_change_reads       Two streams of one-beat reads hit outbound window 1 while an APB
+                          write disables it and then enables it again. A read accepted
+                          before the cycle in which the write takes effect keeps the old
+                          decision, and one accepted 4 or more cycles later gets the new one
+                          (DECERR, or the peer's data checked against the reference model).
+                          Each stream must straddle the write
 ========================  =====================================================================
 
 dv/top/test_regmap.py compares the register chapter of the specification with
@@ -791,7 +797,9 @@ stray_notification         Pass
 
 Tests that are expected to fail are held in dv/top/status.py, and pytest runs them as strict
 expected failures. An entry whose test passes fails the run, so the list stays current. It
-holds quarantine_ring_full, whose failure is listed in the README's known issues.
+holds quarantine_ring_full, whose failure is listed in the README's known issues, and
+window_change_reads, in which a read accepted one cycle before the write that enables its
+window takes effect is answered with the peer's data instead of DECERR.
 
 The units with a testbench of their own have their tests in the folders of the following table,
 each run by pytest through make test.
@@ -861,8 +869,9 @@ The following are not yet tested at the top level:
 
 * the growth term of the abort completion bound for pieces waiting for tags,
 * a tag that joins an abort epoch after its deadline (covered in the model tests only),
-* window and identifier reprogramming under traffic at the stated cycle distances (the
-  firewall case is covered by firewall_under_reads),
+* identifier and inbound window reprogramming under traffic at the stated cycle distances (the
+  firewall case is covered by firewall_under_reads, the outbound window by
+  window_change_reads),
 * a RESUME of the other round received in UP at the RTL, because the PCS model drops the lock
   of both ends together (the switch-port rule is covered in the model tests),
 * APB and management access ordering in one cycle,

@@ -9,10 +9,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from top_env import CLOCK_NS, LOCAL, NODE, PORT, BenchError, Env, other
+from top_axi import Txn
+from top_env import CLOCK_NS, LOCAL, NODE, PORT, BenchError, Env
 from model import defs as D
 from model.linkend import LinkConfig
-from model.refmodel import SLVERR, NotificationModel, abort_completion_bound
+from model.refmodel import DECERR, OKAY, SLVERR, Burst, NotificationModel, abort_completion_bound
 from model.switch import Manager
 from mgmt_tests import FAST_TIMING, IrqProbe
 from recovery_tests import IRQ_DELAY, NTF_LATENCY
@@ -207,7 +208,8 @@ LIVE_STATES = (D.LST_DISABLED, D.LST_WAIT_PCS)
 
 
 async def apb_access(env, name, addr, write=False, value=0):
-    """One APB access driven pin by pin. Returns (prdata, pslverr)."""
+    """One APB access driven pin by pin. Returns (prdata, pslverr, cycle),
+    where the access takes effect at the rising edge that ends cycle."""
     dut = env.dut
     pins = {pin: getattr(dut, f"{name}_apb_{pin}") for pin in
             ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "pready", "prdata", "pslverr")}
@@ -228,11 +230,11 @@ async def apb_access(env, name, addr, write=False, value=0):
         await FallingEdge(dut.clk)
     else:
         raise BenchError(f"{name}: APB access of {addr:#06x} never completed")
-    data, error = int(pins["prdata"].value), int(pins["pslverr"].value)
+    data, error, cycle = int(pins["prdata"].value), int(pins["pslverr"].value), env.cycle
     await RisingEdge(dut.clk)
     pins["psel"].value = 0
     pins["penable"].value = 0
-    return data, error
+    return data, error, cycle
 
 
 async def start_at_reset(env, reset_cycles=20):
@@ -318,7 +320,7 @@ async def regmap_apb_reset_access(dut):
 
     # Reset values
     for addr, name, _, reset in registers:
-        value, error = await apb_access(env, "a", addr)
+        value, error, _ = await apb_access(env, "a", addr)
         if error:
             env.errors.append(f"{name} at {addr:#06x}: PSLVERR on a read after reset")
         if name in ("LINK_STATUS", "EVT_STATUS"):
@@ -331,10 +333,10 @@ async def regmap_apb_reset_access(dut):
                               f"{reset:#010x}")
     await mgt_reset_values(env, registers)
     for addr in UNMAPPED_PROBES:
-        value, error = await apb_access(env, "a", addr)
+        value, error, _ = await apb_access(env, "a", addr)
         if not error or value:
             env.errors.append(f"unmapped {addr:#06x}: read {value:#x} with PSLVERR {error}")
-        value, error = await apb_access(env, "a", addr, write=True, value=0xFFFF_FFFF)
+        value, error, _ = await apb_access(env, "a", addr, write=True, value=0xFFFF_FFFF)
         if not error:
             env.errors.append(f"unmapped {addr:#06x}: write without PSLVERR")
 
@@ -349,20 +351,20 @@ async def regmap_apb_reset_access(dut):
             if access == "CMD":
                 pattern &= ~(1 << D.FW_CMD_START)
                 csr.apb_write(addr, pattern)
-                _, error = await apb_access(env, "a", addr, write=True, value=pattern)
-                value, _ = await apb_access(env, "a", addr)
+                _, error, _ = await apb_access(env, "a", addr, write=True, value=pattern)
+                value, _, _ = await apb_access(env, "a", addr)
                 if error or value & ~(1 << D.FW_CMD_WRITE):
                     env.errors.append(f"{name} ({access}) write of {pattern:#x}: PSLVERR {error}, read {value:#x}, "
                                       "only WRITE may read back")
                 continue
             model_error = csr.apb_write(addr, pattern)
-            _, error = await apb_access(env, "a", addr, write=True, value=pattern)
+            _, error, _ = await apb_access(env, "a", addr, write=True, value=pattern)
             documented = access == "RO"
             if bool(error) != documented:
                 env.errors.append(f"{name} ({access}) write of {pattern:#x}: PSLVERR {error}, expected {int(documented)}")
             if model_error != documented:
                 env.errors.append(f"{name} ({access}): the reference model gives PSLVERR {int(model_error)}")
-            value, error = await apb_access(env, "a", addr)
+            value, error, _ = await apb_access(env, "a", addr)
             _, expected = csr.apb_read(addr)
             if access == "W1C":
                 # Bits written 1 read back clear, others keep their events
@@ -848,5 +850,78 @@ async def replay_run_limit(dut):
                           f"{floor} replays and no retrain")
     await env.wait_done([txn])
     report(dut, f"retrain requested {request - first} cycles after the first DATA flit")
+    await env.quiesce()
+    await env.finish()
+
+
+# ----------------------------------------------------------------------------
+# Window reprogramming under traffic
+# ----------------------------------------------------------------------------
+WINDOW_READS = 48
+WINDOW_APPLY = 4  # a window write applies to bursts accepted this many cycles later
+
+
+class EitherStatus(int):
+    """An expected RRESP that the test decides after the run, from the
+    acceptance cycle: OKAY (data checked) or DECERR both pass the driver."""
+
+    def __eq__(self, other):
+        return int(other) in (OKAY, DECERR)
+
+    __hash__ = int.__hash__
+
+
+def predict_hit(env, burst, ctrl_addr):
+    """The outcome of a read with its window enabled, the model left as is."""
+    reg = env.system.nodes["a"].csr.regs[ctrl_addr]
+    saved = reg.value
+    reg.value = saved | 1 << D.WIN_CTRL_EN
+    try:
+        outcome = env.system.predict("a", burst)
+    finally:
+        reg.value = saved
+    outcome.rresp = [EitherStatus(status) for status in outcome.rresp]
+    return outcome
+
+
+@release_test()
+async def window_change_reads(dut):
+    """A stream of reads hits outbound window 1 while an APB write disables
+    the window, and a second stream runs while it is enabled again. A read
+    accepted before the write took effect keeps the old decision, and one
+    accepted 4 or more cycles after it gets the new one (DECERR while
+    disabled, the peer's data while enabled). Each stream must straddle
+    the write."""
+    env = Env(dut, peer_latency=30)
+    await env.start()
+    await env.bring_up(names=("a",), timing=FAST_TIMING)
+    csr = env.system.nodes["a"].csr
+    ctrl_addr = D.obw_reg(D.REG_OBW_CTRL, 1)
+    enabled = csr.value(ctrl_addr)
+    summary = []
+    for phase, value, old, new in (("disable", enabled & ~1, OKAY, DECERR), ("enable", enabled, DECERR, OKAY)):
+        txns = []
+        for k in range(WINDOW_READS):
+            burst = Burst(False, k % 8, LOCAL[1][0] + 0x10000 + 0x100 * k, 0, 7)
+            txn = Txn(burst, predict_hit(env, burst, ctrl_addr), f"{phase} read {k}")
+            txns.append(env.sides["a"].axi.submit(txn))
+        await env.cycles(WINDOW_READS // 3)
+        csr.apb_write(ctrl_addr, value)
+        _, error, effect = await apb_access(env, "a", ctrl_addr, write=True, value=value)
+        if error:
+            raise BenchError("write of OBW_CTRL(1) answered PSLVERR")
+        await env.wait_done(txns)
+        before = [t for t in txns if t.accepted < effect]
+        after = [t for t in txns if t.accepted >= effect + WINDOW_APPLY]
+        wrong = [f"{t.label} accepted in {t.accepted}: {t.r_resp}" for t in before if t.r_resp != [old]]
+        wrong += [f"{t.label} accepted in {t.accepted}: {t.r_resp}" for t in after if t.r_resp != [new]]
+        if wrong:
+            env.errors.append(f"{phase} took effect at the end of cycle {effect}: {wrong[:4]}")
+        if not before or not after:
+            env.errors.append(f"{phase}: {len(before)} reads accepted before the write and {len(after)} after, "
+                              "the stream must straddle it")
+        summary.append(f"{phase} in {effect}: {len(before)} before, {len(txns) - len(before) - len(after)} "
+                       f"between, {len(after)} after")
+    report(dut, "; ".join(summary))
     await env.quiesce()
     await env.finish()

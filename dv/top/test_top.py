@@ -75,6 +75,7 @@ RELEASE_TESTS = [
     "ntf_timeout_under_faults",
     "reset_side_direct_abort",
     "replay_run_limit",
+    "window_change_reads",
 ]
 
 
