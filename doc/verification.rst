@@ -603,9 +603,8 @@ check accepts a count of zero only for these points.
 =====================================  =====================================================
 Cover point                            Reason
 =====================================  =====================================================
-c_ntf_behind_stall                     Neither the dsl_mgt unit bench nor a top-level test
-                                       stalls tx_pack while a notification waits behind
-                                       held packets
+None                                   ntf_behind_stall reaches c_ntf_behind_stall, the last
+                                       point without a test
 =====================================  =====================================================
 
 ===========================
