@@ -456,6 +456,11 @@ window_change_reads       Two streams of one-beat reads hit outbound window 1 wh
                           decision, and one accepted 4 or more cycles later gets the new one
                           (DECERR, or the peer's data checked against the reference model).
                           Each stream must straddle the write
+inbound_window_change     A peer reads a's inbound window 0 every 20 cycles while an APB
+                          write disables it, with the switch's RSP slot frees held so every
+                          DATA flit toward a carries a request. A request whose flit reaches
+                          pcs_rx 16 or more cycles after the write took effect is answered
+                          DECERR, and one answered before the write began is answered OKAY
 ========================  =====================================================================
 
 dv/top/test_regmap.py compares the register chapter of the specification with
@@ -868,9 +873,9 @@ The following are not yet tested at the top level:
 
 * the growth term of the abort completion bound for pieces waiting for tags,
 * a tag that joins an abort epoch after its deadline (covered in the model tests only),
-* identifier and inbound window reprogramming under traffic at the stated cycle distances (the
-  firewall case is covered by firewall_under_reads, the outbound window by
-  window_change_reads),
+* identifier reprogramming under traffic at the stated cycle distances (the firewall, the
+  outbound window and the inbound window are covered by firewall_under_reads,
+  window_change_reads and inbound_window_change),
 * a RESUME of the other round received in UP at the RTL, because the PCS model drops the lock
   of both ends together (the switch-port rule is covered in the model tests),
 * APB and management access ordering in one cycle,

@@ -10,8 +10,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from top_axi import Txn
-from top_env import CLOCK_NS, LOCAL, NODE, PORT, BenchError, Env
+from top_env import CLOCK_NS, INBOUND_BASE, LOCAL, NODE, PEER_NODES, PORT, BenchError, Env
 from model import defs as D
+from model import flit as F
 from model.linkend import LinkConfig
 from model.refmodel import DECERR, OKAY, SLVERR, Burst, NotificationModel, abort_completion_bound
 from model.switch import Manager
@@ -859,6 +860,9 @@ async def replay_run_limit(dut):
 # ----------------------------------------------------------------------------
 WINDOW_READS = 48
 WINDOW_APPLY = 4  # a window write applies to bursts accepted this many cycles later
+INBOUND_READS = 24
+INBOUND_SPACING = 20
+INBOUND_APPLY = 16  # and to inbound requests whose last flit arrives this many cycles later
 
 
 class EitherStatus(int):
@@ -923,5 +927,68 @@ async def window_change_reads(dut):
         summary.append(f"{phase} in {effect}: {len(before)} before, {len(txns) - len(before) - len(after)} "
                        f"between, {len(after)} after")
     report(dut, "; ".join(summary))
+    await env.quiesce()
+    await env.finish()
+
+
+@release_test()
+async def inbound_window_change(dut):
+    """A peer reads a's inbound window 0 once every 20 cycles while an APB
+    write disables the window. A request whose flit reaches a's pcs_rx 16
+    or more cycles after the write took effect is answered DECERR, and one
+    whose response left a before the write began is answered OKAY. The
+    switch holds its RSP slot frees meanwhile, so every DATA flit toward a
+    carries a request and no credit return."""
+    env = Env(dut, peer_latency=30)
+    await env.start()
+    await env.bring_up(names=("a",), timing=FAST_TIMING)
+    peer = env.peers[PEER_NODES[0]]
+    side = env.sides["a"]
+    csr = env.system.nodes["a"].csr
+    ctrl_addr = D.ibw_reg(D.REG_IBW_CTRL, 0)
+    enabled = csr.value(ctrl_addr)
+    env.switch.hold_vc = {D.VC_RSP}
+    await env.cycles(64)
+
+    sends = []
+    write = None
+    for k in range(INBOUND_READS):
+        msg = F.Request(D.OPC_RD, NODE["a"], 0, 0, 1, INBOUND_BASE + 0x20000 + 0x100 * k, 64, size=6)
+        sends.append((env.peer_request(peer, msg), env.cycle))
+        if k == INBOUND_READS // 2:
+            began = env.cycle
+            csr.apb_write(ctrl_addr, enabled & ~1)
+            write = cocotb.start_soon(apb_access(env, "a", ctrl_addr, write=True, value=enabled & ~1))
+        await env.cycles(INBOUND_SPACING)
+    _, error, effect = await write
+    if error:
+        raise BenchError("write of IBW_CTRL(0) answered PSLVERR")
+    for _ in range(4000):
+        if all(tag in peer.responses for tag, _ in sends):
+            break
+        await env.cycles(1)
+    else:
+        raise BenchError("a peer read got no response")
+
+    early = late = 0
+    for tag, sent in sends:
+        arrival = next((cycle for cycle, data in side.rx_log if cycle > sent and data), None)
+        answered, rsp = peer.responses.pop(tag)
+        if arrival is None:
+            env.errors.append(f"tag {tag}: no DATA flit reached a after cycle {sent}")
+        elif arrival >= effect + INBOUND_APPLY:
+            late += 1
+            if rsp.status != DECERR:
+                env.errors.append(f"tag {tag} arrived in {arrival}, {arrival - effect} cycles after the write took "
+                                  f"effect, status {rsp.status}, expected DECERR")
+        if answered < began:
+            early += 1
+            if rsp.status != OKAY:
+                env.errors.append(f"tag {tag} answered in {answered}, before the write began, status {rsp.status}")
+    if not early or not late:
+        env.errors.append(f"{early} reads answered before the write and {late} after it, the stream must straddle it")
+    env.switch.hold_vc = set()
+    await env.reg_write("a", ctrl_addr, enabled)
+    report(dut, f"IBW_CTRL(0) cleared at the end of cycle {effect}, {early} reads answered before, {late} after")
     await env.quiesce()
     await env.finish()

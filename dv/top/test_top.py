@@ -76,6 +76,7 @@ RELEASE_TESTS = [
     "reset_side_direct_abort",
     "replay_run_limit",
     "window_change_reads",
+    "inbound_window_change",
 ]
 
 
