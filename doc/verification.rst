@@ -418,12 +418,14 @@ stray_notification        An MGT_NTF and an MGT_NTF_ACK that match nothing reach
                           counts the notification once and the acknowledgement not at all, and
                           a management read by ID is answered afterwards
 ntf_behind_stall          The switch frees none of a's MGT slots. The attach notification and
-                          three responses use the four credits, a fourth response stalls, and
-                          the first resend falls due behind it while three requests wait.
-                          Nothing leaves without a credit, one credit releases only the
-                          stalled response, and with all credits back the resend leaves ahead
-                          of the waiting responses. Responses, copies, due cycles, the entry
-                          timeout and the notification counters against the models
+                          three responses use the four credits, a fourth response stalls with
+                          three requests behind it, the first resend falls due, and two more
+                          requests arrive. Nothing leaves without a credit, one credit
+                          releases only the oldest response, and with all credits back the
+                          resend leaves ahead of the second late response. Responses, copies,
+                          due cycles, the entry timeout and the notification counters against
+                          the models. The resend waits at tx_pack with packets held, which is
+                          c_ntf_behind_stall
 regmap_apb_reset_access   Every register of the register table read over APB after reset
                           against the table's reset value (the link state fields may have
                           left DISABLED), 20 unmapped and misaligned addresses answer PSLVERR

@@ -59,7 +59,7 @@ class RecordingManager(Manager):
         return [entry for entry in self.arrivals if entry[0] >= cycle]
 
 
-async def stall_request(env, manager, paddr):
+def stall_request(env, manager, paddr):
     """Queue one path-addressed READ of a and return (tid, expected)."""
     expected = env.system.management("a", D.MGT_OP_READ, paddr, 0, manager.manager_id)
     tid = manager.request(D.MGT_OP_READ, paddr, 0, [PORT["a"]])
@@ -80,13 +80,14 @@ async def stall_wait(env, manager, tid, expected, limit=20000):
 @release_test()
 async def ntf_behind_stall(dut):
     """The switch withholds a's MGT credits. After the attach notification
-    and three responses have used all four, a fourth response stalls in the
-    agent's output, and the first resend of the notification falls due
-    behind it while further requests wait in the agent's buffer. One credit
-    lets the response leave, after which the resend takes its turn ahead of
-    the waiting responses and stalls in turn. With the credits returned,
-    everything leaves in that order, and the notification copies, the
-    responses and the counters match the reference model."""
+    and three responses have used all four, a fourth response stalls, three
+    more requests follow it, and the first resend of the notification falls
+    due behind them. Two requests arrive after that. Nothing may leave
+    without a credit, and one credit releases only the oldest response.
+    With all credits back, the resend must leave ahead of the second of the
+    late responses, because a notification waits behind at most one
+    response loaded after it became due. Responses, notification copies,
+    the entry timeout and the counters are checked against the models."""
     env = Env(dut, max_cycles=60000)
     probe = IrqProbe(env)
     manager = env.switch.add_peer(STALL_PORT, RecordingManager(0x3E0 + STALL_PORT, STALL_MANAGER))
@@ -116,7 +117,7 @@ async def ntf_behind_stall(dut):
 
     # Three responses use the credits the attach notification left
     for paddr in STALL_READS:
-        tid, expected = await stall_request(env, manager, paddr)
+        tid, expected = stall_request(env, manager, paddr)
         await stall_wait(env, manager, tid, expected)
     await env.cycles(4)
     first_exam = attach + 1 + NTF_UNIT
@@ -130,7 +131,7 @@ async def ntf_behind_stall(dut):
     # A fourth response stalls, three more requests wait behind it, and the
     # resend falls due meanwhile
     stalled_since = env.cycle
-    waiting = [await stall_request(env, manager, paddr) for paddr in HELD_READS]
+    waiting = [stall_request(env, manager, paddr) for paddr in HELD_READS]
     await env.cycles(first_exam + 256 - env.cycle)
     early = manager.since(stalled_since)
     if early:
@@ -138,10 +139,10 @@ async def ntf_behind_stall(dut):
 
     # Requests that reach a only after the resend fell due, so at most one
     # of their responses may be loaded ahead of it
-    late = [await stall_request(env, manager, paddr) for paddr in LATE_READS]
+    late = [stall_request(env, manager, paddr) for paddr in LATE_READS]
     await env.cycles(200)
 
-    # One credit: the stalled response leaves, and the resend takes the output
+    # One credit: only the oldest response leaves
     one_credit = env.cycle
     port, vc = env.switch.held_frees.pop(0)
     env.switch.ports[port].free(vc)
@@ -151,7 +152,7 @@ async def ntf_behind_stall(dut):
     if [(opcode, tid) for _, opcode, tid in seen] != want:
         env.errors.append(f"after one credit a sent {seen}, expected only the response to tid {waiting[0][0]}")
 
-    # All credits back: the resend leaves ahead of the waiting responses
+    # All credits back: the resend leaves ahead of the second late response
     all_credits = env.cycle
     env.switch.hold_vc = set()
     await stall_wait(env, manager, *waiting[0])
