@@ -428,8 +428,11 @@ ntf_behind_stall          The switch frees none of a's MGT slots. The attach not
                           c_ntf_behind_stall
 regmap_apb_reset_access   Every register of the register table read over APB after reset
                           against the table's reset value (the link state fields may have
-                          left DISABLED), 20 unmapped and misaligned addresses answer PSLVERR
-                          with zero, and two write patterns per register give the PSLVERR of
+                          left DISABLED). Once the link is UP by itself, a management READ by
+                          path of every register returns the same values (the link state,
+                          the attach count, CNT_ATTACH and IRQ_STATUS.ATTACH aside). 20
+                          unmapped and misaligned addresses answer PSLVERR with zero and
+                          BADADDR, and two write patterns per register give the PSLVERR of
                           its access type and the value of the reference model
 fault_modes_seeded        Seeded traffic both ways and to the peers under corrupted, dropped,
                           delayed and uncorrectable flits in turn, without a detach, a short
