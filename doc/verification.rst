@@ -263,8 +263,8 @@ Top-level tests
 ===========================
 
 The top-level tests are in dv/top/top_tests.py, dv/top/abort_tests.py, dv/top/mgmt_tests.py,
-dv/top/recovery_tests.py and dv/top/cover_tests.py, with one pytest entry each in
-dv/top/test_top.py. They are listed in the following table.
+dv/top/recovery_tests.py, dv/top/cover_tests.py and dv/top/release_tests.py, with one pytest
+entry each in dv/top/test_top.py. They are listed in the following table.
 
 ========================  =====================================================================
 Test                      What it checks
@@ -417,7 +417,64 @@ quarantine_ring_full      A peer holds the responses of 256 writes, one per writ
 stray_notification        An MGT_NTF and an MGT_NTF_ACK that match nothing reach b. CNT_MGT_BAD
                           counts the notification once and the acknowledgement not at all, and
                           a management read by ID is answered afterwards
+ntf_behind_stall          The switch frees none of a's MGT slots. The attach notification and
+                          three responses use the four credits, a fourth response stalls with
+                          three requests behind it, the first resend falls due, and two more
+                          requests arrive. Nothing leaves without a credit, one credit
+                          releases only the oldest response, and with all credits back the
+                          resend leaves ahead of the second late response. Responses, copies,
+                          due cycles, the entry timeout and the notification counters against
+                          the models. The resend waits at tx_pack with packets held, which is
+                          c_ntf_behind_stall
+regmap_apb_reset_access   Every register of the register table read over APB after reset
+                          against the table's reset value (the link state fields may have
+                          left DISABLED). Once the link is UP by itself, a management READ by
+                          path of every register returns the same values (the link state,
+                          the attach count, CNT_ATTACH and IRQ_STATUS.ATTACH aside). 20
+                          unmapped and misaligned addresses answer PSLVERR with zero and
+                          BADADDR, and two write patterns per register give the PSLVERR of
+                          its access type and the value of the reference model
+fault_modes_seeded        Seeded traffic both ways and to the peers under corrupted, dropped,
+                          delayed and uncorrectable flits in turn, without a detach, a short
+                          cut ridden out in RETRAIN, a long cut to a loss with every
+                          outstanding request done within the abort completion bound from
+                          the loss seen at irq, a re-attach, then all faults at once
+ntf_timeout_under_faults  Two managers registered by path, one silent and one acknowledging
+                          after the first resend. A flap of a under corruption, drops and
+                          delay with traffic. Copies against the notification model, the
+                          silent entry's timeout irq exactly 2 + 1,024 x TIMEOUT cycles after
+                          the attach irq, the three notification counters
+reset_side_direct_abort   Flit-for-flit mode with corrupted flits and traffic both ways, and
+                          ABORT_BOUND 100, below the minimum of 528. b is reset mid-traffic,
+                          a declares the loss and completes every request outstanding within
+                          the abort completion bound and none with SLVERR before the loss,
+                          and traffic both ways resumes after b is configured again
+replay_run_limit          Every DATA flit from a is lost and its CTRL flits pass. With
+                          RETRAIN_LIMIT 4 and REPLAY_TMO 200, pcs_retrain rises 800 cycles
+                          after the first DATA flit (4 early to 40 late), after three replays,
+                          with one retrain counted and IRQ_STATUS.RETRAIN set, and the write
+                          completes after the resume. With RETRAIN_LIMIT 0, 700 cycles of the
+                          same loss give at least three replays and no retrain request
+window_change_reads       Two streams of one-beat reads hit outbound window 1 while an APB
+                          write disables it and then enables it again. A read accepted
+                          before the cycle in which the write takes effect keeps the old
+                          decision, and one accepted 4 or more cycles later gets the new one
+                          (DECERR, or the peer's data checked against the reference model).
+                          Each stream must straddle the write
+inbound_window_change     A peer reads a's inbound window 0 every 20 cycles while an APB
+                          write disables it, with the switch's RSP slot frees held so every
+                          DATA flit toward a carries a request. A request whose flit reaches
+                          pcs_rx 16 or more cycles after the write took effect is answered
+                          DECERR, and one answered before the write began is answered OKAY
 ========================  =====================================================================
+
+dv/top/test_regmap.py compares the register chapter of the specification with
+rtl/include/dsl_regs.vh, sw/dsl_regs.h and the register model of the reference model, without
+a simulator. It reads the tables of doc/registers.rst and checks every register's address,
+stride and reset value, the access type of every register against the model, the position,
+width and stated value of every field, the timing fields in both tables, the counter addresses,
+indexes and width, and the interrupt bits. A row of the document that the test cannot map to a
+constant fails it, so a new register or field is not skipped.
 
 The abort tests decide the outcome of every piece after the run. The abort model is given each
 piece's tag allocation (its AXI acceptance), its request at the switch, its response as
@@ -556,9 +613,8 @@ check accepts a count of zero only for these points.
 =====================================  =====================================================
 Cover point                            Reason
 =====================================  =====================================================
-c_ntf_behind_stall                     Neither the dsl_mgt unit bench nor a top-level test
-                                       stalls tx_pack while a notification waits behind
-                                       held packets
+None                                   ntf_behind_stall reaches c_ntf_behind_stall, the last
+                                       point without a test
 =====================================  =====================================================
 
 ===========================
@@ -750,7 +806,9 @@ stray_notification         Pass
 
 Tests that are expected to fail are held in dv/top/status.py, and pytest runs them as strict
 expected failures. An entry whose test passes fails the run, so the list stays current. It
-holds quarantine_ring_full, whose failure is listed in the README's known issues.
+holds quarantine_ring_full, whose failure is listed in the README's known issues, and
+window_change_reads, in which a read accepted one cycle before the write that enables its
+window takes effect is answered with the peer's data instead of DECERR.
 
 The units with a testbench of their own have their tests in the folders of the following table,
 each run by pytest through make test.
@@ -819,11 +877,10 @@ xreset passed with 400 cycles checked.
 The following are not yet tested at the top level:
 
 * the growth term of the abort completion bound for pieces waiting for tags,
-* an abort with ABORT_BOUND below 528 and a tag that joins an epoch after its deadline (both
-  are covered in the model tests only),
-* window and identifier reprogramming under traffic at the stated cycle distances (the
-  firewall case is covered by firewall_under_reads),
-* the replay run limit at the RTL (it is covered in the model tests),
+* a tag that joins an abort epoch after its deadline (covered in the model tests only),
+* identifier reprogramming under traffic at the stated cycle distances (the firewall, the
+  outbound window and the inbound window are covered by firewall_under_reads,
+  window_change_reads and inbound_window_change),
 * a RESUME of the other round received in UP at the RTL, because the PCS model drops the lock
   of both ends together (the switch-port rule is covered in the model tests),
 * APB and management access ordering in one cycle,
