@@ -759,49 +759,49 @@ coverage on. The run passed 383 tests, with quarantine_ring_full as the one expe
 945 s on 8 cores. The top-level results are listed in the following table.
 
 ==========================  ====================================================================
-Test                       Result
+Test                        Result
 ==========================  ====================================================================
-bringup_switch             Pass
-bringup_peers              Pass
-bringup_direct             Pass
-rw_directed                Pass
-rw_directed_bursts         Pass
-atomics_all                Pass
-errors_local               Pass
-errors_target              Pass
-management                 Pass
-random_traffic             Pass
-link_faults                Pass
-reset_mid_traffic          Pass
-short_reset_peer_loss      Pass
-credits_after_loss         Pass
-same_id_reads_monotonic    Pass
-tag_behind_responses       Pass
-target_write_stream        Pass
-target_read_stream         Pass
-target_idle_latency        Pass
-abort_same_id_peers        Pass
-abort_random_reattach      Pass
-abort_two_losses           Pass
-timeout_stale_quarantine   Pass
-rready_stall_writes        Pass
-bready_stall_reads         Pass
-reset_mid_abort            Pass
-interrupts                 Pass
-firewall_under_reads       Pass
-resume_missed_echo         Pass
-resume_missed_echo_port    Pass
-notifications              Pass
-reset_quarantine_stale     Pass
-reset_quarantine_write     Pass
-retrain_rounds_bounded     Pass
-retrain_cut_bounded        Pass
-ntf_entry_change_resend    Pass
-apb_first_cycle            Pass
-inbound_error_statuses     Pass
-loss_during_replay         Pass
-quarantine_ring_full       Expected failure (dv/top/status.py)
-stray_notification         Pass
+bringup_switch              Pass
+bringup_peers               Pass
+bringup_direct              Pass
+rw_directed                 Pass
+rw_directed_bursts          Pass
+atomics_all                 Pass
+errors_local                Pass
+errors_target               Pass
+management                  Pass
+random_traffic              Pass
+link_faults                 Pass
+reset_mid_traffic           Pass
+short_reset_peer_loss       Pass
+credits_after_loss          Pass
+same_id_reads_monotonic     Pass
+tag_behind_responses        Pass
+target_write_stream         Pass
+target_read_stream          Pass
+target_idle_latency         Pass
+abort_same_id_peers         Pass
+abort_random_reattach       Pass
+abort_two_losses            Pass
+timeout_stale_quarantine    Pass
+rready_stall_writes         Pass
+bready_stall_reads          Pass
+reset_mid_abort             Pass
+interrupts                  Pass
+firewall_under_reads        Pass
+resume_missed_echo          Pass
+resume_missed_echo_port     Pass
+notifications               Pass
+reset_quarantine_stale      Pass
+reset_quarantine_write      Pass
+retrain_rounds_bounded      Pass
+retrain_cut_bounded         Pass
+ntf_entry_change_resend     Pass
+apb_first_cycle             Pass
+inbound_error_statuses      Pass
+loss_during_replay          Pass
+quarantine_ring_full        Expected failure (dv/top/status.py)
+stray_notification          Pass
 ==========================  ====================================================================
 
 Tests that are expected to fail are held in dv/top/status.py, and pytest runs them as strict
