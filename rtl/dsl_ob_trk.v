@@ -215,7 +215,10 @@ module dsl_ob_trk (
   // and not promised to a piece ahead of it, so a stalled R or B channel,
   // which holds its own tags, never parks a piece of the other kind in the
   // allocation stage. Plain reads leave the last four read tags to data
-  // atomics, so an atomic never waits behind reads either.
+  // atomics, so an atomic never waits behind reads either. A ready
+  // quarantined read tag is credited alone, until it is taken, so a read
+  // may take it from the reserve. Otherwise reads would wait forever once
+  // every read tag has been quarantined.
   reg  [ TAG_W:0] rcredit_q;
   reg  [ TAG_W:0] wcredit_q;
   reg             prefer_write_q;
@@ -224,13 +227,15 @@ module dsl_ob_trk (
   wire            r_avail_quar;
   wire            w_avail_free;
   wire            w_avail_quar;
+  wire            r_quar_ready;
 
   // Nothing is admitted during the reset quarantine
   wire            rd_open = rd_valid & boot_done_q;
   wire            wr_open = wr_valid & boot_done_q;
   wire            wr_atomic = wr[WR_W-1];
   wire            wr_needs_r = wr_atomic & wr[PC_ATOP_LSB+5];
-  wire            rd_ok = rd_open & (rcredit_q > ATOMIC_RTAGS);
+  wire            rd_credit = (rcredit_q > ATOMIC_RTAGS) | (r_quar_ready & (rcredit_q != 0));
+  wire            rd_ok = rd_open & rd_credit;
   wire            wr_ok = wr_open & (wcredit_q != 0) & (~wr_needs_r | (rcredit_q != 0));
   wire            pick_write = wr_ok & (~rd_ok | prefer_write_q);
   wire            s1_valid;
@@ -554,6 +559,7 @@ module dsl_ob_trk (
   /* verilator lint_off UNUSEDSIGNAL */
   wire                 rsp_woutstanding;
   wire [          8:0] wlook_extra;
+  wire                 w_quar_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                 pre_valid = s1_valid & s1_ready;
   wire [AXI_SID_W-1:0] pre_id = s1[PC_ID_LSB+:AXI_SID_W];
@@ -603,6 +609,8 @@ module dsl_ob_trk (
       .alloc_valid     (r_alloc_valid),
       .alloc_tag       (r_alloc_tag),
       .alloc_gen       (r_alloc_gen),
+      .alloc_quar      (r_quar_ready),
+      .alloc_wait      (s2_valid_q & s2_needs_r_q),
       .alloc_fire      (r_alloc_fire),
       .alloc_id        (s2_id_q),
       .alloc_src       (s2_dst_q),
@@ -655,6 +663,8 @@ module dsl_ob_trk (
       .alloc_valid     (w_alloc_valid),
       .alloc_tag       (w_alloc_tag),
       .alloc_gen       (w_alloc_gen),
+      .alloc_quar      (w_quar_ready),
+      .alloc_wait      (s2_valid_q & s2_needs_w_q),
       .alloc_fire      (w_alloc_fire),
       .alloc_id        (s2_id_q),
       .alloc_src       (s2_dst_q),

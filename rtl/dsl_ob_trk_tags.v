@@ -12,6 +12,8 @@ module dsl_ob_trk_tags #(
     output wire               alloc_valid,
     output wire [        7:0] alloc_tag,
     output wire [        3:0] alloc_gen,
+    output wire               alloc_quar,
+    input  wire               alloc_wait,
     input  wire               alloc_fire,
     input  wire [        7:0] alloc_id,
     input  wire [        9:0] alloc_src,
@@ -178,6 +180,8 @@ module dsl_ob_trk_tags #(
   wire    [   GEN_W-1:0] quar_head_gen;
   reg                    quar_ready_q;
   wire                   quar_expired;
+  wire                   quar_arm;
+  wire                   offer_held;
   wire                   free_to_quar;
   wire                   take_fresh;
   wire                   take_quar;
@@ -215,6 +219,11 @@ module dsl_ob_trk_tags #(
   assign alloc_valid = quar_ready_q | fresh_active_q | free_head_valid;
   assign alloc_tag   = take_quar ? quar_head : (take_fresh ? fresh_tag_q : free_head);
   assign alloc_gen   = take_quar ? quar_head_gen : (take_fresh ? {GEN_W{1'b0}} : free_head_gen);
+  assign alloc_quar  = quar_ready_q;
+
+  // A tag offered to a waiting piece and refused by the packer must be
+  // offered again, so a quarantined tag is not made ready behind it
+  assign offer_held  = alloc_wait & alloc_valid & ~alloc_fire;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,14 +389,15 @@ module dsl_ob_trk_tags #(
   assign free_to_quar = rel_valid_q & ~age_q[rel_tag_q][1];
   assign quar_expired = quar_head_valid & (age_q[quar_head] >= AGE_QUAR_DONE);
   assign avail_free   = rel_valid_q & ~free_to_quar;
-  assign avail_quar   = quar_expired & ~quar_ready_q;
+  assign quar_arm     = quar_expired & ~quar_ready_q & ~offer_held;
+  assign avail_quar   = quar_arm;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quar_ready_q <= 1'b0;
     end else if (alloc_fire && take_quar) begin
       quar_ready_q <= 1'b0;
-    end else if (quar_expired) begin
+    end else if (quar_arm) begin
       quar_ready_q <= 1'b1;
     end
   end

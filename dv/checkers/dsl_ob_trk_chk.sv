@@ -16,6 +16,15 @@ module dsl_ob_trk_chk (
     input logic [   7:0] axi_trk_wr_wrap_mask,
     input logic [   8:0] rcredit,
     input logic [   8:0] wcredit,
+    input logic          r_quar_ready,
+    input logic          r_alloc_wait,
+    input logic          r_alloc_valid,
+    input logic          r_alloc_fire,
+    input logic [  11:0] r_alloc,
+    input logic          w_alloc_wait,
+    input logic          w_alloc_valid,
+    input logic          w_alloc_fire,
+    input logic [  11:0] w_alloc,
     input logic          s1_take,
     input logic          pick_write,
     input logic          trk_pack_req_valid,
@@ -106,8 +115,23 @@ module dsl_ob_trk_chk (
   else $error("ob_trk: tag credit above the tag count");
   assert property (@(posedge clk) disable iff (!rst_n) s1_take && pick_write |-> wcredit != 9'd0)
   else $error("ob_trk: write piece admitted without a write tag credit");
-  assert property (@(posedge clk) disable iff (!rst_n) s1_take && !pick_write |-> rcredit > 9'd4)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s1_take && !pick_write |-> rcredit > 9'd4 || (r_quar_ready && rcredit != 9'd0))
   else $error("ob_trk: read piece admitted into the tags kept for atomics");
+
+  // A tag offered to the waiting piece stays offered until it is taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r_alloc_wait && r_alloc_valid && !r_alloc_fire |=>
+                   r_alloc_valid && $stable(
+      r_alloc
+  ))
+  else $error("ob_trk: offered read tag changed before it was taken");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   w_alloc_wait && w_alloc_valid && !w_alloc_fire |=>
+                   w_alloc_valid && $stable(
+      w_alloc
+  ))
+  else $error("ob_trk: offered write tag changed before it was taken");
 
   // Every tag is quarantined until the reset quarantine ends
   assert property (@(posedge clk) disable iff (!rst_n) !boot_done |-> !s1_take && !s2_fire)
@@ -133,6 +157,15 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .axi_trk_wr_wrap_mask(axi_trk_wr_wrap_mask),
     .rcredit             (rcredit_q),
     .wcredit             (wcredit_q),
+    .r_quar_ready        (r_quar_ready),
+    .r_alloc_wait        (u_rtags.alloc_wait),
+    .r_alloc_valid       (r_alloc_valid),
+    .r_alloc_fire        (r_alloc_fire),
+    .r_alloc             ({r_alloc_gen, r_alloc_tag}),
+    .w_alloc_wait        (u_wtags.alloc_wait),
+    .w_alloc_valid       (w_alloc_valid),
+    .w_alloc_fire        (w_alloc_fire),
+    .w_alloc             ({w_alloc_gen, w_alloc_tag}),
     .s1_take             (s1_take),
     .pick_write          (pick_write),
     .trk_pack_req_valid  (trk_pack_req_valid),

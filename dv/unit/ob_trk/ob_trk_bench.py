@@ -93,6 +93,8 @@ class Bench:
         self.peer_hook = None
         self.lnk_up = 1
         self.id_set = 1
+        # Request ready driven in the current cycle
+        self.req_ready = False
 
         # Piece source, one driver per channel (True for writes)
         self.pending_pieces = deque()
@@ -316,6 +318,7 @@ class Bench:
         dut = self.dut
         ready = self.rng.random() < self.req_ready_prob
         dut.trk_pack_req_ready.value = int(ready)
+        self.req_ready = ready
         if not (ready and int(dut.trk_pack_req_valid.value)):
             return
         hdr = int(dut.trk_pack_req_hdr.value)

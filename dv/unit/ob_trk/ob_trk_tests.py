@@ -5,7 +5,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from ob_trk_bench import NODE_ID, Bench, watchdog
+from ob_trk_bench import NODE_ID, NUM_TAGS, Bench, watchdog
 from ob_trk_model import OKAY, SLVERR, decode_request, reset_quarantine_end
 
 IDS_MANY = list(range(0, 256, 7))
@@ -999,3 +999,95 @@ async def quarantine_exhaustion(dut):
     assert not early, f"reads sent in {early}, inside the quarantine after {first_timeout}"
     bench.lose_next = False
     await bench.drain()
+
+
+# ----------------------------------------------------------------------------
+# Stalled requests while quarantined tags return
+# ----------------------------------------------------------------------------
+class HoldMonitor:
+    """Checks at each falling edge that a request refused at the edge before
+    is still offered with the same header and line."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.held = None
+        self.stalls = 0
+
+    def check(self):
+        dut = self.bench.dut
+        valid = int(dut.trk_pack_req_valid.value)
+        hdr = int(dut.trk_pack_req_hdr.value)
+        line = int(dut.trk_pack_req_line.value)
+        if self.held is not None:
+            assert valid, f"cycle {self.bench.cycle}: stalled request withdrawn"
+            assert (hdr, line) == self.held, (
+                f"cycle {self.bench.cycle}: stalled request changed from header "
+                f"{self.held[0]:#x} to {hdr:#x}"
+            )
+        self.held = (hdr, line) if valid and not self.bench.req_ready else None
+        self.stalls += self.held is not None
+
+
+async def quarantine_stall(dut, salt, reads):
+    """Every tag of one class times out into the quarantine ring. New pieces
+    then take tags as they leave quarantine while answered ones return to the
+    free ring, and the packer refuses half of the requests. A refused request
+    must keep its tag when a quarantined tag becomes ready behind it."""
+    tick = 40
+    quarantine_cycles = 600
+    bench = Bench(dut, salt)
+    bench.start_prob = 1.0
+    bench.req_ready_prob = 0.5
+    bench.r_ready_prob = 1.0
+    bench.b_ready_prob = 1.0
+    bench.rsp_delay = (2, 60)
+    monitor = HoldMonitor(bench)
+    await bench.start(tmo_tick=tick, quarantine=quarantine_cycles)
+
+    # Fill every tag of the class with requests that are never answered
+    def piece(k):
+        if reads and k % 64 == 63:
+            return bench.maker.atomic(k, DSTS[k % 4], 0x20, 3, line_source=bench.take_line)
+        return bench.maker.burst(not reads, IDS_MANY[k % 6], DSTS[k % 4], 7, 1,
+                                 line_source=bench.take_line)
+
+    added = 0
+    for _ in range(30000):
+        if added < NUM_TAGS and len(bench.pending_pieces) < 4 and bench.lines_needed(2):
+            bench.add(piece(added))
+            added += 1
+        bench.lose_next = bench.requests < NUM_TAGS
+        await bench.step()
+        monitor.check()
+        if bench.timeout_seen == NUM_TAGS:
+            break
+    assert bench.timeout_seen == NUM_TAGS, f"{bench.timeout_seen} of {NUM_TAGS} tags timed out"
+    bench.lose_next = False
+
+    # Answered traffic through the quarantine's release
+    for k in range(600):
+        while len(bench.pending_pieces) >= 4 or not bench.lines_needed(2):
+            await bench.step()
+            monitor.check()
+        bench.add(piece(NUM_TAGS + k))
+        await bench.step()
+        monitor.check()
+    for _ in range(3 * tick + 600):
+        await bench.step()
+        monitor.check()
+    await bench.drain()
+    assert bench.requests == NUM_TAGS + 600, f"{bench.requests} requests"
+    assert monitor.stalls > 100, f"only {monitor.stalls} refused requests"
+
+
+@watchdog(120000)
+async def quarantine_stall_write(dut):
+    """All write tags quarantined, then writes with a stalling packer."""
+    await quarantine_stall(dut, "qstallw", reads=False)
+
+
+@watchdog(120000)
+async def quarantine_stall_read(dut):
+    """All read tags, including the four kept for data atomics, quarantined,
+    then reads and data atomics with a stalling packer."""
+    await quarantine_stall(dut, "qstallr", reads=True)

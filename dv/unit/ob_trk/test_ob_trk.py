@@ -44,6 +44,8 @@ TESTS = [
     "reset_quarantine_change",
     "line_write_neighbours",
     "stale_at_release",
+    "quarantine_stall_write",
+    "quarantine_stall_read",
 ]
 
 
