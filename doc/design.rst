@@ -194,7 +194,11 @@ last            1      No successor has been appended to the tag
 ==============  =====  =======================================================================
 
 The completion status is folded into the state, so the separate 2-bit status array and the sent
-bit are gone. The abort epoch is also folded into the state, because a deadline only applies to
+bit are gone. The done and promoted rings carry the status with the tag, so delivery reads no
+state. The completion logic keeps its own copy of the outstanding bit of every tag (256 x 1 per
+class), set at allocation and cleared by the completion write stage. The match and the reorder
+line write look the bit up there, so no lookup runs from the core partition into a tag partition
+and back in one cycle. The checker asserts that the copy equals the state in every cycle. The abort epoch is also folded into the state, because a deadline only applies to
 an outstanding tag. The per-ID list valid bit (256 IDs x 1 bit per class) also stays in flops,
 set at allocation and cleared at retire.
 
@@ -231,9 +235,10 @@ Free ring (x2)       12      256    Release of a tag (index,      Ring prefetch
                                     generation)
 Quarantine ring      12      256    Release of a timed-out or     Ring prefetch
 (x2)                                aborted tag
-Done ring (x2)       8       256    Completion of a list head     Ring prefetch
-Promoted ring (x2)   8       256    Promotion of a completed      Ring prefetch
-                                    successor
+Done ring (x2)       10      256    Completion of a list head     Ring prefetch
+                                    (index, status)
+Promoted ring (x2)   10      256    Promotion of a completed      Ring prefetch
+                                    successor (index, status)
 ===================  ======  =====  ============================  ============================
 
 This makes 17 files of 34 fakeregfile_128x64 macros, which hold about 42 Kbit in 272 Kbit of
@@ -352,7 +357,9 @@ responses and drops and above local errors, so pieces failing while the link is 
 a sweep back, and the drop FIFO, which must always sink, is never starved. The epoch is free again when a registered OR over the tag states of
 both classes shows no tag of the epoch, and no mark into it was made in the last two cycles. A response commit, drop or local completion in the same cycle wins by priority, and
 the sweep completion of that tag is then discarded in stage 2 because the tag is no longer
-outstanding. Marked tags stop aging for the timeout. Drops of queued requests (pack_trk_drop)
+outstanding. The sweep request leaves the tag partition from registers, one cycle after its tag
+was inspected. A request whose tag completes, or a timeout request in a cycle with a mark, is
+withdrawn before it is granted, as a direct inspection of that cycle would have found it. Marked tags stop aging for the timeout. Drops of queued requests (pack_trk_drop)
 are unchanged.
 
 Quarantine
@@ -363,7 +370,10 @@ quarantine tick every QUARANTINE cycles advances the age of DONE and FREE tags u
 a tag with age below 2 is pushed to the quarantine ring instead of the free ring. Allocation
 takes the quarantine ring head first once its age has reached 2, then the fresh counter, then
 the free ring head. The head gives its credit when it becomes ready, and the next head is looked
-at only after it has been taken, so each credit is backed by exactly one tag. A tag is therefore off the free list for at least QUARANTINE cycles after
+at only after it has been taken, so each credit is backed by exactly one tag. The head is not
+made ready while a tag of the fresh counter or the free ring is offered to the piece in the
+allocation stage and refused, because the offer would change under a request that tx_pack has
+not taken yet. It becomes ready in the first cycle without such a refusal. A tag is therefore off the free list for at least QUARANTINE cycles after
 its completion, and a response for it meanwhile finds it not outstanding and counts as stale.
 QUARANTINE = 0 sets age 3 at every completion.
 
@@ -383,7 +393,11 @@ the free ring or a quarantined tag at the head of the quarantine ring has served
 admitted piece therefore always finds its tag within the ring latency, and a piece waiting for a
 tag waits in its own slice, never in the shared stage. Plain reads are admitted only while more
 than four read credits are left, so data atomics, which take a read and a write tag, never wait
-behind plain reads. The two slices alternate when both are admissible, so the idle latency stays
+behind plain reads. A read may also take the last credits while a quarantined read tag is ready.
+Only one quarantined tag is credited at a time, so with every read tag quarantined the reads
+would otherwise wait for an atomic that frees the head. A quarantined tag's credit reaches the
+counter one cycle after the tag is ready. The free ring's credit leaves the release stage
+register, because the ring is chosen by the tag's age in the free cycle. The two slices alternate when both are admissible, so the idle latency stays
 at 2. A data atomic's read tag joins the read per-ID list of its AWID, and the order of its R beat
 against reads of the same ID is not specified, because AXI5 requires the ID to be unique. R and B
 delivery already use separate rings and generators, so a stalled R channel holds only read

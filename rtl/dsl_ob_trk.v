@@ -228,13 +228,14 @@ module dsl_ob_trk (
   wire            w_avail_free;
   wire            w_avail_quar;
   wire            r_quar_ready;
+  reg             r_quar_ready_q;
 
   // Nothing is admitted during the reset quarantine
   wire            rd_open = rd_valid & boot_done_q;
   wire            wr_open = wr_valid & boot_done_q;
   wire            wr_atomic = wr[WR_W-1];
   wire            wr_needs_r = wr_atomic & wr[PC_ATOP_LSB+5];
-  wire            rd_credit = (rcredit_q > ATOMIC_RTAGS) | (r_quar_ready & (rcredit_q != 0));
+  wire            rd_credit = (rcredit_q > ATOMIC_RTAGS) | (r_quar_ready_q & (rcredit_q != 0));
   wire            rd_ok = rd_open & rd_credit;
   wire            wr_ok = wr_open & (wcredit_q != 0) & (~wr_needs_r | (rcredit_q != 0));
   wire            pick_write = wr_ok & (~rd_ok | prefer_write_q);
@@ -264,7 +265,9 @@ module dsl_ob_trk (
       rcredit_q      <= ALL_TAGS;
       wcredit_q      <= ALL_TAGS;
       prefer_write_q <= 1'b0;
+      r_quar_ready_q <= 1'b0;
     end else begin
+      r_quar_ready_q <= r_quar_ready;
       rcredit_q <= rcredit_q - {{TAG_W{1'b0}}, s1_take & (~pick_write | wr_needs_r)} +
           {{TAG_W{1'b0}}, r_avail_free} + {{TAG_W{1'b0}}, r_avail_quar};
       wcredit_q <= wcredit_q - {{TAG_W{1'b0}}, s1_take & pick_write} +
@@ -544,20 +547,16 @@ module dsl_ob_trk (
 
   wire                 rlook_valid;
   wire [    TAG_W-1:0] rlook_tag;
-  wire                 rlook_outstanding;
   wire [    GEN_W-1:0] rlook_gen;
   wire [   NODE_W-1:0] rlook_src;
   wire                 rlook_atomic;
   wire [    TAG_W-1:0] rlook_pair;
   wire                 wlook_valid;
   wire [    TAG_W-1:0] wlook_tag;
-  wire                 wlook_outstanding;
   wire [    GEN_W-1:0] wlook_gen;
   wire [   NODE_W-1:0] wlook_src;
-  wire                 rsp_routstanding;
   // Only read tags hold lines, and the write class keeps no pairing
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                 rsp_woutstanding;
   wire [          8:0] wlook_extra;
   wire                 w_quar_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -575,8 +574,7 @@ module dsl_ob_trk (
   wire                 rdlv_valid;
   wire [    TAG_W-1:0] rdlv_tag;
   wire                 rdlv_ready;
-  wire [    TAG_W-1:0] rstat_tag;
-  wire [          1:0] rstat_status;
+  wire [          1:0] rdlv_status;
   wire                 rret_valid;
   wire [    TAG_W-1:0] rret_tag;
   wire [AXI_SID_W-1:0] rret_id;
@@ -589,8 +587,7 @@ module dsl_ob_trk (
   wire                 wdlv_valid;
   wire [    TAG_W-1:0] wdlv_tag;
   wire                 wdlv_ready;
-  wire [    TAG_W-1:0] wstat_tag;
-  wire [          1:0] wstat_status;
+  wire [          1:0] wdlv_status;
   wire                 wret_valid;
   wire [    TAG_W-1:0] wret_tag;
   wire [AXI_SID_W-1:0] wret_id;
@@ -604,164 +601,159 @@ module dsl_ob_trk (
   wire [    TAG_W-1:0] line_wr_tag;
 
   dsl_ob_trk_tags u_rtags (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .alloc_valid     (r_alloc_valid),
-      .alloc_tag       (r_alloc_tag),
-      .alloc_gen       (r_alloc_gen),
-      .alloc_quar      (r_quar_ready),
-      .alloc_wait      (s2_valid_q & s2_needs_r_q),
-      .alloc_fire      (r_alloc_fire),
-      .alloc_id        (s2_id_q),
-      .alloc_src       (s2_dst_q),
-      .alloc_extra     ({s2_needs_w_q, w_alloc_tag}),
-      .pre_valid       (pre_valid),
-      .pre_id          (pre_id),
-      .look_valid      (rlook_valid),
-      .look_tag        (rlook_tag),
-      .look_outstanding(rlook_outstanding),
-      .look_gen        (rlook_gen),
-      .look_src        (rlook_src),
-      .look_extra      ({rlook_atomic, rlook_pair}),
-      .rsp_tag         (unpk_trk_hdr[RS_TAG_LSB+:TAG_W]),
-      .rsp_outstanding (rsp_routstanding),
-      .cmp_valid       (rcmp_valid),
-      .cmp_tag         (rcmp_tag),
-      .cmp_status      (cmp_status),
-      .cmp_quar        (cmp_quar),
-      .dlv_valid       (rdlv_valid),
-      .dlv_tag         (rdlv_tag),
-      .dlv_ready       (rdlv_ready),
-      .stat_tag        (rstat_tag),
-      .stat_status     (rstat_status),
-      .ret_valid       (rret_valid),
-      .ret_tag         (rret_tag),
-      .ret_id          (rret_id),
-      .free_valid      (rfree_valid),
-      .free_tag        (rfree_tag),
-      .avail_free      (r_avail_free),
-      .avail_quar      (r_avail_quar),
-      .start_valid     (pack_trk_start & ~pack_trk_start_write),
-      .start_tag       (pack_trk_start_tag),
-      .tmo_enable      (tmo_enable_q),
-      .tmo_tick        (tick_q),
-      .tmo_valid       (rtmo_valid),
-      .tmo_tag         (rtmo_tag),
-      .tmo_abort       (rtmo_abort),
-      .tmo_grant       (rtmo_grant),
-      .quar_enable     (quar_enable_q),
-      .quar_tick       (quar_tick_q),
-      .mark_valid      (abort_mark_valid),
-      .mark_epoch      (abort_mark_epoch),
-      .flush           (abort_flush),
-      .marked          (rtags_marked)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(r_alloc_valid),
+      .alloc_tag  (r_alloc_tag),
+      .alloc_gen  (r_alloc_gen),
+      .alloc_quar (r_quar_ready),
+      .alloc_wait (s2_valid_q & s2_needs_r_q),
+      .alloc_fire (r_alloc_fire),
+      .alloc_src  (s2_dst_q),
+      .alloc_extra({s2_needs_w_q, w_alloc_tag}),
+      .pre_valid  (pre_valid),
+      .pre_id     (pre_id),
+      .look_valid (rlook_valid),
+      .look_tag   (rlook_tag),
+      .look_gen   (rlook_gen),
+      .look_src   (rlook_src),
+      .look_extra ({rlook_atomic, rlook_pair}),
+      .cmp_valid  (rcmp_valid),
+      .cmp_tag    (rcmp_tag),
+      .cmp_status (cmp_status),
+      .cmp_quar   (cmp_quar),
+      .dlv_valid  (rdlv_valid),
+      .dlv_tag    (rdlv_tag),
+      .dlv_status (rdlv_status),
+      .dlv_ready  (rdlv_ready),
+      .ret_valid  (rret_valid),
+      .ret_tag    (rret_tag),
+      .ret_id     (rret_id),
+      .free_valid (rfree_valid),
+      .free_tag   (rfree_tag),
+      .avail_free (r_avail_free),
+      .avail_quar (r_avail_quar),
+      .start_valid(pack_trk_start),
+      .start_write(pack_trk_start_write),
+      .start_tag  (pack_trk_start_tag),
+      .tmo_enable (tmo_enable_q),
+      .tmo_tick   (tick_q),
+      .tmo_valid  (rtmo_valid),
+      .tmo_tag    (rtmo_tag),
+      .tmo_abort  (rtmo_abort),
+      .tmo_grant  (rtmo_grant),
+      .quar_enable(quar_enable_q),
+      .quar_tick  (quar_tick_q),
+      .mark_valid (abort_mark_valid),
+      .mark_epoch (abort_mark_epoch),
+      .flush      (abort_flush),
+      .marked     (rtags_marked)
   );
 
-  dsl_ob_trk_tags u_wtags (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .alloc_valid     (w_alloc_valid),
-      .alloc_tag       (w_alloc_tag),
-      .alloc_gen       (w_alloc_gen),
-      .alloc_quar      (w_quar_ready),
-      .alloc_wait      (s2_valid_q & s2_needs_w_q),
-      .alloc_fire      (w_alloc_fire),
-      .alloc_id        (s2_id_q),
-      .alloc_src       (s2_dst_q),
-      .alloc_extra     (9'd0),
-      .pre_valid       (pre_valid),
-      .pre_id          (pre_id),
-      .look_valid      (wlook_valid),
-      .look_tag        (wlook_tag),
-      .look_outstanding(wlook_outstanding),
-      .look_gen        (wlook_gen),
-      .look_src        (wlook_src),
-      .look_extra      (wlook_extra),
-      .rsp_tag         (unpk_trk_hdr[RS_TAG_LSB+:TAG_W]),
-      .rsp_outstanding (rsp_woutstanding),
-      .cmp_valid       (wcmp_valid),
-      .cmp_tag         (wcmp_tag),
-      .cmp_status      (cmp_status),
-      .cmp_quar        (cmp_quar),
-      .dlv_valid       (wdlv_valid),
-      .dlv_tag         (wdlv_tag),
-      .dlv_ready       (wdlv_ready),
-      .stat_tag        (wstat_tag),
-      .stat_status     (wstat_status),
-      .ret_valid       (wret_valid),
-      .ret_tag         (wret_tag),
-      .ret_id          (wret_id),
-      .free_valid      (wfree_valid),
-      .free_tag        (wfree_tag),
-      .avail_free      (w_avail_free),
-      .avail_quar      (w_avail_quar),
-      .start_valid     (pack_trk_start & pack_trk_start_write),
-      .start_tag       (pack_trk_start_tag),
-      .tmo_enable      (tmo_enable_q),
-      .tmo_tick        (tick_q),
-      .tmo_valid       (wtmo_valid),
-      .tmo_tag         (wtmo_tag),
-      .tmo_abort       (wtmo_abort),
-      .tmo_grant       (wtmo_grant),
-      .quar_enable     (quar_enable_q),
-      .quar_tick       (quar_tick_q),
-      .mark_valid      (abort_mark_valid),
-      .mark_epoch      (abort_mark_epoch),
-      .flush           (abort_flush),
-      .marked          (wtags_marked)
+  dsl_ob_trk_tags #(
+      .WRITE_TAGS(1)
+  ) u_wtags (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(w_alloc_valid),
+      .alloc_tag  (w_alloc_tag),
+      .alloc_gen  (w_alloc_gen),
+      .alloc_quar (w_quar_ready),
+      .alloc_wait (s2_valid_q & s2_needs_w_q),
+      .alloc_fire (w_alloc_fire),
+      .alloc_src  (s2_dst_q),
+      .alloc_extra(9'd0),
+      .pre_valid  (pre_valid),
+      .pre_id     (pre_id),
+      .look_valid (wlook_valid),
+      .look_tag   (wlook_tag),
+      .look_gen   (wlook_gen),
+      .look_src   (wlook_src),
+      .look_extra (wlook_extra),
+      .cmp_valid  (wcmp_valid),
+      .cmp_tag    (wcmp_tag),
+      .cmp_status (cmp_status),
+      .cmp_quar   (cmp_quar),
+      .dlv_valid  (wdlv_valid),
+      .dlv_tag    (wdlv_tag),
+      .dlv_status (wdlv_status),
+      .dlv_ready  (wdlv_ready),
+      .ret_valid  (wret_valid),
+      .ret_tag    (wret_tag),
+      .ret_id     (wret_id),
+      .free_valid (wfree_valid),
+      .free_tag   (wfree_tag),
+      .avail_free (w_avail_free),
+      .avail_quar (w_avail_quar),
+      .start_valid(pack_trk_start),
+      .start_write(pack_trk_start_write),
+      .start_tag  (pack_trk_start_tag),
+      .tmo_enable (tmo_enable_q),
+      .tmo_tick   (tick_q),
+      .tmo_valid  (wtmo_valid),
+      .tmo_tag    (wtmo_tag),
+      .tmo_abort  (wtmo_abort),
+      .tmo_grant  (wtmo_grant),
+      .quar_enable(quar_enable_q),
+      .quar_tick  (quar_tick_q),
+      .mark_valid (abort_mark_valid),
+      .mark_epoch (abort_mark_epoch),
+      .flush      (abort_flush),
+      .marked     (wtags_marked)
   );
 
   // --------------------------------------------------------------------------
   // Completion
   // --------------------------------------------------------------------------
   dsl_ob_trk_cmp u_cmp (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .rsp_valid        (unpk_trk_valid),
-      .rsp_hdr          (unpk_trk_hdr),
-      .drop_valid       (pack_trk_drop),
-      .drop_write       (pack_trk_drop_write),
-      .drop_tag         (pack_trk_drop_tag),
-      .local_valid      (s2_valid_q & s2_tags_ok & s2_local),
-      .local_ready      (local_ready),
-      .local_rvalid     (s2_needs_r_q),
-      .local_rtag       (r_alloc_tag),
-      .local_wvalid     (s2_needs_w_q),
-      .local_wtag       (w_alloc_tag),
-      .local_status     (s2_local_status),
-      .rtmo_valid       (rtmo_valid),
-      .rtmo_tag         (rtmo_tag),
-      .rtmo_abort       (rtmo_abort),
-      .rtmo_grant       (rtmo_grant),
-      .wtmo_valid       (wtmo_valid),
-      .wtmo_tag         (wtmo_tag),
-      .wtmo_abort       (wtmo_abort),
-      .wtmo_grant       (wtmo_grant),
-      .rlook_valid      (rlook_valid),
-      .rlook_tag        (rlook_tag),
-      .rlook_outstanding(rlook_outstanding),
-      .rlook_gen        (rlook_gen),
-      .rlook_src        (rlook_src),
-      .rlook_atomic     (rlook_atomic),
-      .rlook_pair       (rlook_pair),
-      .rsp_routstanding (rsp_routstanding),
-      .wlook_valid      (wlook_valid),
-      .wlook_tag        (wlook_tag),
-      .wlook_outstanding(wlook_outstanding),
-      .wlook_gen        (wlook_gen),
-      .wlook_src        (wlook_src),
-      .rcmp_valid       (rcmp_valid),
-      .rcmp_tag         (rcmp_tag),
-      .wcmp_valid       (wcmp_valid),
-      .wcmp_tag         (wcmp_tag),
-      .cmp_status       (cmp_status),
-      .cmp_quar         (cmp_quar),
-      .line_wr_valid    (line_wr_valid),
-      .line_wr_tag      (line_wr_tag),
-      .crd_free         (trk_crd_free),
-      .evt_stale        (trk_evt_stale),
-      .evt_timeout      (trk_evt_timeout),
-      .evt_abort        (trk_evt_abort)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rsp_valid    (unpk_trk_valid),
+      .rsp_hdr      (unpk_trk_hdr),
+      .drop_valid   (pack_trk_drop),
+      .drop_write   (pack_trk_drop_write),
+      .drop_tag     (pack_trk_drop_tag),
+      .local_valid  (s2_valid_q & s2_tags_ok & s2_local),
+      .local_ready  (local_ready),
+      .local_rvalid (s2_needs_r_q),
+      .local_rtag   (r_alloc_tag),
+      .local_wvalid (s2_needs_w_q),
+      .local_wtag   (w_alloc_tag),
+      .local_status (s2_local_status),
+      .rtmo_valid   (rtmo_valid),
+      .rtmo_tag     (rtmo_tag),
+      .rtmo_abort   (rtmo_abort),
+      .rtmo_grant   (rtmo_grant),
+      .wtmo_valid   (wtmo_valid),
+      .wtmo_tag     (wtmo_tag),
+      .wtmo_abort   (wtmo_abort),
+      .wtmo_grant   (wtmo_grant),
+      .ralloc_valid (r_alloc_fire),
+      .ralloc_tag   (r_alloc_tag),
+      .walloc_valid (w_alloc_fire),
+      .walloc_tag   (w_alloc_tag),
+      .rlook_valid  (rlook_valid),
+      .rlook_tag    (rlook_tag),
+      .rlook_gen    (rlook_gen),
+      .rlook_src    (rlook_src),
+      .rlook_atomic (rlook_atomic),
+      .rlook_pair   (rlook_pair),
+      .wlook_valid  (wlook_valid),
+      .wlook_tag    (wlook_tag),
+      .wlook_gen    (wlook_gen),
+      .wlook_src    (wlook_src),
+      .rcmp_valid   (rcmp_valid),
+      .rcmp_tag     (rcmp_tag),
+      .wcmp_valid   (wcmp_valid),
+      .wcmp_tag     (wcmp_tag),
+      .cmp_status   (cmp_status),
+      .cmp_quar     (cmp_quar),
+      .line_wr_valid(line_wr_valid),
+      .line_wr_tag  (line_wr_tag),
+      .crd_free     (trk_crd_free),
+      .evt_stale    (trk_evt_stale),
+      .evt_timeout  (trk_evt_timeout),
+      .evt_abort    (trk_evt_abort)
   );
 
   // --------------------------------------------------------------------------
@@ -784,9 +776,8 @@ module dsl_ob_trk (
       .line_wr_data     (unpk_trk_data),
       .dlv_valid        (rdlv_valid),
       .dlv_tag          (rdlv_tag),
+      .dlv_status       (rdlv_status),
       .dlv_ready        (rdlv_ready),
-      .stat_tag         (rstat_tag),
-      .stat_status      (rstat_status),
       .ret_valid        (rret_valid),
       .ret_tag          (rret_tag),
       .ret_id           (rret_id),
@@ -809,9 +800,8 @@ module dsl_ob_trk (
       .info_wr_last (s2_last_q),
       .dlv_valid    (wdlv_valid),
       .dlv_tag      (wdlv_tag),
+      .dlv_status   (wdlv_status),
       .dlv_ready    (wdlv_ready),
-      .stat_tag     (wstat_tag),
-      .stat_status  (wstat_status),
       .ret_valid    (wret_valid),
       .ret_tag      (wret_tag),
       .ret_id       (wret_id),

@@ -15,9 +15,8 @@ module dsl_ob_trk_bgen (
     // Deliverable write tags
     input  wire       dlv_valid,
     input  wire [7:0] dlv_tag,
+    input  wire [1:0] dlv_status,
     output wire       dlv_ready,
-    output wire [7:0] stat_tag,
-    input  wire [1:0] stat_status,
 
     // Retire and free
     output wire       ret_valid,
@@ -50,6 +49,7 @@ module dsl_ob_trk_bgen (
 
   reg                     w1_valid_q;
   reg     [    TAG_W-1:0] w1_tag_q;
+  reg     [          1:0] w1_status_q;
   reg                     w1_land_q;
   reg     [   INFO_W-1:0] w1_info_hold_q;
   reg                     b_valid_q;
@@ -96,8 +96,7 @@ module dsl_ob_trk_bgen (
   assign w1_id        = w1_info[AXI_SID_W-1:0];
   assign w1_last      = w1_info[AXI_SID_W];
   assign w1_worst_old = worst_q[w1_id];
-  assign w1_worst     = (stat_status > w1_worst_old) ? stat_status : w1_worst_old;
-  assign stat_tag     = w1_tag_q;
+  assign w1_worst     = (w1_status_q > w1_worst_old) ? w1_status_q : w1_worst_old;
 
   assign w1_fire      = w1_valid_q & (~w1_last | ~b_valid_q | b_ready);
   assign dlv_ready    = ~w1_valid_q | w1_fire;
@@ -106,13 +105,15 @@ module dsl_ob_trk_bgen (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w1_valid_q <= 1'b0;
-      w1_tag_q   <= {TAG_W{1'b0}};
-      w1_land_q  <= 1'b0;
+      w1_tag_q <= {TAG_W{1'b0}};
+      w1_status_q <= 2'd0;
+      w1_land_q <= 1'b0;
     end else begin
       w1_land_q <= dlv_fire;
       if (dlv_ready) begin
         w1_valid_q <= dlv_valid;
-        w1_tag_q   <= dlv_tag;
+        w1_tag_q <= dlv_tag;
+        w1_status_q <= dlv_status;
       end
     end
   end

@@ -36,19 +36,22 @@ module dsl_ob_trk_cmp (
     input  wire       wtmo_abort,
     output wire       wtmo_grant,
 
+    // Allocations, for the outstanding tag maps
+    input wire       ralloc_valid,
+    input wire [7:0] ralloc_tag,
+    input wire       walloc_valid,
+    input wire [7:0] walloc_tag,
+
     // Tag lookups. Generation, source and pairing come from the record files
     // one cycle after the tag.
     output wire       rlook_valid,
     output wire [7:0] rlook_tag,
-    input  wire       rlook_outstanding,
     input  wire [3:0] rlook_gen,
     input  wire [9:0] rlook_src,
     input  wire       rlook_atomic,
     input  wire [7:0] rlook_pair,
-    input  wire       rsp_routstanding,
     output wire       wlook_valid,
     output wire [7:0] wlook_tag,
-    input  wire       wlook_outstanding,
     input  wire [3:0] wlook_gen,
     input  wire [9:0] wlook_src,
 
@@ -156,6 +159,18 @@ module dsl_ob_trk_cmp (
   assign wtmo_grant = sel_wtmo;
 
   // --------------------------------------------------------------------------
+  // Outstanding tag maps
+  // --------------------------------------------------------------------------
+  // Copies of the outstanding state of the tag tables, set at allocation and
+  // cleared at completion. They are looked up here instead of in the tables,
+  // so no lookup runs through a tag partition and back.
+  reg [NUM_RTAGS-1:0] rout_map_q;
+  reg [NUM_WTAGS-1:0] wout_map_q;
+  wire rlook_outstanding;
+  wire wlook_outstanding;
+  wire rsp_routstanding;
+
+  // --------------------------------------------------------------------------
   // Match stage 1: lookup
   // --------------------------------------------------------------------------
   wire [MQ_OPC_W-1:0] rsp_opc = rsp_hdr[MQ_OPC_LSB+:MQ_OPC_W];
@@ -245,6 +260,10 @@ module dsl_ob_trk_cmp (
     m_status_q <= sel_rsp ? rsp_hdr[RS_STAT_LSB+:2] : (sel_local ? lh_status : AXI_RESP_SLVERR);
   end
 
+  assign rlook_outstanding = rout_map_q[rlook_tag];
+  assign wlook_outstanding = wout_map_q[wlook_tag];
+  assign rsp_routstanding  = rout_map_q[rsp_tag];
+
   // --------------------------------------------------------------------------
   // Match stage 2: compare
   // --------------------------------------------------------------------------
@@ -306,6 +325,27 @@ module dsl_ob_trk_cmp (
     cw_wtag_q   <= m_wtag;
     cw_status_q <= m_status_q;
     cw_quar_q   <= m_rtmo_q | m_wtmo_q;
+  end
+
+  // A tag is never allocated and completed in one cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rout_map_q <= {NUM_RTAGS{1'b0}};
+      wout_map_q <= {NUM_WTAGS{1'b0}};
+    end else begin
+      if (cw_rvalid_q) begin
+        rout_map_q[cw_rtag_q] <= 1'b0;
+      end
+      if (cw_wvalid_q) begin
+        wout_map_q[cw_wtag_q] <= 1'b0;
+      end
+      if (ralloc_valid) begin
+        rout_map_q[ralloc_tag] <= 1'b1;
+      end
+      if (walloc_valid) begin
+        wout_map_q[walloc_tag] <= 1'b1;
+      end
+    end
   end
 
   assign rcmp_valid = cw_rvalid_q;

@@ -25,9 +25,8 @@ module dsl_ob_trk_rgen (
     // Deliverable read tags
     input  wire       dlv_valid,
     input  wire [7:0] dlv_tag,
+    input  wire [1:0] dlv_status,
     output wire       dlv_ready,
-    output wire [7:0] stat_tag,
-    input  wire [1:0] stat_status,
 
     // Retire and free
     output wire       ret_valid,
@@ -108,17 +107,21 @@ module dsl_ob_trk_rgen (
   // Tag waiting for its information read
   reg                    i1_valid_q;
   reg  [      TAG_W-1:0] i1_tag_q;
+  reg  [            1:0] i1_status_q;
   reg                    iland_q;
   reg  [      TAG_W-1:0] iland_tag_q;
+  reg  [            1:0] iland_status_q;
 
   // Tag with information, waiting for r1
   reg                    r0_valid_q;
   reg  [      TAG_W-1:0] r0_tag_q;
+  reg  [            1:0] r0_status_q;
   reg  [     INFO_W-1:0] r0_info_q;
 
   // Tag with information, reading its line until the line is captured
   reg                    r1_valid_q;
   reg  [      TAG_W-1:0] r1_tag_q;
+  reg  [            1:0] r1_status_q;
   reg  [     INFO_W-1:0] r1_info_q;
   reg                    land_q;
   reg  [            1:0] land_status_q;
@@ -233,12 +236,14 @@ module dsl_ob_trk_rgen (
     if (!rst_n) begin
       i1_valid_q <= 1'b0;
       i1_tag_q   <= {TAG_W{1'b0}};
+      i1_status_q <= 2'd0;
       iland_q    <= 1'b0;
       r0_valid_q <= 1'b0;
     end else begin
       if (dlv_ready) begin
         i1_valid_q <= dlv_valid;
-        i1_tag_q   <= dlv_tag;
+        i1_tag_q <= dlv_tag;
+        i1_status_q <= dlv_status;
       end
       iland_q <= info_issue;
       if (iland_q) begin
@@ -251,10 +256,12 @@ module dsl_ob_trk_rgen (
 
   always @(posedge clk) begin
     if (info_issue) begin
-      iland_tag_q <= i1_tag_q;
+      iland_tag_q    <= i1_tag_q;
+      iland_status_q <= i1_status_q;
     end
     if (iland_q) begin
-      r0_tag_q  <= iland_tag_q;
+      r0_tag_q <= iland_tag_q;
+      r0_status_q <= iland_status_q;
       r0_info_q <= info_rdata;
     end
   end
@@ -277,8 +284,6 @@ module dsl_ob_trk_rgen (
       ((beat_fire & (out_cnt_q == 8'd1)) | (~beat_fire & (out_cnt_q == 8'd0)));
 
   assign issue = r1_valid_q & ~land_q & ~lw_valid_q & (out_free | spec_slot);
-
-  assign stat_tag = r1_tag_q;
 
   assign r1_addr = r1_info_q[IF_ADDR_LSB+:8];
   assign r1_size = r1_info_q[IF_SIZE_LSB+:3];
@@ -306,11 +311,12 @@ module dsl_ob_trk_rgen (
 
   always @(posedge clk) begin
     if (r0_move) begin
-      r1_tag_q  <= r0_tag_q;
+      r1_tag_q <= r0_tag_q;
+      r1_status_q <= r0_status_q;
       r1_info_q <= r0_info_q;
     end
     if (issue) begin
-      land_status_q <= stat_status;
+      land_status_q <= r1_status_q;
     end
   end
 

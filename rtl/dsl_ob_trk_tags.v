@@ -3,7 +3,8 @@
 // ============================================================================
 
 module dsl_ob_trk_tags #(
-    parameter EXTRA_W = 9
+    parameter EXTRA_W    = 9,
+    parameter WRITE_TAGS = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,7 +16,6 @@ module dsl_ob_trk_tags #(
     output wire               alloc_quar,
     input  wire               alloc_wait,
     input  wire               alloc_fire,
-    input  wire [        7:0] alloc_id,
     input  wire [        9:0] alloc_src,
     input  wire [EXTRA_W-1:0] alloc_extra,
 
@@ -26,14 +26,9 @@ module dsl_ob_trk_tags #(
     // Response match lookup, record and generation one cycle after the tag
     input  wire               look_valid,
     input  wire [        7:0] look_tag,
-    output wire               look_outstanding,
     output wire [        3:0] look_gen,
     output wire [        9:0] look_src,
     output wire [EXTRA_W-1:0] look_extra,
-
-    // State of the tag of a response, for its line write
-    input  wire [7:0] rsp_tag,
-    output wire       rsp_outstanding,
 
     // Completion
     input wire       cmp_valid,
@@ -44,9 +39,8 @@ module dsl_ob_trk_tags #(
     // Delivery
     output wire       dlv_valid,
     output wire [7:0] dlv_tag,
+    output wire [1:0] dlv_status,
     input  wire       dlv_ready,
-    input  wire [7:0] stat_tag,
-    output wire [1:0] stat_status,
 
     // Retire from the order list, return to the free ring
     input  wire       ret_valid,
@@ -59,6 +53,7 @@ module dsl_ob_trk_tags #(
 
     // Timeout
     input  wire       start_valid,
+    input  wire       start_write,
     input  wire [7:0] start_tag,
     input  wire       tmo_enable,
     input  wire       tmo_tick,
@@ -107,13 +102,6 @@ module dsl_ob_trk_tags #(
   localparam [AGE_W-1:0] AGE_MAX = 2'd3;
   localparam [AGE_W-1:0] AGE_QUAR_DONE = 2'd2;
 
-  function automatic is_out;
-    input [TS_W-1:0] state;
-    begin
-      is_out = (state == TS_NEW) | (state == TS_SENT) | (state == TS_ABT0) | (state == TS_ABT1);
-    end
-  endfunction
-
   function automatic is_done;
     input [TS_W-1:0] state;
     begin
@@ -122,10 +110,17 @@ module dsl_ob_trk_tags #(
   endfunction
 
   // EXOKAY is never returned, so it is kept as OKAY
+  function automatic [1:0] done_code;
+    input [1:0] status;
+    begin
+      done_code = {status[1], status[1] & status[0]};
+    end
+  endfunction
+
   function automatic [TS_W-1:0] done_state;
     input [1:0] status;
     begin
-      done_state = {1'b1, status[1], status[1] & status[0]};
+      done_state = {1'b1, done_code(status)};
     end
   endfunction
 
@@ -135,78 +130,90 @@ module dsl_ob_trk_tags #(
   // Only the bits that several ports see in one cycle are flops. tail_live
   // marks the tail of a list that has not been popped, last the tag that the
   // per-ID tail points at. The generation travels with the tag instead.
-  reg     [    TS_W-1:0] state_q         [0:NUM_TAGS-1];
-  reg     [   AGE_W-1:0] age_q           [0:NUM_TAGS-1];
-  reg     [NUM_TAGS-1:0] is_head_q;
-  reg     [NUM_TAGS-1:0] tail_live_q;
-  reg     [NUM_TAGS-1:0] last_q;
-  reg     [ NUM_IDS-1:0] tail_valid_q;
+  reg     [     TS_W-1:0] state_q          [0:NUM_TAGS-1];
+  reg     [    AGE_W-1:0] age_q            [0:NUM_TAGS-1];
+  reg     [ NUM_TAGS-1:0] is_head_q;
+  reg     [ NUM_TAGS-1:0] tail_live_q;
+  reg     [ NUM_TAGS-1:0] last_q;
+  reg     [  NUM_IDS-1:0] tail_valid_q;
 
   // Fresh tags after reset
-  reg                    fresh_active_q;
-  reg     [   TAG_W-1:0] fresh_tag_q;
+  reg                     fresh_active_q;
+  reg     [    TAG_W-1:0] fresh_tag_q;
 
   // Tail read
-  reg                    pre_land_q;
-  reg                    pre_fwd_q;
-  reg     [   TAG_W-1:0] pre_fwd_tag_q;
-  reg     [   TAG_W-1:0] tail_hold_q;
-  wire    [   TAG_W-1:0] tail_rdata;
-  wire    [   TAG_W-1:0] app_tail;
-  wire                   app_link;
-  wire                   app_move;
+  reg                     pre_land_q;
+  reg     [AXI_SID_W-1:0] alloc_id_q;
+  reg                     pre_fwd_q;
+  reg     [    TAG_W-1:0] pre_fwd_tag_q;
+  reg     [    TAG_W-1:0] tail_hold_q;
+  wire    [    TAG_W-1:0] tail_rdata;
+  wire    [    TAG_W-1:0] app_tail;
+  wire                    app_link;
+  wire                    app_move;
 
   // Promotion stage
-  reg                    prom_valid_q;
-  reg     [   TAG_W-1:0] prom_tag_q;
-  reg                    prom_fwd_q;
-  reg     [   TAG_W-1:0] prom_fwd_tag_q;
-  wire    [   TAG_W-1:0] next_rdata;
-  wire                   prom_has_next;
-  wire    [   TAG_W-1:0] prom_next;
-  wire                   prom_push;
+  reg                     prom_valid_q;
+  reg     [    TAG_W-1:0] prom_tag_q;
+  reg                     prom_fwd_q;
+  reg     [    TAG_W-1:0] prom_fwd_tag_q;
+  wire    [    TAG_W-1:0] next_rdata;
+  wire                    prom_has_next;
+  wire    [    TAG_W-1:0] prom_next;
+  wire                    prom_push;
 
   // Free stage, one cycle for the generation read
-  reg                    rel_valid_q;
-  reg     [   TAG_W-1:0] rel_tag_q;
-  wire    [   GEN_W-1:0] rel_gen;
+  reg                     rel_valid_q;
+  reg     [    TAG_W-1:0] rel_tag_q;
+  wire    [    GEN_W-1:0] rel_gen;
 
   // Rings
-  wire                   free_head_valid;
-  wire    [   TAG_W-1:0] free_head;
-  wire    [   GEN_W-1:0] free_head_gen;
-  wire                   quar_head_valid;
-  wire    [   TAG_W-1:0] quar_head;
-  wire    [   GEN_W-1:0] quar_head_gen;
-  reg                    quar_ready_q;
-  wire                   quar_expired;
-  wire                   quar_arm;
-  wire                   offer_held;
-  wire                   free_to_quar;
-  wire                   take_fresh;
-  wire                   take_quar;
-  wire                   done_head_valid;
-  wire    [   TAG_W-1:0] done_head;
-  wire                   prom_head_valid;
-  wire    [   TAG_W-1:0] prom_head;
+  wire                    free_head_valid;
+  wire    [    TAG_W-1:0] free_head;
+  wire    [    GEN_W-1:0] free_head_gen;
+  wire                    quar_head_valid;
+  wire    [    TAG_W-1:0] quar_head;
+  wire    [    GEN_W-1:0] quar_head_gen;
+  reg                     quar_ready_q;
+  reg                     rel_quar_q;
+  reg                     avail_quar_q;
+  wire                    start_hit;
+  wire                    quar_expired;
+  wire                    quar_arm;
+  wire                    offer_held;
+  wire                    free_to_quar;
+  wire                    take_fresh;
+  wire                    take_quar;
+  wire                    done_head_valid;
+  wire    [    TAG_W-1:0] done_head;
+  wire    [          1:0] done_head_status;
+  wire                    prom_head_valid;
+  wire    [    TAG_W-1:0] prom_head;
+  wire    [          1:0] prom_head_status;
 
   // Completion and delivery
-  wire                   cmp_push;
-  reg                    dlv_turn_q;
-  wire                   pick_prom;
-  wire                   dlv_fire;
+  wire                    cmp_push;
+  reg                     dlv_turn_q;
+  wire                    pick_prom;
+  wire                    dlv_fire;
 
   // Timeout sweep
-  reg     [   TAG_W-1:0] sweep_q;
-  wire                   sweep_abort;
-  wire                   sweep_timeout;
-  reg     [         1:0] marked_q;
-  reg     [         1:0] marked_any;
+  reg     [    TAG_W-1:0] sweep_q;
+  wire                    sweep_abort;
+  wire                    sweep_timeout;
+  wire                    sweep_free;
+  wire                    sweep_gone;
+  wire                    held_gone;
+  reg                     tmo_valid_q;
+  reg     [    TAG_W-1:0] tmo_tag_q;
+  reg                     tmo_abort_q;
+  reg     [          1:0] marked_q;
+  reg     [          1:0] marked_any;
 
-  wire    [   REC_W-1:0] rec_rdata;
+  wire    [    REC_W-1:0] rec_rdata;
 
-  integer                i;
-  integer                k;
+  integer                 i;
+  integer                 k;
 
   // --------------------------------------------------------------------------
   // Allocation
@@ -241,16 +248,22 @@ module dsl_ob_trk_tags #(
   // The tail is read when the piece enters the allocation stage. An
   // allocation of the same ID in that cycle writes the file, so its tag is
   // forwarded.
+  // The allocation stage keeps the ID of its piece from the tail read, so
+  // the ID reaches the per-ID state from a register of this partition
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_land_q <= 1'b0;
+      alloc_id_q <= {AXI_SID_W{1'b0}};
     end else begin
       pre_land_q <= pre_valid;
+      if (pre_valid) begin
+        alloc_id_q <= pre_id;
+      end
     end
   end
 
   always @(posedge clk) begin
-    pre_fwd_q     <= alloc_fire & (alloc_id == pre_id);
+    pre_fwd_q     <= alloc_fire & (alloc_id_q == pre_id);
     pre_fwd_tag_q <= alloc_tag;
     if (pre_land_q) begin
       tail_hold_q <= app_tail;
@@ -266,7 +279,7 @@ module dsl_ob_trk_tags #(
   ) u_tail_file (
       .clk  (clk),
       .we   (alloc_fire),
-      .waddr(alloc_id),
+      .waddr(alloc_id_q),
       .wmask({TAG_W{1'b1}}),
       .wdata(alloc_tag),
       .re   (pre_valid),
@@ -280,7 +293,7 @@ module dsl_ob_trk_tags #(
   // The tail links the new tag only while it is live, that is appended and not
   // yet popped for delivery. A tail popped in the cycle before (now in the
   // promotion stage) counts as gone, so the new tag becomes the head itself.
-  assign app_move = tail_valid_q[alloc_id];
+  assign app_move = tail_valid_q[alloc_id_q];
   assign app_link = app_move & tail_live_q[app_tail] & ~(prom_valid_q & (prom_tag_q == app_tail));
 
   // The successor is read in the pop cycle. An append to the popped tag in
@@ -343,11 +356,9 @@ module dsl_ob_trk_tags #(
       .rdata(rec_rdata)
   );
 
-  assign look_outstanding = is_out(state_q[look_tag]);
-  assign rsp_outstanding = is_out(state_q[rsp_tag]);
-  assign look_src = rec_rdata[NODE_W-1:0];
+  assign look_src   = rec_rdata[NODE_W-1:0];
   assign look_extra = rec_rdata[NODE_W+:EXTRA_W];
-  assign look_gen = rec_rdata[REC_W-1-:GEN_W];
+  assign look_gen   = rec_rdata[REC_W-1-:GEN_W];
 
   // Every tag completes once between allocation and free, so the generation
   // it returns to the rings with is the allocated one plus one. A tag is
@@ -375,22 +386,36 @@ module dsl_ob_trk_tags #(
     end
   end
 
+  // The ring is chosen by the age in the free cycle, so the free credit
+  // leaves a register. A tag whose age reaches 2 at that edge goes to the
+  // quarantine ring and is ready at its head at once.
   always @(posedge clk) begin
-    rel_tag_q <= free_tag;
+    rel_tag_q  <= free_tag;
+    rel_quar_q <= ~age_q[free_tag][1];
   end
-
-  assign stat_status  = state_q[stat_tag][1:0];
 
   // --------------------------------------------------------------------------
   // Rings
   // --------------------------------------------------------------------------
   // A tag completed by a timeout or an abort goes to the quarantine ring
   // until its age has advanced twice more
-  assign free_to_quar = rel_valid_q & ~age_q[rel_tag_q][1];
+  assign free_to_quar = rel_valid_q & rel_quar_q;
   assign quar_expired = quar_head_valid & (age_q[quar_head] >= AGE_QUAR_DONE);
-  assign avail_free   = rel_valid_q & ~free_to_quar;
   assign quar_arm     = quar_expired & ~quar_ready_q & ~offer_held;
-  assign avail_quar   = quar_arm;
+
+  // The quarantine credit is registered, one cycle after its tag is ready,
+  // because the refused offer that holds it back comes from the allocation
+  // stage in the same cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avail_quar_q <= 1'b0;
+    end else begin
+      avail_quar_q <= quar_arm;
+    end
+  end
+
+  assign avail_free = rel_valid_q & ~rel_quar_q;
+  assign avail_quar = avail_quar_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -426,24 +451,29 @@ module dsl_ob_trk_tags #(
       .pop_data  ({quar_head_gen, quar_head})
   );
 
-  dsl_ob_trk_ring u_done_ring (
+  // Delivery rings carry the status, so delivery needs no state lookup
+  dsl_ob_trk_ring #(
+      .WIDTH(TAG_W + 2)
+  ) u_done_ring (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(cmp_push),
-      .push_data (cmp_tag),
+      .push_data ({done_code(cmp_status), cmp_tag}),
       .pop_valid (done_head_valid),
       .pop_ready (dlv_fire & ~pick_prom),
-      .pop_data  (done_head)
+      .pop_data  ({done_head_status, done_head})
   );
 
-  dsl_ob_trk_ring u_prom_ring (
+  dsl_ob_trk_ring #(
+      .WIDTH(TAG_W + 2)
+  ) u_prom_ring (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(prom_push),
-      .push_data (prom_next),
+      .push_data ({state_q[prom_next][1:0], prom_next}),
       .pop_valid (prom_head_valid),
       .pop_ready (dlv_fire & pick_prom),
-      .pop_data  (prom_head)
+      .pop_data  ({prom_head_status, prom_head})
   );
 
   // --------------------------------------------------------------------------
@@ -451,8 +481,9 @@ module dsl_ob_trk_tags #(
   // --------------------------------------------------------------------------
   assign pick_prom = prom_head_valid & (~done_head_valid | dlv_turn_q);
   assign dlv_valid = done_head_valid | prom_head_valid;
-  assign dlv_tag   = pick_prom ? prom_head : done_head;
-  assign dlv_fire  = dlv_valid & dlv_ready;
+  assign dlv_tag = pick_prom ? prom_head : done_head;
+  assign dlv_status = pick_prom ? prom_head_status : done_head_status;
+  assign dlv_fire = dlv_valid & dlv_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -465,6 +496,9 @@ module dsl_ob_trk_tags #(
   // --------------------------------------------------------------------------
   // Tag state
   // --------------------------------------------------------------------------
+  // The packer's start mark names its tag class
+  assign start_hit = start_valid & (start_write == (WRITE_TAGS != 0));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < NUM_TAGS; i = i + 1) begin
@@ -485,9 +519,12 @@ module dsl_ob_trk_tags #(
           age_q[i] <= age_q[i] + 1'b1;
         end
       end
-      if (start_valid && (state_q[start_tag] == TS_NEW)) begin
-        state_q[start_tag] <= TS_SENT;
-        age_q[start_tag]   <= {AGE_W{1'b0}};
+      // Decoded per tag, so the start tag goes through no state multiplexer
+      for (i = 0; i < NUM_TAGS; i = i + 1) begin
+        if (start_hit && (start_tag == i[TAG_W-1:0]) && (state_q[i] == TS_NEW)) begin
+          state_q[i] <= TS_SENT;
+          age_q[i]   <= {AGE_W{1'b0}};
+        end
       end
 
       // Abort deadline for every sent tag, including one that starts now.
@@ -495,7 +532,7 @@ module dsl_ob_trk_tags #(
       if (mark_valid) begin
         for (i = 0; i < NUM_TAGS; i = i + 1) begin
           if ((state_q[i] == TS_SENT) ||
-              (start_valid && (start_tag == i[TAG_W-1:0]) && (state_q[i] == TS_NEW))) begin
+              (start_hit && (start_tag == i[TAG_W-1:0]) && (state_q[i] == TS_NEW))) begin
             state_q[i] <= mark_epoch ? TS_ABT1 : TS_ABT0;
           end
         end
@@ -547,7 +584,7 @@ module dsl_ob_trk_tags #(
         tail_valid_q[ret_id] <= 1'b0;
       end
       if (alloc_fire) begin
-        tail_valid_q[alloc_id] <= 1'b1;
+        tail_valid_q[alloc_id_q] <= 1'b1;
       end
     end
   end
@@ -561,17 +598,36 @@ module dsl_ob_trk_tags #(
   assign sweep_timeout = tmo_enable & (state_q[sweep_q] == TS_SENT) & (age_q[sweep_q] == AGE_MAX);
   assign sweep_abort = ((state_q[sweep_q] == TS_ABT0) & flush[0]) |
       ((state_q[sweep_q] == TS_ABT1) & flush[1]);
-  assign tmo_tag = sweep_q;
-  assign tmo_valid = sweep_timeout | sweep_abort;
-  assign tmo_abort = sweep_abort;
+
+  // The request leaves the partition from registers, one cycle after its
+  // tag was inspected. It is withdrawn when the tag completes or is marked
+  // for an abort epoch meanwhile, as a direct inspection would have seen.
+  assign sweep_free = ~tmo_valid_q | tmo_grant;
+  assign sweep_gone = (cmp_valid & (cmp_tag == sweep_q)) | (mark_valid & ~sweep_abort);
+  assign held_gone = (cmp_valid & (cmp_tag == tmo_tag_q)) | (mark_valid & ~tmo_abort_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_q <= {TAG_W{1'b0}};
-    end else if (!tmo_valid || tmo_grant) begin
-      sweep_q <= sweep_q + 1'b1;
+      sweep_q     <= {TAG_W{1'b0}};
+      tmo_valid_q <= 1'b0;
+    end else if (sweep_free) begin
+      sweep_q     <= sweep_q + 1'b1;
+      tmo_valid_q <= (sweep_timeout | sweep_abort) & ~sweep_gone;
+    end else if (held_gone) begin
+      tmo_valid_q <= 1'b0;
     end
   end
+
+  always @(posedge clk) begin
+    if (sweep_free) begin
+      tmo_tag_q   <= sweep_q;
+      tmo_abort_q <= sweep_abort;
+    end
+  end
+
+  assign tmo_valid = tmo_valid_q;
+  assign tmo_tag   = tmo_tag_q;
+  assign tmo_abort = tmo_abort_q;
 
   // Epochs that still hold tags
   always @(*) begin

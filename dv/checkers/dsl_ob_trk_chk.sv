@@ -49,8 +49,23 @@ module dsl_ob_trk_chk (
     input logic          s2_local,
     input logic          boot_done,
     input logic          line_wr_q,
-    input logic [   2:0] line_wr_state
+    input logic [   2:0] line_wr_state,
+    input logic [ 255:0] rout_map,
+    input logic [ 255:0] wout_map,
+    input logic [   2:0] rstate          [256],
+    input logic [   2:0] wstate          [256]
 );
+
+  // The outstanding maps of the completion logic follow the tag tables
+  function automatic logic [255:0] out_vector(input logic [2:0] state[256]);
+    for (int k = 0; k < 256; k++) begin
+      out_vector[k] = state[k] inside {3'd1, 3'd2, 3'd3, 3'd5};
+    end
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rout_map == out_vector(rstate) && wout_map == out_vector(wstate))
+  else $error("ob_trk: outstanding map differs from the tag table");
 
   // Outputs held until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -157,7 +172,7 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .axi_trk_wr_wrap_mask(axi_trk_wr_wrap_mask),
     .rcredit             (rcredit_q),
     .wcredit             (wcredit_q),
-    .r_quar_ready        (r_quar_ready),
+    .r_quar_ready        (r_quar_ready_q),
     .r_alloc_wait        (u_rtags.alloc_wait),
     .r_alloc_valid       (r_alloc_valid),
     .r_alloc_fire        (r_alloc_fire),
@@ -190,7 +205,11 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .s2_local            (s2_local),
     .boot_done           (boot_done_q),
     .line_wr_q           (u_rgen.lw_valid_q),
-    .line_wr_state       (u_rtags.state_q[u_rgen.lw_tag_q])
+    .line_wr_state       (u_rtags.state_q[u_rgen.lw_tag_q]),
+    .rout_map            (u_cmp.rout_map_q),
+    .wout_map            (u_cmp.wout_map_q),
+    .rstate              (u_rtags.state_q),
+    .wstate              (u_wtags.state_q)
 );
 
 // ----------------------------------------------------------------------------
@@ -274,6 +293,7 @@ module dsl_ob_trk_tags_chk (
     input logic       dlv_valid,
     input logic       dlv_ready,
     input logic [2:0] dlv_state,
+    input logic [1:0] dlv_status,
     input logic       start_valid,
     input logic [2:0] start_state,
     input logic       prom_push,
@@ -319,6 +339,9 @@ module dsl_ob_trk_tags_chk (
       dlv_state
   ))
   else $error("ob_trk tags: delivery of a tag that has not completed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dlv_valid |-> dlv_status == dlv_state[1:0])
+  else $error("ob_trk tags: delivered status differs from the tag state");
 
   // A successor still in its list is outstanding or done, never free
   assert property (@(posedge clk) disable iff (!rst_n) prom_has_next |-> is_out(
@@ -381,7 +404,8 @@ bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
     .dlv_valid      (dlv_valid),
     .dlv_ready      (dlv_ready),
     .dlv_state      (state_q[dlv_tag]),
-    .start_valid    (start_valid),
+    .dlv_status     (dlv_status),
+    .start_valid    (start_hit),
     .start_state    (state_q[start_tag]),
     .prom_push      (prom_push),
     .cmp_push       (cmp_push),
@@ -392,7 +416,7 @@ bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
     .quar_count     ({1'b0, u_quar_ring.file_count_q} + {9'd0, u_quar_ring.land_q} +
                      {8'd0, u_quar_ring.buf_count_q}),
     .alloc_tag      (alloc_tag),
-    .alloc_id       (alloc_id),
+    .alloc_id       (alloc_id_q),
     .dlv_tag        (dlv_tag)
 );
 

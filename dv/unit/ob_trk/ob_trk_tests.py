@@ -1091,3 +1091,80 @@ async def quarantine_stall_read(dut):
     """All read tags, including the four kept for data atomics, quarantined,
     then reads and data atomics with a stalling packer."""
     await quarantine_stall(dut, "qstallr", reads=True)
+
+
+# ----------------------------------------------------------------------------
+# Registered sweep request
+# ----------------------------------------------------------------------------
+@watchdog(40000)
+async def sweep_inspection_race(dut):
+    """The sweep request leaves the tag tables one cycle after its tag was
+    inspected. A response for a timed-out tag in the inspection cycle, or in
+    the cycle before it, commits, and the request that follows must not
+    complete the tag again or count a timeout."""
+    tick = 40
+    bench = Bench(dut, "sweep-race")
+    bench.start_prob = 1.0
+    bench.error_status_prob = 0.0
+    await bench.start(tmo_tick=tick)
+    rng = bench.rng
+    tables = {True: dut.u_rtags, False: dut.u_wtags}
+
+    issued = 0
+    decided = set()
+    commits = {"inspect": 0, "before": 0}
+    for _ in range(8000):
+        bench.lose_next = True
+        if issued < 120 and len(bench.pending_pieces) < 2 and bench.lines_needed(1):
+            write = rng.random() < 0.5
+            axi_id = rng.choice([1, 2, 3])
+            if rng.random() < 0.1:
+                transaction = bench.maker.atomic(axi_id, DSTS[issued % 4], 0x20, 3,
+                                                 line_source=bench.take_line)
+            else:
+                transaction = bench.maker.burst(write, axi_id, DSTS[issued % 4], 7, 1,
+                                                line_source=bench.take_line)
+            bench.add(transaction)
+            issued += 1
+        await bench.step()
+
+        # Timed-out tags inspected in this cycle, or in the next one
+        targets = []
+        for read_tag, tags in tables.items():
+            sweep = int(tags.sweep_q.value)
+            if int(tags.sweep_free.value):
+                targets.append((read_tag, sweep, "inspect"))
+                if not int(tags.sweep_timeout.value):
+                    targets.append((read_tag, (sweep + 1) % 256, "before"))
+        actionable = []
+        for read_tag, tag, mode in targets:
+            # Only the latest request of the tag can still be outstanding
+            latest = [c for c in bench.lost if (c.read_tag, c.tag) == (read_tag, tag)]
+            candidate = latest[-1] if latest else None
+            if candidate is None or id(candidate) in decided or candidate.start_cycle is None:
+                continue
+            # Still sent, with its timeout age saturated
+            state = int(tables[read_tag].state_q[tag].value)
+            age = int(tables[read_tag].age_q[tag].value)
+            if state == 2 and age == 3:
+                actionable.append((candidate, mode))
+        if actionable:
+            candidate, mode = rng.choice(actionable)
+            decided.add(id(candidate))
+            data = rng.getrandbits(2048) if candidate.piece.returns_data else 0
+            bench.send_response(candidate, data=data)
+            candidate.piece.outcome = 0
+            candidate.piece.data = data
+            commits[mode] += 1
+        if issued >= 120 and not bench.pending_pieces and bench.driving is None and \
+                bench.timeout_seen + sum(commits.values()) >= len(bench.lost):
+            break
+
+    cocotb.log.info("%d timed-out requests, commits %s", len(bench.lost), commits)
+    assert len(bench.lost) == 120, f"only {len(bench.lost)} requests were sent"
+    assert commits["inspect"] > 5 and commits["before"] > 5, f"commits {commits}"
+    await bench.drain()
+    committed = sum(commits.values())
+    assert bench.timeout_seen == len(bench.lost) - committed, (
+        f"{bench.timeout_seen} timeouts for {len(bench.lost) - committed} timed-out tags"
+    )

@@ -62,7 +62,9 @@ def test_ob_trk(testcase):
 
 # Sweep requests and completions are watched inside the tag tables to place
 # races exactly
-@pytest.mark.parametrize("testcase", ["completion_race", "abort_commit_race", "quarantine"])
+@pytest.mark.parametrize(
+    "testcase", ["completion_race", "abort_commit_race", "quarantine", "sweep_inspection_race"]
+)
 def test_ob_trk_internal(testcase):
     build_and_test(
         toplevel="dsl_ob_trk",
