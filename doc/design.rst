@@ -366,16 +366,16 @@ Quarantine
 ==========
 
 A tag completed by a timeout or an abort gets age 0, and every other completion sets age 3. A
-quarantine tick every QUARANTINE cycles advances the age of DONE and FREE tags up to 3. At free,
-a tag with age below 2 is pushed to the quarantine ring instead of the free ring. Allocation
-takes the quarantine ring head first once its age has reached 2, then the fresh counter, then
-the free ring head. The head gives its credit when it becomes ready, and the next head is looked
-at only after it has been taken, so each credit is backed by exactly one tag. The head is not
-made ready while a tag of the fresh counter or the free ring is offered to the piece in the
-allocation stage and refused, because the offer would change under a request that tx_pack has
-not taken yet. It becomes ready in the first cycle without such a refusal. A tag is therefore off the free list for at least QUARANTINE cycles after
-its completion, and a response for it meanwhile finds it not outstanding and counts as stale.
-QUARANTINE = 0 sets age 3 at every completion.
+quarantine tick every QUARANTINE cycles advances the age of DONE and FREE tags up to 3. At free, a
+tag with age below 2 is pushed to the quarantine ring instead of the free ring. Allocation takes
+the quarantine ring head first once its age has reached 2, then the fresh counter, then the free
+ring head. The head gives its credit when it becomes ready, and the next head is looked at only
+after it has been taken, so each credit is backed by exactly one tag. The head is not made ready
+while a tag of the fresh counter or the free ring is offered to the piece in the allocation stage
+and refused, because the offer would change under a request that tx_pack has not taken yet. It
+becomes ready in the first cycle without such a refusal. A tag is therefore off the free list for
+at least QUARANTINE cycles after its completion, and a response for it meanwhile finds it not
+outstanding and counts as stale. QUARANTINE = 0 sets age 3 at every completion.
 
 After reset a 16-bit counter runs until it reaches the current QUARANTINE, and until then the
 admission of both intake slices is held, so no tag of either class is handed out and the pieces
@@ -386,22 +386,22 @@ later change of QUARANTINE only affects the quarantine of completed tags.
 Separate read and write intake
 ==============================
 
-Reads and writes get their own input slice. One allocation stage follows both, and a piece
-enters it only against a tag credit of each kind it needs. A credit counter per class (9 bits)
-starts at 256, is decremented when a piece is admitted, and is incremented when a tag reaches
-the free ring or a quarantined tag at the head of the quarantine ring has served its time. An
-admitted piece therefore always finds its tag within the ring latency, and a piece waiting for a
-tag waits in its own slice, never in the shared stage. Plain reads are admitted only while more
-than four read credits are left, so data atomics, which take a read and a write tag, never wait
-behind plain reads. A read may also take the last credits while a quarantined read tag is ready.
-Only one quarantined tag is credited at a time, so with every read tag quarantined the reads
-would otherwise wait for an atomic that frees the head. A quarantined tag's credit reaches the
-counter one cycle after the tag is ready. The free ring's credit leaves the release stage
-register, because the ring is chosen by the tag's age in the free cycle. The two slices alternate when both are admissible, so the idle latency stays
-at 2. A data atomic's read tag joins the read per-ID list of its AWID, and the order of its R beat
-against reads of the same ID is not specified, because AXI5 requires the ID to be unique. R and B
-delivery already use separate rings and generators, so a stalled R channel holds only read
-credits and a stalled B channel only write credits.
+Reads and writes get their own input slice. One allocation stage follows both, and a piece enters
+it only against a tag credit of each kind it needs. A credit counter per class (9 bits) starts at
+256, is decremented when a piece is admitted, and is incremented when a tag reaches the free ring
+or a quarantined tag at the head of the quarantine ring has served its time. An admitted piece
+therefore always finds its tag within the ring latency, and a piece waiting for a tag waits in its
+own slice, never in the shared stage. Plain reads are admitted only while more than four read
+credits are left, so data atomics, which take a read and a write tag, never wait behind plain
+reads. A read may also take the last credits while a quarantined read tag is ready. Only one
+quarantined tag is credited at a time, so with every read tag quarantined the reads would otherwise
+wait for an atomic that frees the head. A quarantined tag's credit reaches the counter one cycle
+after the tag is ready. The free ring's credit leaves the release stage register, because the ring
+is chosen by the tag's age in the free cycle. The two slices alternate when both are admissible, so
+the idle latency stays at 2. A data atomic's read tag joins the read per-ID list of its AWID, and
+the order of its R beat against reads of the same ID is not specified, because AXI5 requires the ID
+to be unique. R and B delivery already use separate rings and generators, so a stalled R channel
+holds only read credits and a stalled B channel only write credits.
 
 Flop count
 ==========
@@ -413,15 +413,15 @@ the following table.
 Block                       Flops
 ==========================  ===========
 Tag state, two classes      4,608
-R generator                 4,457
-Intake, two slices          720
-B generator                 560
-Match and completion        342
-Rings, two classes          608
-Release stages              18
-Timers, credits, epochs     177
-Estimated total             11,490
-Measured total              11,242
+R generator                 4,465
+Intake, two slices          736
+B generator                 562
+Match and completion        854
+Rings, two classes          632
+Release stages              20
+Timers, credits, epochs     200
+Estimated total             12,077
+Measured total              11,829
 ==========================  ===========
 
 Layout partitions
@@ -430,23 +430,84 @@ Layout partitions
 dsl_ob_trk is laid out as three partitions of its RTL hierarchy, given in the following table
 with the cells of the flow's hierarchical synthesis (make synth-units). Every instance is in
 exactly one partition, and the parent's own logic is in the core partition. Synthesis flattens
-u_cmp, its FIFOs and the input slices into the parent, so they are counted there.
+the FIFOs and the input slices into their parents, so they are counted there.
 
 ============  ==============================================================  ========
 Partition     Instances                                                       Cells
 ============  ==============================================================  ========
-Read tags     u_rtags with its eight register-file wrappers                     28,486
-Write tags    u_wtags with its eight register-file wrappers                     29,833
-Core          dsl_ob_trk's own logic (u_rd_slice, u_wr_slice, u_cmp with        20,219
+Read tags     u_rtags with its eight register-file wrappers                     24,067
+Write tags    u_wtags with its eight register-file wrappers                     24,779
+Core          dsl_ob_trk's own logic (u_rd_slice, u_wr_slice, u_cmp with        23,363
               u_drop_fifo and u_local_fifo), u_abort, u_rgen with u_info_ram
               and u_line_ram, u_bgen with u_info_file
 ============  ==============================================================  ========
 
 Both tag partitions are instances of dsl_ob_trk_tags and share the configuration
-syn/units/dsl_ob_trk_tags.mk. Synthesized alone with 20% of the cycle on every port, a tag
-partition has 28,998 cells, 2,618 flops and 650.7 ps of worst setup slack at the slow corner
-before placement, on the path from look_tag to look_outstanding. The core partition has not been
-synthesized alone, because the flow cannot yet leave the tag instances out as black boxes.
+syn/units/dsl_ob_trk_tags.mk, so make synth-units times a tag partition alone against the
+partition port budgets of syn/constraints.sdc. Every input of the tag partition ends in a register
+or a macro pin of the partition, and every output leaves a register or a register-file macro
+through at most a small multiplexer, as given in the following table.
+
+=============================================  ===============================================
+Outputs                                        Sending side
+=============================================  ===============================================
+alloc_valid, alloc_tag, alloc_gen, alloc_quar  Ring output buffers, fresh counter, ready head
+dlv_valid, dlv_tag, dlv_status                 Output buffers of the done and promoted rings
+tmo_valid, tmo_tag, tmo_abort                  Sweep request register
+avail_free, avail_quar                         Release stage, quarantine credit register
+look_gen, look_src, look_extra                 Record file
+marked                                         Epoch register
+=============================================  ===============================================
+
+Four paths ran from an input to an output of the tag partition before: the outstanding lookups of
+the match (look_tag to look_outstanding) and of the reorder line write (rsp_tag to
+rsp_outstanding), the status lookup of the R and B generators (stat_tag to stat_status), and the
+flush inputs into the combinational sweep request. The outstanding maps of the completion logic,
+the status in the delivery rings and the sweep request register remove them. The start mark is
+decoded per tag, and the allocation stage's AXI ID is kept in the partition from the tail read,
+so neither goes through a 256-way state multiplexer at a partition input. The slack figures are
+given in the following table (make synth-units, slow corner, before placement).
+
+=================  ===========================  ===========================  =======  ========
+Design             Worst slack before           Worst slack after            Flops    Cells
+=================  ===========================  ===========================  =======  ========
+dsl_ob_trk_tags    -598.3 ps (rsp_tag to        239.7 ps (fresh_active_q to  2,650    24,235
+                   rsp_outstanding)             alloc_tag)
+dsl_ob_trk         -28.7 ps (u_wtags            -95.8 ps (u_wtags            11,829   72,209
+                   quar_ready_q to              fresh_active_q to
+                   trk_pack_req_hdr)            trk_pack_req_hdr)
+=================  ===========================  ===========================  =======  ========
+
+In the tag partition alone, every path into a register or a macro leaves at least 566.2 ps. The
+outputs that still miss 520 ps are alloc_tag and alloc_gen (239.7 ps), whose source multiplexer
+also drives the partition's own allocation decoders, and dlv_tag and dlv_status (429.3 ps) behind
+the delivery pick. The unit ports that miss 520 ps are given in the following table.
+
+================================================  ==========  ==================================
+Path                                              Slack       Cause
+================================================  ==========  ==================================
+Tag sources to trk_pack_req_hdr                   -95.8 ps    Tag multiplexer in the partition,
+                                                              request multiplexer in the core
+Tag sources to trk_pack_req_valid                 417.4 ps    Tag valid through the stage-2 AND
+trk_axi_r_ready to the read tags' done and        335.0 ps    Capture, delivery ready and ring
+promoted rings                                                pop in one cycle
+out_addr_q to trk_axi_r_data                      451.0 ps    Half select with 1,024 loads
+================================================  ==========  ==================================
+
+The outstanding maps add a decoder on alloc_tag in the core, so the request header path is 67 ps
+worse than before. Registering the request output removes the first two paths but adds about 270
+flops, which the unit budget does not leave.
+
+The core partition has not been synthesized alone, because the flow cannot leave the tag
+instances out as black boxes. The following paths still run through it from a partition input to
+a partition output, so it does not meet the budgets yet.
+
+* alloc_valid of both tag partitions and trk_pack_req_ready to alloc_fire and pre_valid of both
+  tag partitions, and alloc_valid to trk_pack_req_valid.
+* alloc_tag and alloc_gen to trk_pack_req_hdr, and the write tag to alloc_extra of the read tags.
+* unpk_trk_valid, unpk_trk_hdr and the sweep requests to the record lookup (look_valid,
+  look_tag) and to tmo_grant.
+* trk_axi_r_ready and trk_axi_b_ready to dlv_ready, ret_valid and free_valid.
 
 ===========================================================================
 Transmit packer storage
