@@ -1032,9 +1032,12 @@ async def quarantine_stall(dut, salt, reads):
     """Every tag of one class times out into the quarantine ring. New pieces
     then take tags as they leave quarantine while answered ones return to the
     free ring, and the packer refuses half of the requests. A refused request
-    must keep its tag when a quarantined tag becomes ready behind it."""
+    must keep its tag when a quarantined tag becomes ready behind it, and
+    plain reads must get going again although only one quarantined tag is
+    credited at a time."""
     tick = 40
-    quarantine_cycles = 600
+    # Long enough that no tag leaves quarantine before every tag has timed out
+    quarantine_cycles = 3000
     bench = Bench(dut, salt)
     bench.start_prob = 1.0
     bench.req_ready_prob = 0.5
@@ -1044,9 +1047,12 @@ async def quarantine_stall(dut, salt, reads):
     monitor = HoldMonitor(bench)
     await bench.start(tmo_tick=tick, quarantine=quarantine_cycles)
 
-    # Fill every tag of the class with requests that are never answered
+    # Fill every tag of the class with requests that are never answered. The
+    # last four read tags, kept for data atomics, go to atomics behind all
+    # plain reads, so no read tag is left outside the quarantine.
     def piece(k):
-        if reads and k % 64 == 63:
+        kept = NUM_TAGS - PLAIN_READ_TAGS
+        if reads and (NUM_TAGS - kept <= k < NUM_TAGS or (k > NUM_TAGS and k % 64 == 63)):
             return bench.maker.atomic(k, DSTS[k % 4], 0x20, 3, line_source=bench.take_line)
         return bench.maker.burst(not reads, IDS_MANY[k % 6], DSTS[k % 4], 7, 1,
                                  line_source=bench.take_line)
