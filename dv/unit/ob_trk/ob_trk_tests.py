@@ -5,7 +5,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from ob_trk_bench import NODE_ID, Bench, watchdog
+from ob_trk_bench import NODE_ID, NUM_TAGS, Bench, watchdog
 from ob_trk_model import OKAY, SLVERR, decode_request, reset_quarantine_end
 
 IDS_MANY = list(range(0, 256, 7))
@@ -999,3 +999,178 @@ async def quarantine_exhaustion(dut):
     assert not early, f"reads sent in {early}, inside the quarantine after {first_timeout}"
     bench.lose_next = False
     await bench.drain()
+
+
+# ----------------------------------------------------------------------------
+# Stalled requests while quarantined tags return
+# ----------------------------------------------------------------------------
+class HoldMonitor:
+    """Checks at each falling edge that a request refused at the edge before
+    is still offered with the same header and line."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.held = None
+        self.stalls = 0
+
+    def check(self):
+        dut = self.bench.dut
+        valid = int(dut.trk_pack_req_valid.value)
+        hdr = int(dut.trk_pack_req_hdr.value)
+        line = int(dut.trk_pack_req_line.value)
+        if self.held is not None:
+            assert valid, f"cycle {self.bench.cycle}: stalled request withdrawn"
+            assert (hdr, line) == self.held, (
+                f"cycle {self.bench.cycle}: stalled request changed from header "
+                f"{self.held[0]:#x} to {hdr:#x}"
+            )
+        self.held = (hdr, line) if valid and not self.bench.req_ready else None
+        self.stalls += self.held is not None
+
+
+async def quarantine_stall(dut, salt, reads):
+    """Every tag of one class times out into the quarantine ring. New pieces
+    then take tags as they leave quarantine while answered ones return to the
+    free ring, and the packer refuses half of the requests. A refused request
+    must keep its tag when a quarantined tag becomes ready behind it, and
+    plain reads must get going again although only one quarantined tag is
+    credited at a time."""
+    tick = 40
+    # Long enough that no tag leaves quarantine before every tag has timed out
+    quarantine_cycles = 3000
+    bench = Bench(dut, salt)
+    bench.start_prob = 1.0
+    bench.req_ready_prob = 0.5
+    bench.r_ready_prob = 1.0
+    bench.b_ready_prob = 1.0
+    bench.rsp_delay = (2, 60)
+    monitor = HoldMonitor(bench)
+    await bench.start(tmo_tick=tick, quarantine=quarantine_cycles)
+
+    # Fill every tag of the class with requests that are never answered. The
+    # last four read tags, kept for data atomics, go to atomics behind all
+    # plain reads, so no read tag is left outside the quarantine.
+    def piece(k):
+        kept = NUM_TAGS - PLAIN_READ_TAGS
+        if reads and (NUM_TAGS - kept <= k < NUM_TAGS or (k > NUM_TAGS and k % 64 == 63)):
+            return bench.maker.atomic(k, DSTS[k % 4], 0x20, 3, line_source=bench.take_line)
+        return bench.maker.burst(not reads, IDS_MANY[k % 6], DSTS[k % 4], 7, 1,
+                                 line_source=bench.take_line)
+
+    added = 0
+    for _ in range(30000):
+        if added < NUM_TAGS and len(bench.pending_pieces) < 4 and bench.lines_needed(2):
+            bench.add(piece(added))
+            added += 1
+        bench.lose_next = bench.requests < NUM_TAGS
+        await bench.step()
+        monitor.check()
+        if bench.timeout_seen == NUM_TAGS:
+            break
+    assert bench.timeout_seen == NUM_TAGS, f"{bench.timeout_seen} of {NUM_TAGS} tags timed out"
+    bench.lose_next = False
+
+    # Answered traffic through the quarantine's release
+    for k in range(600):
+        while len(bench.pending_pieces) >= 4 or not bench.lines_needed(2):
+            await bench.step()
+            monitor.check()
+        bench.add(piece(NUM_TAGS + k))
+        await bench.step()
+        monitor.check()
+    for _ in range(3 * tick + 600):
+        await bench.step()
+        monitor.check()
+    await bench.drain()
+    assert bench.requests == NUM_TAGS + 600, f"{bench.requests} requests"
+    assert monitor.stalls > 100, f"only {monitor.stalls} refused requests"
+
+
+@watchdog(120000)
+async def quarantine_stall_write(dut):
+    """All write tags quarantined, then writes with a stalling packer."""
+    await quarantine_stall(dut, "qstallw", reads=False)
+
+
+@watchdog(120000)
+async def quarantine_stall_read(dut):
+    """All read tags, including the four kept for data atomics, quarantined,
+    then reads and data atomics with a stalling packer."""
+    await quarantine_stall(dut, "qstallr", reads=True)
+
+
+# ----------------------------------------------------------------------------
+# Registered sweep request
+# ----------------------------------------------------------------------------
+@watchdog(40000)
+async def sweep_inspection_race(dut):
+    """The sweep request leaves the tag tables one cycle after its tag was
+    inspected. A response for a timed-out tag in the inspection cycle, or in
+    the cycle before it, commits, and the request that follows must not
+    complete the tag again or count a timeout."""
+    tick = 40
+    bench = Bench(dut, "sweep-race")
+    bench.start_prob = 1.0
+    bench.error_status_prob = 0.0
+    await bench.start(tmo_tick=tick)
+    rng = bench.rng
+    tables = {True: dut.u_rtags, False: dut.u_wtags}
+
+    issued = 0
+    decided = set()
+    commits = {"inspect": 0, "before": 0}
+    for _ in range(8000):
+        bench.lose_next = True
+        if issued < 120 and len(bench.pending_pieces) < 2 and bench.lines_needed(1):
+            write = rng.random() < 0.5
+            axi_id = rng.choice([1, 2, 3])
+            if rng.random() < 0.1:
+                transaction = bench.maker.atomic(axi_id, DSTS[issued % 4], 0x20, 3,
+                                                 line_source=bench.take_line)
+            else:
+                transaction = bench.maker.burst(write, axi_id, DSTS[issued % 4], 7, 1,
+                                                line_source=bench.take_line)
+            bench.add(transaction)
+            issued += 1
+        await bench.step()
+
+        # Timed-out tags inspected in this cycle, or in the next one
+        targets = []
+        for read_tag, tags in tables.items():
+            sweep = int(tags.sweep_q.value)
+            if int(tags.sweep_free.value):
+                targets.append((read_tag, sweep, "inspect"))
+                if not int(tags.sweep_timeout.value):
+                    targets.append((read_tag, (sweep + 1) % 256, "before"))
+        actionable = []
+        for read_tag, tag, mode in targets:
+            # Only the latest request of the tag can still be outstanding
+            latest = [c for c in bench.lost if (c.read_tag, c.tag) == (read_tag, tag)]
+            candidate = latest[-1] if latest else None
+            if candidate is None or id(candidate) in decided or candidate.start_cycle is None:
+                continue
+            # Still sent, with its timeout age saturated
+            state = int(tables[read_tag].state_q[tag].value)
+            age = int(tables[read_tag].age_q[tag].value)
+            if state == 2 and age == 3:
+                actionable.append((candidate, mode))
+        if actionable:
+            candidate, mode = rng.choice(actionable)
+            decided.add(id(candidate))
+            data = rng.getrandbits(2048) if candidate.piece.returns_data else 0
+            bench.send_response(candidate, data=data)
+            candidate.piece.outcome = 0
+            candidate.piece.data = data
+            commits[mode] += 1
+        if issued >= 120 and not bench.pending_pieces and bench.driving is None and \
+                bench.timeout_seen + sum(commits.values()) >= len(bench.lost):
+            break
+
+    cocotb.log.info("%d timed-out requests, commits %s", len(bench.lost), commits)
+    assert len(bench.lost) == 120, f"only {len(bench.lost)} requests were sent"
+    assert commits["inspect"] > 5 and commits["before"] > 5, f"commits {commits}"
+    await bench.drain()
+    committed = sum(commits.values())
+    assert bench.timeout_seen == len(bench.lost) - committed, (
+        f"{bench.timeout_seen} timeouts for {len(bench.lost) - committed} timed-out tags"
+    )
