@@ -564,3 +564,113 @@ bind dsl_ob_trk_rgen dsl_ob_trk_rgen_chk u_dsl_ob_trk_rgen_chk (
     .land_q    (land_q),
     .capture   (capture)
 );
+
+// ----------------------------------------------------------------------------
+// Completion of tags marked at a loss, one tag class
+// ----------------------------------------------------------------------------
+module dsl_ob_trk_drain_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [23:0] cfg_abort_bound,
+    input logic [ 1:0] flush,
+    input logic [ 2:0] state    [256],
+    input logic        tmo_valid,
+    input logic        tmo_grant,
+    input logic        cmp_valid,
+    input logic [ 7:0] cmp_tag
+);
+
+  localparam int TAGS = 256;
+  localparam logic [2:0] TS_ABT0 = 3'd3;
+  localparam logic [2:0] TS_ABT1 = 3'd5;
+  localparam longint MIN_BOUND = 528;
+  // The loss is seen two cycles before its tags enter an abort state
+  localparam longint MARK_DELAY = 2;
+
+  // A tag marked at a loss completes within max(ABORT_BOUND, 528) cycles of
+  // the loss, plus the cycles of its epoch's flush in which the class sweep
+  // asked and was refused the completion slot
+  longint      now;
+  longint      stalls      [2];
+  logic        abt_q       [TAGS];
+  logic        live_q      [TAGS];
+  logic        epoch_q     [TAGS];
+  longint      loss_at_q   [TAGS];
+  longint      stalls_at_q [TAGS];
+  longint      bound_q     [TAGS];
+  logic [TAGS-1:0] late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= 0;
+      stalls[0] <= 0;
+      stalls[1] <= 0;
+      for (int t = 0; t < TAGS; t++) begin
+        abt_q[t]  <= 1'b0;
+        live_q[t] <= 1'b0;
+      end
+    end else begin
+      now <= now + 1;
+      for (int e = 0; e < 2; e++) begin
+        if (flush[e] && tmo_valid && !tmo_grant) begin
+          stalls[e] <= stalls[e] + 1;
+        end
+      end
+
+      for (int t = 0; t < TAGS; t++) begin
+        automatic logic abt = (state[t] == TS_ABT0) || (state[t] == TS_ABT1);
+        automatic logic epoch = (state[t] == TS_ABT1);
+        automatic logic done = cmp_valid && (cmp_tag == 8'(t));
+
+        abt_q[t] <= abt;
+        if (abt && !abt_q[t] && !done) begin
+          live_q[t]      <= 1'b1;
+          epoch_q[t]     <= epoch;
+          loss_at_q[t]   <= now - MARK_DELAY;
+          stalls_at_q[t] <= stalls[epoch];
+          bound_q[t]     <= (longint'(cfg_abort_bound) > MIN_BOUND) ? longint'(cfg_abort_bound) :
+              MIN_BOUND;
+        end else if (done) begin
+          live_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      late[t] = live_q[t] &&
+          (now - loss_at_q[t] > bound_q[t] + stalls[epoch_q[t]] - stalls_at_q[t]);
+    end
+  end
+
+  for (genvar t = 0; t < TAGS; t++) begin : g_tag
+    assert property (@(posedge clk) disable iff (!rst_n) !late[t])
+    else $error("ob_trk: tag %0d marked at a loss not completed within the abort bound", t);
+  end
+
+endmodule
+
+bind dsl_ob_trk dsl_ob_trk_drain_chk u_dsl_ob_trk_rdrain_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_abort_bound(cfg_abort_bound),
+    .flush          (abort_flush),
+    .state          (u_rtags.state_q),
+    .tmo_valid      (rtmo_valid),
+    .tmo_grant      (rtmo_grant),
+    .cmp_valid      (rcmp_valid),
+    .cmp_tag        (rcmp_tag)
+);
+
+bind dsl_ob_trk dsl_ob_trk_drain_chk u_dsl_ob_trk_wdrain_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_abort_bound(cfg_abort_bound),
+    .flush          (abort_flush),
+    .state          (u_wtags.state_q),
+    .tmo_valid      (wtmo_valid),
+    .tmo_grant      (wtmo_grant),
+    .cmp_valid      (wcmp_valid),
+    .cmp_tag        (wcmp_tag)
+);
