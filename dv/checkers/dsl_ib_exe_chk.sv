@@ -575,3 +575,163 @@ bind dsl_ib_exe dsl_ib_exe_chk u_dsl_ib_exe_chk (
     .m_axi_bresp       (m_axi_bresp),
     .m_axi_rresp       (m_axi_rresp)
 );
+
+// ----------------------------------------------------------------------------
+// Write order from arrival to the AW port, slot ownership
+// ----------------------------------------------------------------------------
+module dsl_ib_exe_unit_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         unpk_exe_valid,
+    input logic [127:0] unpk_exe_hdr,
+    input logic [  6:0] arr_slot,
+    input logic         slot_free_valid,
+    input logic [  6:0] slot_free_index,
+    input logic         exe_crd_free,
+    input logic         fresh_active,
+    input logic [  6:0] fresh_index,
+    input logic [  7:0] ring_count,
+    input logic         aw_push,
+    input logic [  6:0] aw_push_slot,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready
+);
+
+  localparam int SLOTS = 128;
+  localparam int SOURCES = 1024;
+
+  logic reset_seen[$];
+  logic active_q;
+  logic checking;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      if (reset_seen.size() == 0) begin
+        reset_seen.push_back(1'b1);
+      end
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign checking = active_q && (reset_seen.size() != 0);
+
+  // ==========================================================================
+  // Slots held from arrival to release
+  // ==========================================================================
+  logic [SLOTS-1:0] held_q;
+  int               credits_q;
+  int               held_count;
+  int               fresh_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q    <= '0;
+      credits_q <= 0;
+    end else begin
+      if (slot_free_valid) begin
+        held_q[slot_free_index] <= 1'b0;
+      end
+      if (unpk_exe_valid) begin
+        held_q[arr_slot] <= 1'b1;
+      end
+      credits_q <= credits_q + int'(unpk_exe_valid) - int'(exe_crd_free);
+    end
+  end
+
+  assign held_count  = $countones(held_q);
+  assign fresh_count = fresh_active ? SLOTS - int'(fresh_index) : 0;
+
+  assert property (@(posedge clk) disable iff (!checking) unpk_exe_valid |-> !held_q[arr_slot])
+  else $error("ib_exe: slot %0d taken while held", arr_slot);
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   slot_free_valid |-> held_q[slot_free_index])
+  else $error("ib_exe: slot %0d released while not held", slot_free_index);
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   fresh_count + int'(ring_count) + held_count == SLOTS)
+  else
+    $error(
+        "ib_exe: %0d fresh, %0d queued and %0d held slots",
+        fresh_count,
+        ring_count,
+        held_count
+    );
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   credits_q == held_count + int'(exe_crd_free))
+  else $error("ib_exe: %0d credits out for %0d held slots", credits_q, held_count);
+
+  // ==========================================================================
+  // Writes of one source at the AW port in arrival order
+  // ==========================================================================
+  // Every arrival takes the next sequence number. An AW must carry a later
+  // number than the last AW of its source, so none is reordered or repeated.
+  longint unsigned next_seq;
+  longint unsigned seq_of_slot   [SLOTS];
+  int unsigned     src_of_slot   [SLOTS];
+  longint unsigned aw_seq_q      [$];
+  int unsigned     aw_src_q      [$];
+  longint unsigned last_seq      [SOURCES];
+  logic            last_valid    [SOURCES];
+  logic            aw_in_order;
+  wire             aw_fire = m_axi_awvalid && m_axi_awready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_seq <= 0;
+      aw_seq_q.delete();
+      aw_src_q.delete();
+      for (int s = 0; s < SOURCES; s++) begin
+        last_valid[s] <= 1'b0;
+      end
+    end else begin
+      if (unpk_exe_valid) begin
+        seq_of_slot[arr_slot] <= next_seq;
+        src_of_slot[arr_slot] <= int'(unpk_exe_hdr[31:22]);
+        next_seq              <= next_seq + 1;
+      end
+      if (aw_fire && aw_seq_q.size() != 0) begin
+        last_seq[aw_src_q[0]]   <= aw_seq_q[0];
+        last_valid[aw_src_q[0]] <= 1'b1;
+        void'(aw_seq_q.pop_front());
+        void'(aw_src_q.pop_front());
+      end
+      if (aw_push) begin
+        aw_seq_q.push_back(seq_of_slot[aw_push_slot]);
+        aw_src_q.push_back(src_of_slot[aw_push_slot]);
+      end
+    end
+  end
+
+  always_comb begin
+    aw_in_order = 1'b0;
+    if (aw_seq_q.size() != 0) begin
+      aw_in_order = !last_valid[aw_src_q[0]] || (aw_seq_q[0] > last_seq[aw_src_q[0]]);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!checking) aw_fire |-> aw_in_order)
+  else $error("ib_exe: AW out of arrival order within its source");
+
+endmodule
+
+bind dsl_ib_exe dsl_ib_exe_unit_chk u_dsl_ib_exe_unit_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .unpk_exe_valid (unpk_exe_valid),
+    .unpk_exe_hdr   (unpk_exe_hdr),
+    .arr_slot       (arr_slot),
+    .slot_free_valid(slot_free_valid),
+    .slot_free_index(slot_free_index),
+    .exe_crd_free   (exe_crd_free),
+    .fresh_active   (u_slot_free.init_active_q),
+    .fresh_index    (u_slot_free.init_index_q),
+    .ring_count     (u_slot_free.ring_count),
+    .aw_push        (i1_any_write),
+    .aw_push_slot   (i1_slot_q),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_awready  (m_axi_awready)
+);

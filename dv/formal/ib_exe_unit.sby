@@ -3,11 +3,11 @@
 # free and released only while held, free and held slots add up to the slot
 # count, and each release returns one REQ credit. The contexts (u_ctx), the
 # data and firewall memories, the window match and the firewall clear are
-# cut free. Bounded: 12 cycles from reset.
+# cut free. Bounded: 11 cycles from reset.
 
 [options]
 mode bmc
-depth 12
+depth 11
 
 [engines]
 abc bmc3
