@@ -15,6 +15,7 @@ module ob_trk_drain_fv #(
     // Allocation and release
     input logic         alloc_fire_in,
     input logic [  7:0] alloc_id,
+    input logic [  8:0] alloc_extra,
     input logic         pre_valid,
     input logic [  7:0] pre_id,
     input logic         dlv_ready,
@@ -137,7 +138,7 @@ module ob_trk_drain_fv #(
       .alloc_fire      (alloc_fire),
       .alloc_id        (alloc_id),
       .alloc_src       (10'd0),
-      .alloc_extra     (9'd0),
+      .alloc_extra     (alloc_extra),
       .pre_valid       (pre_valid),
       .pre_id          (pre_id),
       .look_valid      (look_valid),
@@ -277,7 +278,7 @@ module ob_trk_drain_fv #(
   // The tag is followed from the cycle it enters an abort state until it
   // completes. The loss that marked it was seen two cycles before. Stall
   // counts the cycles after the flush in which the class sweep asked and the
-  // arbiter gave the slot to a response, a drop or the read sweep.
+  // arbiter gave the completion slot to another source.
   wire [2:0] state_x = u_tags.state_q[tag_x];
   wire       abt_x = (state_x == 3'd3) || (state_x == 3'd5);
   wire       epoch_x = (state_x == 3'd5);
