@@ -612,43 +612,61 @@ its .sby file. Each job except link_pair and link_reach was seen to fail with a 
 its module before it was kept.
 
 The jobs are listed in the following table. Times are the wall-clock times of each job in one
-make formal run on a shared machine, including the Yosys front end. The whole run took five
-minutes.
+make formal run on a shared machine, including the Yosys front end. The whole run took 12
+minutes while other jobs kept the load average of the eight cores near 25.
 
-=============  ====================================  ========================  ==========  ==========================  ======
-Job            Property                              Module and size           Engine      Bounded or unbounded        Time
-=============  ====================================  ========================  ==========  ==========================  ======
-link           Every flit delivered once, in order,  dsl_tx_rply (replay       abc bmc3    Bounded, 21 cycles          63 s
-               with its own data. A replay entry is  depth 4) and dsl_rx_chk,
-               overwritten only after its flit was   sequence numbers modulo
-               acknowledged                          1,024
-link_reach     Replay entry reuse, a replay round    as link                   smtbmc      Cover, within 21 cycles     34 s
-               and a delivery by replay after a                                yices
-               drop are reached
-link_pair      As link, with both link ends and the  two dsl_tx_rply and two   abc bmc3    Bounded, 20 cycles          44 s
-               real return path                      dsl_rx_chk, replay
-                                                     depth 4
-csr_claim      A conditional write of a claim        dsl_csr with              smtbmc      Unbounded (k-induction,     33 s
-               register succeeds only on its reset   dsl_csr_mgt, full size    yices       depth 12)
-               value. Management changes an owned
-               PORT_OWNER only by its holder's
-               reset
-ib_exe_rfq     Entries leave the write queue in      dsl_ib_exe_rfq, 4         abc pdr     Unbounded                   2 s
-               push order, none lost or repeated     entries of 3 bits
-ib_exe_free    No slot handed out twice. Fresh,      dsl_ib_exe_free, 4 slots  abc pdr     Unbounded                   10 s
-               queued and held slots add up to the
-               slot count
-ob_trk_ring    Tags leave the ring in push order,    dsl_ob_trk_ring, 4        abc pdr     Unbounded                   2 s
-               none lost or repeated                 entries of 3 bits
-ob_trk_abort   The tags of a loss are marked into    dsl_ob_trk_abort, 24-bit  smtbmc      Unbounded (k-induction,     1 s
-               an epoch that flushes at most two     bound                     yices       depth 4)
-               cycles after ABORT_BOUND less 528
-ob_trk_tags    No tag handed out twice. A tag is     dsl_ob_trk_tags, 256      abc bmc3    Bounded, 10 cycles from     88 s
-               exactly one of free, outstanding and  tags                                  reset
-               completed. A quarantined tag waits
-               two quarantine ticks. Tags of one ID
-               are delivered in allocation order
-=============  ====================================  ========================  ==========  ==========================  ======
+==============  ====================================  ========================  ==========  ==========================  ======
+Job             Property                              Module and size           Engine      Bounded or unbounded        Time
+==============  ====================================  ========================  ==========  ==========================  ======
+link            Every flit delivered once, in order,  dsl_tx_rply (replay       abc bmc3    Bounded, 21 cycles          56 s
+                with its own data. A replay entry is  depth 4) and dsl_rx_chk,
+                overwritten only after its flit was   sequence numbers modulo
+                acknowledged                          1,024
+link_reach      Replay entry reuse, a replay round    as link                   smtbmc      Cover, within 21 cycles     63 s
+                and a delivery by replay after a                                yices
+                drop are reached
+link_pair       As link, with both link ends and the  two dsl_tx_rply and two   abc bmc3    Bounded, 20 cycles          97 s
+                real return path                      dsl_rx_chk, replay
+                                                      depth 4
+crd             No VC is started without a credit.    dsl_crd, full counter     smtbmc      Unbounded (k-induction,     4 s
+                Transmit credits follow the peer's    widths                    yices       depth 4)
+                advertisement, starts and returns.
+                Free receive slots equal the peer's
+                credits plus the pending returns
+csr_claim       A conditional write of a claim        dsl_csr with              smtbmc      Unbounded (k-induction,     61 s
+                register succeeds only on its reset   dsl_csr_mgt, full size    yices       depth 12)
+                value. Management changes an owned
+                PORT_OWNER only by its holder's
+                reset
+ib_exe_rfq      Entries leave the write queue in      dsl_ib_exe_rfq, 4         abc pdr     Unbounded                   11 s
+                push order, none lost or repeated     entries of 3 bits
+ib_exe_free     No slot handed out twice. Fresh,      dsl_ib_exe_free, 4 slots  abc pdr     Unbounded                   22 s
+                queued and held slots add up to the
+                slot count
+ob_trk_ring     Tags leave the ring in push order,    dsl_ob_trk_ring, 4        abc pdr     Unbounded                   3 s
+                none lost or repeated                 entries of 3 bits
+ob_trk_abort    The tags of a loss are marked into    dsl_ob_trk_abort, 24-bit  smtbmc      Unbounded (k-induction,     4 s
+                an epoch that flushes at most two     bound                     yices       depth 4)
+                cycles after ABORT_BOUND less 528
+ob_trk_tags     No tag handed out twice. A tag is     dsl_ob_trk_tags, 256      abc bmc3    Bounded, 10 cycles from     85 s
+                exactly one of free, outstanding and  tags                                  reset
+                completed. A quarantined tag waits
+                two quarantine ticks. Tags of one ID
+                are delivered in allocation order
+ob_trk_drain_r  Every read tag marked at a loss       dsl_ob_trk_tags (read     smtbmc      Unbounded (k-induction,     132 s
+                completes within max(ABORT_BOUND,     class), dsl_ob_trk_abort  yices       depth 4)
+                528) cycles of the loss, plus the     and dsl_ob_trk_cmp, 256
+                refused sweep cycles of its flush     tags, 24-bit bound
+ob_trk_drain_w  As ob_trk_drain_r for write tags      as ob_trk_drain_r, write  smtbmc      Unbounded (k-induction,     64 s
+                                                      class                     yices       depth 4)
+ib_exe_unit     Writes of one source reach the AW     dsl_ib_exe, 128 slots,    abc bmc3    Bounded, 11 cycles from     102 s
+                port in arrival order, each once. A   contexts and memories     reset
+                slot is taken only while free and     cut free
+                released only while held. Fresh,
+                queued and held slots add up to the
+                slot count, and every release
+                returns one REQ credit
+==============  ====================================  ========================  ==========  ==========================  ======
 
 The link jobs replace dsl_crc32 with dv/formal/link_crc_abs.v, which has the same latency and a
 zero CRC. The channel marks a corrupted flit by a nonzero CRC field, so every corruption is
@@ -663,14 +681,44 @@ csr_claim drives the management request port of dsl_csr freely and APB under the
 rules, so it covers every request sequence of dsl_mgt, which itself is not in the proof. APB
 writes to PORT_OWNER are left free and are not restricted by the proof.
 
-The inbound write order of dsl_ib_exe rests on the order of its write queue (u_write_q), which
-ib_exe_rfq proves. The path from the queue to the AW FIFO and the unit's own slot frees are
-checked only in simulation, by dsl_ib_exe_chk and dsl_ib_exe_free_chk.
+ib_exe_unit proves dsl_ib_exe as a whole at its full size, because its sizes are fixed by the
+shared definitions. The outputs of the contexts (u_ctx), the read data of the slot data and
+firewall memories, the window match and the firewall clear flag are cut points, which the
+solver drives freely in every cycle. The proof therefore covers every stall and every check
+result that these parts can give, but says nothing about W data, responses or permissions.
+Requests arrive only with a free slot, after the firewall clear and with room in the lookup
+queue, and carry a request opcode. Two addresses are picked freely, and each is carried by at
+most one write of the run, the second arriving after the first from the same source, so the
+addresses name the two writes at the AW port. Within 11 cycles both writes reach the AW port
+(seen by a reachability run), but a slot is not reused, because the 128 fresh slots are handed
+out first. Slot reuse through the ring is proved by ib_exe_free at four slots only. That every
+held slot is released again (nothing lost over time) is not proved, only that the fresh, queued
+and held slots always add up to 128.
+In simulation, dsl_ib_exe_unit_chk checks the same order for every source from each request's
+arrival, with the slot ownership and the credit count.
 
 ob_trk_tags runs at the full 256 tags, so within its depth only fresh tags are handed out and
 reuse from the free and quarantine rings is not reached. The ring order itself is proved by
-ob_trk_ring. ob_trk_abort proves the flush deadline. That every marked tag completes within the
-two sweeps that follow the flush is not proved.
+ob_trk_ring. ob_trk_abort proves the flush deadline.
+
+ob_trk_drain_r and ob_trk_drain_w prove that the tags of a loss complete. Each runs one tag
+class of dsl_ob_trk_tags at its full 256 tags, with dsl_ob_trk_abort and dsl_ob_trk_cmp. The
+other class's sweep and lookups, responses, drops and local completions are free inputs. One
+freely chosen tag is followed from the cycle it enters ABT0 or ABT1, two cycles after the loss
+that marked it, until a completion names it. It must complete no later than
+max(ABORT_BOUND, 528) cycles after that loss, plus S, the number of cycles after its epoch's
+flush began in which its class's sweep asked for the completion slot and was refused. The proof
+also shows that the sweep reaches the tag within 256 + S cycles of the flush and that the
+completion follows two cycles after the grant. The harness takes as given that a tag is freed
+only when completed and never handed out while outstanding (ob_trk_tags shows the latter from
+reset to depth 10), that the drop FIFO never overflows and that S stays below 2^24.
+
+The bound is counted from the loss that marked the tag. A tag that joins a busy epoch at a later
+loss is therefore covered from its own loss, not from the loss that started the epoch as the
+abort completion bound of the interface specification states. S counts responses and drops, and
+for write tags also every cycle in which a read sweep completion took the slot, so it is not
+the H of that bound. No proof limits S.
+In simulation, dsl_ob_trk_drain_chk checks the same bound for every tag of both classes.
 
 ===========================
 Running
