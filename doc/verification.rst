@@ -609,7 +609,8 @@ assertions through read_slang. Properties on internal state use hierarchical ref
 proved property is also written as concurrent SVA in the module's bound checker, so it is checked
 again under the unit tests. A job passes only on a PASS status. A bounded job states its depth in
 its .sby file. Each job except link_pair and link_reach was seen to fail with a fault seeded in
-its module before it was kept.
+its module before it was kept. The ob_trk_drain jobs failed by their induction step, because a
+real violation of their bound lies more than 528 cycles after reset.
 
 The jobs are listed in the following table. Times are the wall-clock times of each job in one
 make formal run on a shared machine, including the Yosys front end. The whole run took 12
