@@ -583,7 +583,7 @@ module dsl_ib_exe_unit_chk (
     input logic         clk,
     input logic         rst_n,
     input logic         unpk_exe_valid,
-    input logic [127:0] unpk_exe_hdr,
+    input logic [  9:0] arr_src,
     input logic [  6:0] arr_slot,
     input logic         slot_free_valid,
     input logic [  6:0] slot_free_index,
@@ -690,7 +690,7 @@ module dsl_ib_exe_unit_chk (
     end else begin
       if (unpk_exe_valid) begin
         seq_of_slot[arr_slot] <= next_seq;
-        src_of_slot[arr_slot] <= int'(unpk_exe_hdr[31:22]);
+        src_of_slot[arr_slot] <= int'(arr_src);
         next_seq              <= next_seq + 1;
       end
       if (aw_fire && aw_seq_q.size() != 0) begin
@@ -722,7 +722,7 @@ bind dsl_ib_exe dsl_ib_exe_unit_chk u_dsl_ib_exe_unit_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .unpk_exe_valid (unpk_exe_valid),
-    .unpk_exe_hdr   (unpk_exe_hdr),
+    .arr_src        (unpk_exe_hdr[31:22]),
     .arr_slot       (arr_slot),
     .slot_free_valid(slot_free_valid),
     .slot_free_index(slot_free_index),
