@@ -613,54 +613,54 @@ its module before it was kept. The ob_trk_drain jobs failed by their induction s
 real violation of their bound lies more than 528 cycles after reset.
 
 The jobs are listed in the following table. Times are the wall-clock times of each job in one
-make formal run on a shared machine, including the Yosys front end. The whole run took 12
-minutes while other jobs kept the load average of the eight cores near 25.
+make formal run on a shared machine (load average near 15 on eight cores), including the Yosys
+front end. The whole run took 5 minutes 35 seconds.
 
 ==============  ====================================  ========================  ==========  ==========================  ======
 Job             Property                              Module and size           Engine      Bounded or unbounded        Time
 ==============  ====================================  ========================  ==========  ==========================  ======
-link            Every flit delivered once, in order,  dsl_tx_rply (replay       abc bmc3    Bounded, 21 cycles          56 s
+link            Every flit delivered once, in order,  dsl_tx_rply (replay       abc bmc3    Bounded, 21 cycles          37 s
                 with its own data. A replay entry is  depth 4) and dsl_rx_chk,
                 overwritten only after its flit was   sequence numbers modulo
                 acknowledged                          1,024
-link_reach      Replay entry reuse, a replay round    as link                   smtbmc      Cover, within 21 cycles     63 s
+link_reach      Replay entry reuse, a replay round    as link                   smtbmc      Cover, within 21 cycles     22 s
                 and a delivery by replay after a                                yices
                 drop are reached
-link_pair       As link, with both link ends and the  two dsl_tx_rply and two   abc bmc3    Bounded, 20 cycles          97 s
+link_pair       As link, with both link ends and the  two dsl_tx_rply and two   abc bmc3    Bounded, 20 cycles          31 s
                 real return path                      dsl_rx_chk, replay
                                                       depth 4
-crd             No VC is started without a credit.    dsl_crd, full counter     smtbmc      Unbounded (k-induction,     4 s
+crd             No VC is started without a credit.    dsl_crd, full counter     smtbmc      Unbounded (k-induction,     2 s
                 Transmit credits follow the peer's    widths                    yices       depth 4)
                 advertisement, starts and returns.
                 Free receive slots equal the peer's
                 credits plus the pending returns
-csr_claim       A conditional write of a claim        dsl_csr with              smtbmc      Unbounded (k-induction,     61 s
+csr_claim       A conditional write of a claim        dsl_csr with              smtbmc      Unbounded (k-induction,     22 s
                 register succeeds only on its reset   dsl_csr_mgt, full size    yices       depth 12)
                 value. Management changes an owned
                 PORT_OWNER only by its holder's
                 reset
-ib_exe_rfq      Entries leave the write queue in      dsl_ib_exe_rfq, 4         abc pdr     Unbounded                   11 s
+ib_exe_rfq      Entries leave the write queue in      dsl_ib_exe_rfq, 4         abc pdr     Unbounded                   2 s
                 push order, none lost or repeated     entries of 3 bits
-ib_exe_free     No slot handed out twice. Fresh,      dsl_ib_exe_free, 4 slots  abc pdr     Unbounded                   22 s
+ib_exe_free     No slot handed out twice. Fresh,      dsl_ib_exe_free, 4 slots  abc pdr     Unbounded                   8 s
                 queued and held slots add up to the
                 slot count
-ob_trk_ring     Tags leave the ring in push order,    dsl_ob_trk_ring, 4        abc pdr     Unbounded                   3 s
+ob_trk_ring     Tags leave the ring in push order,    dsl_ob_trk_ring, 4        abc pdr     Unbounded                   2 s
                 none lost or repeated                 entries of 3 bits
-ob_trk_abort    The tags of a loss are marked into    dsl_ob_trk_abort, 24-bit  smtbmc      Unbounded (k-induction,     4 s
+ob_trk_abort    The tags of a loss are marked into    dsl_ob_trk_abort, 24-bit  smtbmc      Unbounded (k-induction,     1 s
                 an epoch that flushes at most two     bound                     yices       depth 4)
                 cycles after ABORT_BOUND less 528
-ob_trk_tags     No tag handed out twice. A tag is     dsl_ob_trk_tags, 256      abc bmc3    Bounded, 10 cycles from     85 s
+ob_trk_tags     No tag handed out twice. A tag is     dsl_ob_trk_tags, 256      abc bmc3    Bounded, 10 cycles from     73 s
                 exactly one of free, outstanding and  tags                                  reset
                 completed. A quarantined tag waits
                 two quarantine ticks. Tags of one ID
                 are delivered in allocation order
-ob_trk_drain_r  Every read tag marked at a loss       dsl_ob_trk_tags (read     smtbmc      Unbounded (k-induction,     132 s
+ob_trk_drain_r  Every read tag marked at a loss       dsl_ob_trk_tags (read     smtbmc      Unbounded (k-induction,     42 s
                 completes within max(ABORT_BOUND,     class), dsl_ob_trk_abort  yices       depth 4)
                 528) cycles of the loss, plus the     and dsl_ob_trk_cmp, 256
                 refused sweep cycles of its flush     tags, 24-bit bound
-ob_trk_drain_w  As ob_trk_drain_r for write tags      as ob_trk_drain_r, write  smtbmc      Unbounded (k-induction,     64 s
+ob_trk_drain_w  As ob_trk_drain_r for write tags      as ob_trk_drain_r, write  smtbmc      Unbounded (k-induction,     43 s
                                                       class                     yices       depth 4)
-ib_exe_unit     Writes of one source reach the AW     dsl_ib_exe, 128 slots,    abc bmc3    Bounded, 11 cycles from     102 s
+ib_exe_unit     Writes of one source reach the AW     dsl_ib_exe, 128 slots,    abc bmc3    Bounded, 11 cycles from     39 s
                 port in arrival order, each once. A   contexts and memories     reset
                 slot is taken only while free and     cut free
                 released only while held. Fresh,
