@@ -16,6 +16,7 @@ module dsl_crd (
     input  wire [8:0] lnk_crd_peer_rsp,
     input  wire [8:0] lnk_crd_peer_mgt,
     output wire [2:0] crd_pack_avail,
+    output wire [2:0] crd_pack_more,
     input  wire [2:0] pack_crd_consume,
     output wire       crd_pack_ret_valid,
     output wire [1:0] crd_pack_ret_vc,
@@ -54,12 +55,11 @@ module dsl_crd (
   // --------------------------------------------------------------------------
   // Transmit counters
   // --------------------------------------------------------------------------
-  // A start is registered in consume_q and taken off the counter one cycle
-  // later, so the packer's start decision ends at a flop here. The credit
-  // offered in the meantime is the counter less that consume, formed from the
-  // flags some_q (count above zero) and more_q (count above one).
+  // The packer registers its start decision and hands it over one cycle
+  // later, with the start still in flight taken off in its own credit check.
+  // The flags some_q (count above zero) and more_q (count above one) are
+  // registered with the counter for that check.
   reg  [ADV_W-1:0] tx_count_q[0:VCS-1];
-  reg  [  VCS-1:0] consume_q;
   reg  [  VCS-1:0] some_q;
   reg  [  VCS-1:0] more_q;
   wire [ADV_W-1:0] peer_adv  [0:VCS-1];
@@ -68,7 +68,7 @@ module dsl_crd (
   assign peer_adv[1] = lnk_crd_peer_rsp;
   assign peer_adv[2] = lnk_crd_peer_mgt;
 
-  // Returns and the registered consume are applied together
+  // Returns and the consume are applied together
   reg [SUM_W-1:0] tx_base[0:VCS-1];
   reg [SUM_W-1:0] tx_next[0:VCS-1];
   integer v, t;
@@ -79,7 +79,7 @@ module dsl_crd (
       if (unpk_crd_ret_valid && (unpk_crd_ret_vc == t[VC_W-1:0] + 2'd1)) begin
         tx_base[t] = tx_base[t] + {{(SUM_W - CCNT_W) {1'b0}}, unpk_crd_ret_cnt};
       end
-      tx_next[t] = consume_q[t] ? tx_base[t] - 1'b1 : tx_base[t];
+      tx_next[t] = pack_crd_consume[t] ? tx_base[t] - 1'b1 : tx_base[t];
     end
   end
 
@@ -88,24 +88,20 @@ module dsl_crd (
       for (v = 0; v < VCS; v = v + 1) begin
         tx_count_q[v] <= {ADV_W{1'b0}};
       end
-      consume_q <= {VCS{1'b0}};
-      some_q    <= {VCS{1'b0}};
-      more_q    <= {VCS{1'b0}};
+      some_q <= {VCS{1'b0}};
+      more_q <= {VCS{1'b0}};
     end else begin
       for (v = 0; v < VCS; v = v + 1) begin
         if (lnk_loss) begin
           tx_count_q[v] <= {ADV_W{1'b0}};
-          consume_q[v]  <= 1'b0;
           some_q[v]     <= 1'b0;
           more_q[v]     <= 1'b0;
         end else if (lnk_crd_peer_valid) begin
           tx_count_q[v] <= peer_adv[v];
-          consume_q[v]  <= 1'b0;
           some_q[v]     <= (peer_adv[v] > {{(ADV_W - 1) {1'b0}}, 1'b0});
           more_q[v]     <= (peer_adv[v] > {{(ADV_W - 1) {1'b0}}, 1'b1});
         end else begin
           tx_count_q[v] <= tx_next[v][ADV_W-1:0];
-          consume_q[v]  <= pack_crd_consume[v];
           some_q[v]     <= (tx_next[v] > {{(SUM_W - 1) {1'b0}}, 1'b0});
           more_q[v]     <= (tx_next[v] > {{(SUM_W - 1) {1'b0}}, 1'b1});
         end
@@ -113,7 +109,8 @@ module dsl_crd (
     end
   end
 
-  assign crd_pack_avail = more_q | (some_q & ~consume_q);
+  assign crd_pack_avail = some_q;
+  assign crd_pack_more  = more_q;
 
   // --------------------------------------------------------------------------
   // Receive slots and pending returns

@@ -207,6 +207,7 @@ module dsl_top (
   wire [            ADV_W-1:0] lnk_crd_peer_rsp;
   wire [            ADV_W-1:0] lnk_crd_peer_mgt;
   wire [                  2:0] crd_pack_avail;
+  wire [                  2:0] crd_pack_more;
   wire [                  2:0] pack_crd_consume;
   wire                         crd_pack_ret_valid;
   wire [             VC_W-1:0] crd_pack_ret_vc;
@@ -564,6 +565,7 @@ module dsl_top (
       .lnk_crd_peer_rsp  (lnk_crd_peer_rsp),
       .lnk_crd_peer_mgt  (lnk_crd_peer_mgt),
       .crd_pack_avail    (crd_pack_avail),
+      .crd_pack_more     (crd_pack_more),
       .pack_crd_consume  (pack_crd_consume),
       .crd_pack_ret_valid(crd_pack_ret_valid),
       .crd_pack_ret_vc   (crd_pack_ret_vc),
@@ -796,6 +798,7 @@ module dsl_top (
       .mgt_pack_ready        (mgt_pack_ready),
       .mgt_pack_msg          (mgt_pack_msg),
       .crd_pack_avail        (crd_pack_avail),
+      .crd_pack_more         (crd_pack_more),
       .pack_crd_consume      (pack_crd_consume),
       .crd_pack_ret_valid    (crd_pack_ret_valid),
       .crd_pack_ret_vc       (crd_pack_ret_vc),

@@ -33,6 +33,7 @@ module dsl_tx_pack (
     output wire          mgt_pack_ready,
     input  wire [ 319:0] mgt_pack_msg,
     input  wire [   2:0] crd_pack_avail,
+    input  wire [   2:0] crd_pack_more,
     output wire [   2:0] pack_crd_consume,
     input  wire          crd_pack_ret_valid,
     input  wire [   1:0] crd_pack_ret_vc,
@@ -268,6 +269,7 @@ module dsl_tx_pack (
       .advance      (advance),
       .head_ready   (head_ready),
       .avail        (crd_pack_avail),
+      .avail_more   (crd_pack_more),
       .req_len      (req_len),
       .rsp_len      (rsp_len),
       .head_slot    (head_slot),
@@ -277,6 +279,7 @@ module dsl_tx_pack (
       .ret_vc       (crd_pack_ret_vc),
       .ret_cnt      (crd_pack_ret_cnt),
       .claim        (claim),
+      .consume      (pack_crd_consume),
       .ret_taken    (pack_crd_ret_taken),
       .start        (pack_trk_start),
       .start_write  (pack_trk_start_write),
@@ -364,7 +367,6 @@ module dsl_tx_pack (
       .rsp_flush    (pack_evt_rsp_flush)
   );
 
-  assign pack_crd_consume = claim;
   assign pack_trk_drop = drop_q;
   assign pack_trk_drop_write = drop_write_q;
   assign pack_trk_drop_tag = drop_tag_q;

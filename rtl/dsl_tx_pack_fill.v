@@ -10,6 +10,7 @@ module dsl_tx_pack_fill (
     input  wire        advance,
     input  wire [ 2:0] head_ready,
     input  wire [ 2:0] avail,
+    input  wire [ 2:0] avail_more,
     input  wire [ 5:0] req_len,
     input  wire [ 5:0] rsp_len,
     input  wire [ 2:0] head_slot,
@@ -19,6 +20,7 @@ module dsl_tx_pack_fill (
     input  wire [ 1:0] ret_vc,
     input  wire [ 7:0] ret_cnt,
     output wire [ 2:0] claim,
+    output wire [ 2:0] consume,
     output wire        ret_taken,
     output wire        start,
     output wire        start_write,
@@ -65,6 +67,7 @@ module dsl_tx_pack_fill (
   reg                     plan_req_done_q;
   reg                     plan_rsp_done_q;
   reg                     plan_rsp_cont_q;
+  reg  [      PK_VCS-1:0] consume_q;
   reg                     start_q;
   reg                     start_write_q;
   reg  [       TAG_W-1:0] start_tag_q;
@@ -204,11 +207,15 @@ module dsl_tx_pack_fill (
     end
   endfunction
 
+  // The start of the last cycle is registered here and taken off the
+  // counters of dsl_crd in this cycle, so the credit check subtracts it
+  wire [PK_VCS-1:0] credit;
   wire [PK_VCS-1:0] ready_mask;
   wire [DECISION_W-1:0] mask_decision[0:SETS-1];
   wire [DECISION_W-1:0] decision;
 
-  assign ready_mask = head_ready & avail;
+  assign credit = avail_more | (avail & ~consume_q);
+  assign ready_mask = head_ready & credit;
 
   genvar c;
   generate
@@ -297,11 +304,13 @@ module dsl_tx_pack_fill (
       plan_req_done_q <= 1'b0;
       plan_rsp_done_q <= 1'b0;
       plan_rsp_cont_q <= 1'b0;
+      consume_q       <= {PK_VCS{1'b0}};
       start_q         <= 1'b0;
       start_write_q   <= 1'b0;
       start_tag_q     <= {TAG_W{1'b0}};
     end else begin
-      start_q <= claim[PK_REQ];
+      consume_q <= claim;
+      start_q   <= claim[PK_REQ];
       if (claim[PK_REQ]) begin
         start_write_q <= req_write;
         start_tag_q   <= req_tag;
@@ -333,6 +342,7 @@ module dsl_tx_pack_fill (
     end
   end
 
+  assign consume       = consume_q;
   assign start         = start_q;
   assign start_write   = start_write_q;
   assign start_tag     = start_tag_q;

@@ -15,6 +15,7 @@ module dsl_crd_chk (
     input logic [8:0] lnk_crd_peer_rsp,
     input logic [8:0] lnk_crd_peer_mgt,
     input logic [2:0] crd_pack_avail,
+    input logic [2:0] crd_pack_more,
     input logic [2:0] pack_crd_consume,
     input logic       crd_pack_ret_valid,
     input logic [1:0] crd_pack_ret_vc,
@@ -26,7 +27,6 @@ module dsl_crd_chk (
     input logic [2:0] unpk_crd_msg,
     input logic [2:0] free,
     input logic [8:0] tx_count          [3],
-    input logic [2:0] consume_q,
     input logic [2:0] some_q,
     input logic [2:0] more_q,
     input logic [8:0] occupied          [3],
@@ -58,10 +58,10 @@ module dsl_crd_chk (
 
   // Session bookkeeping: the peer's advertisement, messages sent against it
   // and credits it returned; likewise for this side's own advertisement
-  // Credits held, the counter less the consume still in flight
+  // Credits held
   int held[3];
   for (genvar h = 0; h < 3; h++) begin : g_held
-    assign held[h] = int'(tx_count[h]) - int'(consume_q[h]);
+    assign held[h] = int'(tx_count[h]);
   end
 
   int session_adv[3];
@@ -127,8 +127,8 @@ module dsl_crd_chk (
     assert property (@(posedge clk) disable iff (!armed) crd_pack_avail[v] == (held[v] > 0))
     else $error("dsl_crd: VC %0d avail flag disagrees with its counter", v + 1);
 
-    assert property (@(posedge clk) disable iff (!armed) consume_q[v] |-> tx_count[v] != 9'd0)
-    else $error("dsl_crd: VC %0d consume in flight without a credit", v + 1);
+    assert property (@(posedge clk) disable iff (!armed) crd_pack_more[v] == (held[v] > 1))
+    else $error("dsl_crd: VC %0d more flag disagrees with its counter", v + 1);
 
     assert property (@(posedge clk) disable iff (!armed)
                      some_q[v] == (tx_count[v] != 9'd0) && more_q[v] == (tx_count[v] > 9'd1))
@@ -143,7 +143,7 @@ module dsl_crd_chk (
     else $error("dsl_crd: VC %0d transmit credits not conserved", v + 1);
 
     assert property (@(posedge clk) disable iff (!armed)
-                     !in_session |-> tx_count[v] == 9'd0 && !consume_q[v])
+                     !in_session |-> tx_count[v] == 9'd0)
     else $error("dsl_crd: VC %0d credits outside a session", v + 1);
 
     // Last credit taken in the cycle a return arrives, and back-to-back starts
@@ -246,6 +246,7 @@ bind dsl_crd dsl_crd_chk u_dsl_crd_chk (
     .lnk_crd_peer_rsp  (lnk_crd_peer_rsp),
     .lnk_crd_peer_mgt  (lnk_crd_peer_mgt),
     .crd_pack_avail    (crd_pack_avail),
+    .crd_pack_more     (crd_pack_more),
     .pack_crd_consume  (pack_crd_consume),
     .crd_pack_ret_valid(crd_pack_ret_valid),
     .crd_pack_ret_vc   (crd_pack_ret_vc),
@@ -257,7 +258,6 @@ bind dsl_crd dsl_crd_chk u_dsl_crd_chk (
     .unpk_crd_msg      (unpk_crd_msg),
     .free              (free),
     .tx_count          (tx_count_q),
-    .consume_q         (consume_q),
     .some_q            (some_q),
     .more_q            (more_q),
     .occupied          (occupied_q),

@@ -95,9 +95,13 @@ module dsl_tx_pack_chk (
   assert property (@(posedge clk) disable iff (!armed) pack_crd_ret_taken |-> crd_pack_ret_valid)
   else $error("dsl_tx_pack: credit return taken while none is offered");
 
-  assert property (@(posedge clk) disable iff (!armed)
-                   !lnk_up || lnk_loss |-> pack_crd_consume == 3'b000 && !pack_crd_ret_taken)
+  assert property (@(posedge clk) disable iff (!armed) !lnk_up || lnk_loss |-> !pack_crd_ret_taken)
   else $error("dsl_tx_pack: fill decision while the link is not up");
+
+  // The consume leaves one cycle after its decision
+  assert property (@(posedge clk) disable iff (!armed)
+                   !lnk_up || lnk_loss |=> pack_crd_consume == 3'b000)
+  else $error("dsl_tx_pack: credit consumed for a decision while the link is not up");
 
   assert property (@(posedge clk) disable iff (!armed)
                    pack_rply_valid && pack_rply_cvc == 2'd0 |-> pack_rply_ccnt == 8'd0)

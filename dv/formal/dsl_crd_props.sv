@@ -30,6 +30,7 @@ module dsl_crd_props (
   logic [8:0] crd_lnk_adv_rsp;
   logic [8:0] crd_lnk_adv_mgt;
   logic [2:0] crd_pack_avail;
+  logic [2:0] crd_pack_more;
   logic       crd_pack_ret_valid;
   logic [1:0] crd_pack_ret_vc;
   logic [7:0] crd_pack_ret_cnt;
@@ -48,6 +49,7 @@ module dsl_crd_props (
       .lnk_crd_peer_rsp  (lnk_crd_peer_rsp),
       .lnk_crd_peer_mgt  (lnk_crd_peer_mgt),
       .crd_pack_avail    (crd_pack_avail),
+      .crd_pack_more     (crd_pack_more),
       .pack_crd_consume  (pack_crd_consume),
       .crd_pack_ret_valid(crd_pack_ret_valid),
       .crd_pack_ret_vc   (crd_pack_ret_vc),
@@ -177,7 +179,7 @@ module dsl_crd_props (
   logic [9:0] design_held[VCS];
 
   for (genvar v = 0; v < VCS; v++) begin : g_prop
-    assign design_held[v] = {1'b0, u_crd.tx_count_q[v]} - {9'd0, u_crd.consume_q[v]};
+    assign design_held[v] = {1'b0, u_crd.tx_count_q[v]};
 
     always_comb begin
       if (started && rst_n) begin
@@ -185,10 +187,9 @@ module dsl_crd_props (
         assert (!pack_crd_consume[v] || held_q[v] != 10'd0);
         // The flag is set exactly while a credit is held
         assert (crd_pack_avail[v] == (held_q[v] != 10'd0));
-        // Counter less the start in flight equals the reference credits
+        // The counter equals the reference credits
         assert (design_held[v] == held_q[v]);
-        // The start in flight is backed by the counter
-        assert (!u_crd.consume_q[v] || u_crd.tx_count_q[v] != 9'd0);
+        assert (crd_pack_more[v] == (held_q[v] > 10'd1));
         assert (u_crd.some_q[v] == (u_crd.tx_count_q[v] != 9'd0));
         assert (u_crd.more_q[v] == (u_crd.tx_count_q[v] > 9'd1));
 

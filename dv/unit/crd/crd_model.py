@@ -24,9 +24,13 @@ class CrdModel:
     def avail(self):
         return {vc: self.tx[vc] > 0 for vc in VCS}
 
+    def more(self):
+        return {vc: self.tx[vc] > 1 for vc in VCS}
+
     def outputs(self):
         return {
             "avail": self.avail(),
+            "more": self.more(),
             "adv": dict(self.adv),
             "offer": self.offer,
         }

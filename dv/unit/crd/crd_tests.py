@@ -181,10 +181,16 @@ class CrdBench:
     def compare(self, expected):
         dut = self.dut
         avail = int(dut.crd_pack_avail.value)
+        more = int(dut.crd_pack_more.value)
         for vc in VCS:
             if bool(avail >> (vc - 1) & 1) != expected["avail"][vc]:
                 raise AssertionError(
                     f"cycle {self.cycle}: {NAMES[vc]} avail {avail >> (vc - 1) & 1}, "
+                    f"model counter {self.model.tx[vc]}"
+                )
+            if bool(more >> (vc - 1) & 1) != expected["more"][vc]:
+                raise AssertionError(
+                    f"cycle {self.cycle}: {NAMES[vc]} more {more >> (vc - 1) & 1}, "
                     f"model counter {self.model.tx[vc]}"
                 )
         adv = {

@@ -93,11 +93,14 @@ class TxPackBench:
         # counts as staged from the cycle it is first presented
         self.presented_log = []
         self.started_count = {vc: 0 for vc in VCS}
+        # Start decisions seen inside the fill stage, one cycle ahead of the
+        # registered consume
+        self.decided_count = {vc: 0 for vc in VCS}
         self.delivered = {vc: 0 for vc in VCS}
 
         # Credits
         self.credits = {vc: 0 for vc in VCS}
-        self.avail_now = {vc: False for vc in VCS}
+        self.decision_view = (0, {vc: False for vc in VCS}, {})
         self.credit_returns = []
         self.offer = None
         self.returns_taken = deque()
@@ -147,6 +150,7 @@ class TxPackBench:
             "mgt_pack_valid",
             "mgt_pack_msg",
             "crd_pack_avail",
+            "crd_pack_more",
             "crd_pack_ret_valid",
             "crd_pack_ret_vc",
             "crd_pack_ret_cnt",
@@ -315,9 +319,9 @@ class TxPackBench:
             if due <= self.cycle:
                 self.credit_returns.remove((due, vc))
                 self.credits[vc] += 1
-        avail = sum(1 << VC_BIT[vc] for vc in VCS if self.credits[vc] > 0)
-        dut.crd_pack_avail.value = avail
-        self.avail_now = {vc: self.credits[vc] > 0 for vc in VCS}
+        # Counters of dsl_crd, with the consume of the last cycle applied
+        dut.crd_pack_avail.value = sum(1 << VC_BIT[vc] for vc in VCS if self.credits[vc] > 0)
+        dut.crd_pack_more.value = sum(1 << VC_BIT[vc] for vc in VCS if self.credits[vc] > 1)
 
         # Credit return offers
         if self.offer is None and rng.random() < self.offer_rate:
@@ -367,22 +371,21 @@ class TxPackBench:
                     self.all_requests.append(message)
                     self.req_inflight[message.uid] = message
 
-        # Credits consumed by fill decisions
+        # Credits consumed by fill decisions. The consume is registered, so
+        # it belongs to the decision of the cycle before, and is checked
+        # against the credits and staged messages of that cycle.
         consume = int(dut.pack_crd_consume.value)
         started = [vc for vc in VCS if consume >> VC_BIT[vc] & 1]
+        decided, decision_credit, snapshot = self.decision_view
+        claim = int(dut.u_fill.claim.value)
+        for vc in VCS:
+            self.decided_count[vc] += claim >> VC_BIT[vc] & 1
         for vc in started:
-            if not self.avail_now[vc]:
+            if not decision_credit[vc]:
                 self.fail(f"{VC_NAMES[vc]} credit consumed without one available")
             self.credits[vc] -= 1
         if started:
-            snapshot = {}
-            for vc in (VC_MGT, VC_RSP):
-                index = self.started_count[vc]
-                log = self.presented_log if vc == VC_RSP else self.accepted_log[vc]
-                if index < len(log):
-                    staged = log[index].presented if vc == VC_RSP else log[index].accepted
-                    snapshot[vc] = (staged, len(log[index]), self.avail_now[vc])
-            self.consume_log.append((cycle, set(started), snapshot))
+            self.consume_log.append((decided, set(started), snapshot))
             for vc in started:
                 self.started_count[vc] += 1
 
@@ -460,6 +463,20 @@ class TxPackBench:
         self.lnk_ready = int(dut.pack_lnk_ready.value)
         if loss:
             self._loss()
+        self.decision_view = self._decision_view()
+
+    def _decision_view(self):
+        """Credits and the next staged message per VC as the fill decision of
+        this cycle sees them, after the consume of the cycle before."""
+        credit = {vc: self.credits[vc] > 0 for vc in VCS}
+        snapshot = {}
+        for vc in (VC_MGT, VC_RSP):
+            index = self.started_count[vc]
+            log = self.presented_log if vc == VC_RSP else self.accepted_log[vc]
+            if index < len(log):
+                staged = log[index].presented if vc == VC_RSP else log[index].accepted
+                snapshot[vc] = (staged, len(log[index]), credit[vc])
+        return self.cycle, credit, snapshot
 
     # ------------------------------------------------------------------------
     # Flit checks

@@ -153,10 +153,10 @@ async def header_positions_mgt(dut):
         first = rsp_of_length(bench, BODY_QUANTA + position, bench.next_uid())
         bench.add_response(first)
         bench.add_management()
-        before = bench.started_count[VC_RSP]
+        before = bench.decided_count[VC_RSP]
         await staged_then_credits(bench, {VC_RSP: 1})
         # Management gets its credit in the cycle after the response started
-        while bench.started_count[VC_RSP] == before:
+        while bench.decided_count[VC_RSP] == before:
             await RisingEdge(dut.clk)
             bench.check()
         bench.credits[VC_MGT] = 1
@@ -603,9 +603,9 @@ async def loss_after_exact_fill(dut):
             else:
                 bench.add_response(rsp_of_length(bench, length, bench.next_uid()))
             if position:
-                before = bench.started_count[first_vc]
+                before = bench.decided_count[first_vc]
                 await staged_then_credits(bench, {first_vc: 1})
-                while bench.started_count[first_vc] == before:
+                while bench.decided_count[first_vc] == before:
                     await RisingEdge(dut.clk)
                     bench.check()
             else:
