@@ -59,8 +59,7 @@ module dsl_tx_pack (
   // Link control
   // --------------------------------------------------------------------------
   reg                     accept_en_q;
-  reg                     run_q;
-  wire                    rsp_accept_en;
+  reg                     rsp_accept_q;
   reg                     drain_q;
   reg                     drop_q;
   reg                     drop_write_q;
@@ -112,6 +111,7 @@ module dsl_tx_pack (
   wire [REQ_STREAM_W-1:0] req_slot1;
   wire [RSP_STREAM_W-1:0] rsp_slot;
   wire                    rsp_staged;
+  wire                    rsp_taken_at_flush;
   wire                    plan_rsp_done;
   wire                    plan_rsp_cont;
   wire [MGT_STREAM_W-1:0] mgt_slot0;
@@ -132,14 +132,17 @@ module dsl_tx_pack (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accept_en_q  <= 1'b0;
-      run_q        <= 1'b0;
+      rsp_accept_q <= 1'b0;
       drain_q      <= 1'b0;
       drop_q       <= 1'b0;
       drop_write_q <= 1'b0;
       drop_tag_q   <= {TAG_W{1'b0}};
     end else begin
       accept_en_q <= lnk_up && !lnk_loss && !drain_q;
-      run_q       <= 1'b1;
+
+      // Responses are also taken while lnk_up is low without a loss, so one
+      // presented during a pause is in the slot in the first cycle of UP
+      rsp_accept_q <= (lnk_up || rsp_accept_q) && !lnk_loss && !drain_q;
 
       if (lnk_loss) begin
         drain_q <= 1'b1;
@@ -216,14 +219,10 @@ module dsl_tx_pack (
       .empty        (req_empty)
   );
 
-  // The fill stage sees a presented response in the first cycle of UP, so
-  // the response path takes the link state unregistered
-  assign rsp_accept_en = lnk_up && !drain_q && run_q;
-
   dsl_tx_pack_rsp u_rsp (
       .clk          (clk),
       .rst_n        (rst_n),
-      .accept_en    (rsp_accept_en),
+      .accept_en    (rsp_accept_q),
       .flush        (lnk_loss),
       .in_valid     (exe_pack_rsp_valid),
       .in_ready     (exe_pack_rsp_ready),
@@ -235,6 +234,7 @@ module dsl_tx_pack (
       .release_valid(release_valid[PK_RSP]),
       .slot_stream  (rsp_slot),
       .staged       (rsp_staged),
+      .taken_at_flush(rsp_taken_at_flush),
       .empty        (rsp_empty)
   );
 
@@ -357,6 +357,7 @@ module dsl_tx_pack (
       .rsp_placed   (rsp_placed),
       .mgt_placed   (mgt_placed),
       .rsp_staged   (rsp_staged),
+      .rsp_taken_at_flush(rsp_taken_at_flush),
       .skid_full    (skid_full),
       .out_valid    (pack_rply_valid),
       .out_ready    (pack_rply_ready),

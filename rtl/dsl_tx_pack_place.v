@@ -19,6 +19,7 @@ module dsl_tx_pack_place (
     input  wire [3007:0] rsp_placed,
     input  wire [1215:0] mgt_placed,
     input  wire          rsp_staged,
+    input  wire          rsp_taken_at_flush,
     output wire          skid_full,
     output wire          out_valid,
     input  wire          out_ready,
@@ -136,7 +137,7 @@ module dsl_tx_pack_place (
   // Each response is counted at one place, the slot until its first segment
   // is placed and then where its last quantum is. A body handed on in the
   // loss cycle has left.
-  // Up to four can be lost at once, and the event port takes three per cycle,
+  // Up to five can be lost at once, and the event port takes three per cycle,
   // so the count is handed on over two cycles when needed.
   reg        cont_rsp_q;
   reg  [2:0] flush_left_q;
@@ -147,8 +148,8 @@ module dsl_tx_pack_place (
 
   assign out_rsp_lost = out_valid_q && out_q[OUT_W-1] && !(out_valid && out_ready);
   assign skid_rsp_lost = skid_valid_q && skid_q[OUT_W-1];
-  assign flush_found = {2'd0, rsp_staged} + {2'd0, cont_rsp_q} + {2'd0, out_rsp_lost} +
-      {2'd0, skid_rsp_lost};
+  assign flush_found = {2'd0, rsp_staged} + {2'd0, rsp_taken_at_flush} + {2'd0, cont_rsp_q} +
+      {2'd0, out_rsp_lost} + {2'd0, skid_rsp_lost};
   assign flush_emit = (flush_left_q > 3'd3) ? 2'd3 : flush_left_q[1:0];
 
   always @(posedge clk or negedge rst_n) begin

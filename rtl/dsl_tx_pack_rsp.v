@@ -17,6 +17,7 @@ module dsl_tx_pack_rsp (
     input  wire          release_valid,
     output wire [2111:0] slot_stream,
     output wire          staged,
+    output wire          taken_at_flush,
     output wire          empty
 );
 
@@ -69,8 +70,9 @@ module dsl_tx_pack_rsp (
   assign loadable = (state_q == SLOT_FREE) || ((state_q == SLOT_CLAIMED) && release_valid);
   assign slot_ready = (state_q == SLOT_READY);
 
-  // Nothing is taken in the loss cycle, so dsl_ib_exe counts that response
-  assign in_ready = accept_en && !flush && loadable;
+  // The ready leaves flops only. A response taken in the loss cycle is
+  // flushed with the slot and counted here, not by dsl_ib_exe.
+  assign in_ready = accept_en && loadable;
   assign load_fire = in_valid && in_ready;
   assign claim_slot = claim && slot_ready;
   assign claim_input = claim && !slot_ready;
@@ -97,10 +99,11 @@ module dsl_tx_pack_rsp (
     end
   end
 
-  assign head_ready  = slot_ready || load_fire;
-  assign head_len    = slot_ready ? len_q : in_hdr[MQ_LEN_LSB+:QLEN_W];
-  assign slot_stream = {data_q, hdr_q};
-  assign staged      = (state_q != SLOT_FREE);
-  assign empty       = (state_q == SLOT_FREE);
+  assign head_ready     = slot_ready || load_fire;
+  assign head_len       = slot_ready ? len_q : in_hdr[MQ_LEN_LSB+:QLEN_W];
+  assign slot_stream    = {data_q, hdr_q};
+  assign staged         = (state_q != SLOT_FREE);
+  assign taken_at_flush = load_fire && flush;
+  assign empty          = (state_q == SLOT_FREE);
 
 endmodule

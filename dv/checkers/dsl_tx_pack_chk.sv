@@ -158,8 +158,10 @@ module dsl_tx_pack_chk (
   // --------------------------------------------------------------------------
   // Loss accounting and the request line register
   // --------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!armed) exe_pack_rsp_ready |-> !lnk_loss)
-  else $error("dsl_tx_pack: response taken in the loss cycle");
+  // The ready is registered, so it can be high in the loss cycle, and the
+  // response taken then is counted as flushed
+  assert property (@(posedge clk) disable iff (!armed) lnk_loss || drain |=> !exe_pack_rsp_ready)
+  else $error("dsl_tx_pack: response taken after a loss before the link is up");
 
   assert property (@(posedge clk) disable iff (!armed) pack_evt_rsp_flush != 2'd0 |-> $past(
       lnk_loss

@@ -92,10 +92,13 @@ class TxPackBench:
         # Responses are used in place and taken when placed, so a response
         # counts as staged from the cycle it is first presented
         self.presented_log = []
+        # After a loss the packer takes a response from the second cycle of UP
+        self.rsp_visible_from = 0
         self.started_count = {vc: 0 for vc in VCS}
         # Start decisions seen inside the fill stage, one cycle ahead of the
         # registered consume
         self.decided_count = {vc: 0 for vc in VCS}
+        self.decided_cycles = {vc: [] for vc in VCS}
         self.delivered = {vc: 0 for vc in VCS}
 
         # Credits
@@ -281,6 +284,8 @@ class TxPackBench:
     def _drive(self):
         dut, rng = self.dut, self.rng
         dut.lnk_up.value = self.lnk_up
+        if self.lnk_up and self.rsp_visible_from is None:
+            self.rsp_visible_from = self.cycle + 1
         dut.lnk_loss.value = 1 if self.loss_now else 0
 
         # Sources
@@ -379,7 +384,9 @@ class TxPackBench:
         decided, decision_credit, snapshot = self.decision_view
         claim = int(dut.u_fill.claim.value)
         for vc in VCS:
-            self.decided_count[vc] += claim >> VC_BIT[vc] & 1
+            if claim >> VC_BIT[vc] & 1:
+                self.decided_count[vc] += 1
+                self.decided_cycles[vc].append(self.cycle)
         for vc in started:
             if not decision_credit[vc]:
                 self.fail(f"{VC_NAMES[vc]} credit consumed without one available")
@@ -474,7 +481,11 @@ class TxPackBench:
             index = self.started_count[vc]
             log = self.presented_log if vc == VC_RSP else self.accepted_log[vc]
             if index < len(log):
-                staged = log[index].presented if vc == VC_RSP else log[index].accepted
+                if vc == VC_RSP:
+                    visible = self.rsp_visible_from
+                    staged = max(log[index].presented, self.cycle if visible is None else visible)
+                else:
+                    staged = log[index].accepted
                 snapshot[vc] = (staged, len(log[index]), credit[vc])
         return self.cycle, credit, snapshot
 
@@ -594,6 +605,7 @@ class TxPackBench:
             self.started_count[vc] = 0
         # A response still presented after the loss is sent in the next session
         self.presented_log = [self.rsp.current] if self.rsp.current is not None else []
+        self.rsp_visible_from = None
         self.credits = {vc: 0 for vc in VCS}
         self.credit_returns.clear()
 

@@ -271,6 +271,51 @@ async def credits_exhausted(dut):
 
 
 @watchdog(60000)
+async def credit_return_at_registered_start(dut):
+    """The consume of a start leaves one cycle after the decision, so the
+    packer takes it off the credits itself. With one credit, a second short
+    message of the VC waits, and a credit returned in the cycle the first
+    start is registered lets the second start in the next flit."""
+    bench = TxPackBench(dut, "registered-start")
+    await bench.start()
+    bench.return_credits = False
+    builders = {
+        VC_REQ: lambda: [bench.add_request_built(req_builder(OPC_RD, 2)) for _ in range(2)],
+        VC_RSP: lambda: [bench.add_response(rsp_of_length(bench, 1, bench.next_uid()))
+                         for _ in range(2)],
+        VC_MGT: lambda: [bench.add_management() for _ in range(2)],
+    }
+    for vc in (VC_REQ, VC_RSP, VC_MGT):
+        for returned in (False, True):
+            bench.flits.clear()
+            builders[vc]()
+            before = bench.decided_count[vc]
+            await staged_then_credits(bench, {vc: 1})
+            while bench.decided_count[vc] == before:
+                await RisingEdge(dut.clk)
+                bench.check()
+            first = bench.decided_cycles[vc][-1]
+            if returned:
+                # The return reaches the counters in the cycle the consume leaves
+                bench.credits[vc] += 1
+                await bench.cycles(2)
+                if bench.decided_count[vc] != before + 2 or bench.decided_cycles[vc][-1] != first + 1:
+                    raise BenchError(
+                        f"{VC_NAMES[vc]}: second start decided at "
+                        f"{bench.decided_cycles[vc][before + 1:]}, expected cycle {first + 1}"
+                    )
+            else:
+                await bench.cycles(12)
+                if bench.decided_count[vc] != before + 1:
+                    raise BenchError(f"{VC_NAMES[vc]}: second start without a credit")
+                bench.credits[vc] += 1
+            await bench.wait_idle(400)
+            if bench.credits[vc] != 0:
+                raise BenchError(f"{VC_NAMES[vc]}: {bench.credits[vc]} credits left, expected 0")
+    bench.final_checks()
+
+
+@watchdog(60000)
 async def request_waits_for_data(dut):
     """Write requests whose lines cannot be read block neither responses nor
     management."""
@@ -573,6 +618,60 @@ async def loss_counts_flushed_responses(dut):
                   bench.rsp_lost_most)
     if bench.rsp_lost < 30 or bench.rsp_lost_most < 2:
         raise BenchError(f"too few flushed responses: {bench.rsp_lost}, most {bench.rsp_lost_most}")
+
+
+@watchdog(60000)
+async def loss_takes_presented_response(dut):
+    """exe_pack_rsp_ready leaves a flop, so it can be high in the loss cycle.
+    A response presented then to a free slot is taken and counted as flushed;
+    one presented while the slot is full stays with the source and is sent in
+    the next session."""
+    bench = TxPackBench(dut, "loss-take")
+    await bench.start()
+    bench.return_credits = False
+    none = {vc: 0 for vc in VCS}
+    for slot_full in (False, True):
+        if slot_full:
+            accepted = bench.rsp.accepted
+            bench.add_response(rsp_of_length(bench, 9, bench.next_uid()))
+            await bench.cycles(8)
+            if bench.rsp.accepted != accepted + 1:
+                raise BenchError("response not staged ahead of the loss")
+        accepted = bench.rsp.accepted
+        lost = bench.rsp_lost
+        flushed = bench.rsp_flush_reported
+        # Offered in the loss cycle itself
+        bench.add_response(rsp_of_length(bench, 9, bench.next_uid()))
+        bench.loss_now = True
+        bench.lnk_up = 0
+        await FallingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        bench.loss_now = False
+        taken = bench.rsp.accepted - accepted
+        if taken != (0 if slot_full else 1):
+            raise BenchError(f"slot full {slot_full}: {taken} responses taken in the loss cycle")
+        await bench.cycles(6)
+        if bench.rsp_lost - lost != 1 or bench.rsp_flush_reported - flushed != 1:
+            raise BenchError(
+                f"slot full {slot_full}: {bench.rsp_flush_reported - flushed} flushed reported, "
+                f"{bench.rsp_lost - lost} lost"
+            )
+        for _ in range(300):
+            await RisingEdge(dut.clk)
+            bench.check()
+            if bench.lnk_ready:
+                break
+        else:
+            raise BenchError("pack_lnk_ready stayed low after the loss")
+        bench.check_loss_cleanup()
+        await bench.cycles(3)
+        bench.credits = {VC_REQ: 0, VC_RSP: 4, VC_MGT: 0}
+        bench.lnk_up = 1
+        await bench.wait_idle(400)
+        bench.credits = dict(none)
+    if bench.delivered[VC_RSP] != 1:
+        raise BenchError(f"{bench.delivered[VC_RSP]} responses delivered, expected the one held")
+    bench.final_checks()
 
 
 @watchdog(100000)
