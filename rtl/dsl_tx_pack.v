@@ -222,6 +222,7 @@ module dsl_tx_pack (
   dsl_tx_pack_rsp u_rsp (
       .clk          (clk),
       .rst_n        (rst_n),
+      .lnk_up       (lnk_up),
       .accept_en    (rsp_accept_q),
       .flush        (lnk_loss),
       .in_valid     (exe_pack_rsp_valid),

@@ -5,6 +5,7 @@
 module dsl_tx_pack_rsp (
     input  wire          clk,
     input  wire          rst_n,
+    input  wire          lnk_up,
     input  wire          accept_en,
     input  wire          flush,
     input  wire          in_valid,
@@ -56,10 +57,14 @@ module dsl_tx_pack_rsp (
   // slot at the end of the same cycle, so the placement stage always reads
   // the slot. A claim can only happen while the slot is free or released in
   // that cycle, because the plan register holds the claimed response.
+  // The input is claimed only from its second cycle on, with its length
+  // registered in the cycle before, so the port stays off the decision.
   reg  [PK_SLOT_ST_W-1:0] state_q;
   reg  [   RSP_HDR_W-1:0] hdr_q;
   reg  [      LINE_W-1:0] data_q;
   reg  [      QLEN_W-1:0] len_q;
+  reg                     seen_valid_q;
+  reg  [      QLEN_W-1:0] seen_len_q;
 
   wire                    loadable;
   wire                    load_fire;
@@ -76,6 +81,17 @@ module dsl_tx_pack_rsp (
   assign load_fire = in_valid && in_ready;
   assign claim_slot = claim && slot_ready;
   assign claim_input = claim && !slot_ready;
+
+  // Presented response left waiting, held by the source while the link is up
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_valid_q <= 1'b0;
+      seen_len_q   <= {QLEN_W{1'b0}};
+    end else begin
+      seen_valid_q <= in_valid && !load_fire && lnk_up && !flush;
+      seen_len_q   <= in_hdr[MQ_LEN_LSB+:QLEN_W];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,8 +115,8 @@ module dsl_tx_pack_rsp (
     end
   end
 
-  assign head_ready     = slot_ready || load_fire;
-  assign head_len       = slot_ready ? len_q : in_hdr[MQ_LEN_LSB+:QLEN_W];
+  assign head_ready     = slot_ready || (seen_valid_q && in_ready);
+  assign head_len       = slot_ready ? len_q : seen_len_q;
   assign slot_stream    = {data_q, hdr_q};
   assign staged         = (state_q != SLOT_FREE);
   assign taken_at_flush = load_fire && flush;
