@@ -60,6 +60,7 @@ module dsl_tx_pack (
   // --------------------------------------------------------------------------
   reg                     accept_en_q;
   reg                     rsp_accept_q;
+  reg                     lnk_ready_q;
   reg                     drain_q;
   reg                     drop_q;
   reg                     drop_write_q;
@@ -133,6 +134,7 @@ module dsl_tx_pack (
     if (!rst_n) begin
       accept_en_q  <= 1'b0;
       rsp_accept_q <= 1'b0;
+      lnk_ready_q  <= 1'b0;
       drain_q      <= 1'b0;
       drop_q       <= 1'b0;
       drop_write_q <= 1'b0;
@@ -143,6 +145,11 @@ module dsl_tx_pack (
       // Responses are also taken while lnk_up is low without a loss, so one
       // presented during a pause is in the slot in the first cycle of UP
       rsp_accept_q <= (lnk_up || rsp_accept_q) && !lnk_loss && !drain_q;
+
+      // Registered for the port budget. Nothing enters while the link is
+      // down after a loss, so the flag cannot be high for a filled packer.
+      lnk_ready_q <= !drain_q && !lnk_loss && req_empty && rsp_empty && mgt_empty &&
+          !cont_active && !sent_valid;
 
       if (lnk_loss) begin
         drain_q <= 1'b1;
@@ -372,7 +379,6 @@ module dsl_tx_pack (
   assign pack_trk_drop = drop_q;
   assign pack_trk_drop_write = drop_write_q;
   assign pack_trk_drop_tag = drop_tag_q;
-  assign pack_lnk_ready      = !drain_q && req_empty && rsp_empty && mgt_empty && !cont_active &&
-      !sent_valid;
+  assign pack_lnk_ready = lnk_ready_q;
 
 endmodule

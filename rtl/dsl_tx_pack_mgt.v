@@ -31,19 +31,13 @@ module dsl_tx_pack_mgt (
   reg                     load_ptr_q;
   reg                     head_ptr_q;
 
-  wire [    PK_SLOTS-1:0] loadable;
   wire                    load_fire;
   wire                    claim_fire;
 
-  genvar s;
-  generate
-    for (s = 0; s < PK_SLOTS; s = s + 1) begin : g_loadable
-      assign loadable[s] = (state_q[s] == SLOT_FREE) ||
-          ((state_q[s] == SLOT_CLAIMED) && release_valid && (release_slot == s));
-    end
-  endgenerate
 
-  assign in_ready   = accept_en && loadable[load_ptr_q];
+  // The ready leaves flops only, so a slot released in this cycle is loaded
+  // from the next one
+  assign in_ready   = accept_en && (state_q[load_ptr_q] == SLOT_FREE);
   assign load_fire  = in_valid && in_ready;
   assign claim_fire = claim && (state_q[head_ptr_q] == SLOT_READY);
 

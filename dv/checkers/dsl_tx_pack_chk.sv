@@ -145,8 +145,11 @@ module dsl_tx_pack_chk (
   assert property (@(posedge clk) disable iff (!armed) read_pipe1 |-> axi_pack_rd_data_valid)
   else $error("dsl_tx_pack: line data missing two cycles after the read");
 
+  // The flag is registered. Nothing enters from the second cycle with the
+  // link down, where dsl_lnk reads it.
   assert property (@(posedge clk) disable iff (!armed)
-                   pack_lnk_ready |-> req_empty && mgt_empty && cont_rem == 6'd0 && !drain)
+                   !lnk_up [* 2] ##1 pack_lnk_ready && !lnk_up |->
+                   req_empty && mgt_empty && cont_rem == 6'd0 && !drain)
   else $error("dsl_tx_pack: link ready with queued requests or a message in progress");
 
   assert property (@(posedge clk) disable iff (!armed) sent_push |-> sent_push_ready)
