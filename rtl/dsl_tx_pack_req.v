@@ -152,10 +152,51 @@ module dsl_tx_pack_req (
   wire                    copy_slot;
   wire                    copy_fire;
   wire                    read_room;
+  wire                    copy_kept;
 
-  assign fifo_hdr        = fifo_pop_data[REQ_HDR_W-1:0];
-  assign fifo_line       = fifo_pop_data[REQ_HDR_W+:OWL_IDX_W];
-  assign fifo_needs_line = needs_line(fifo_hdr[MQ_OPC_LSB+:MQ_OPC_W]);
+  assign fifo_hdr = fifo_pop_data[REQ_HDR_W-1:0];
+
+  // --------------------------------------------------------------------------
+  // Line index shadow
+  // --------------------------------------------------------------------------
+  // The head word can come straight from the register file read port, which
+  // is too late for the read request ports. The line index and the line flag
+  // of every queued word are therefore also kept in flops, in queue order.
+  localparam integer SHADOW_W = OWL_IDX_W + 1;
+  localparam integer SHADOW_DEPTH = PK_REQ_FIFO;
+  localparam [2:0] SHADOW_LAST = SHADOW_DEPTH[2:0] - 3'd1;
+
+  reg  [SHADOW_W-1:0] shadow_q        [0:PK_REQ_FIFO-1];
+  reg  [         2:0] shadow_wr_ptr_q;
+  reg  [         2:0] shadow_rd_ptr_q;
+  wire                shadow_push;
+  wire                shadow_pop;
+
+  assign shadow_push = fifo_push_valid && fifo_push_ready;
+  assign shadow_pop = fifo_pop_valid && fifo_pop_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_wr_ptr_q <= 3'd0;
+      shadow_rd_ptr_q <= 3'd0;
+    end else begin
+      if (shadow_push) begin
+        shadow_wr_ptr_q <= (shadow_wr_ptr_q == SHADOW_LAST) ? 3'd0 : shadow_wr_ptr_q + 3'd1;
+      end
+      if (shadow_pop) begin
+        shadow_rd_ptr_q <= (shadow_rd_ptr_q == SHADOW_LAST) ? 3'd0 : shadow_rd_ptr_q + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (shadow_push) begin
+      shadow_q[shadow_wr_ptr_q] <= {needs_line(in_hdr[MQ_OPC_LSB+:MQ_OPC_W]), in_line};
+    end
+  end
+
+  assign fifo_line       = shadow_q[shadow_rd_ptr_q][OWL_IDX_W-1:0];
+  assign fifo_needs_line = shadow_q[shadow_rd_ptr_q][OWL_IDX_W];
 
   // A slot takes a new entry when free or when the assembly stage reads its
   // message for the last time in this cycle
@@ -186,11 +227,14 @@ module dsl_tx_pack_req (
   endgenerate
 
   assign data_free = ((~holds_data | leaving) == {PK_SLOTS{1'b1}});
-  assign head_copy = copy_valid && ((~holds_data | placed_out) == {PK_SLOTS{1'b1}});
+  assign copy_kept = ((~holds_data | placed_out) == {PK_SLOTS{1'b1}});
+  assign head_copy = copy_valid && copy_kept;
   assign copy_valid = read_pipe1_q || held_q;
   assign copy_slot = read_pipe1_q ? read_pipe1_slot_q : held_slot_q;
   assign copy_fire = copy_valid && data_free;
-  assign read_room = !read_pipe0_q && (!copy_valid || copy_fire);
+  // The read waits one cycle when only the loss flush frees the line
+  // register, which keeps lnk_loss off the read request port
+  assign read_room = !read_pipe0_q && (!copy_valid || copy_kept);
 
   // Reads bypass the empty queue
   assign bypass = in_valid && in_ready && fifo_empty && !needs_line(
@@ -209,7 +253,7 @@ module dsl_tx_pack_req (
 
   assign load_fire = read_fire || pop_direct || bypass;
   assign load_hdr = bypass ? in_hdr : fifo_hdr;
-  assign load_line = bypass ? in_line : fifo_line;
+  assign load_line = bypass ? in_line : fifo_pop_data[REQ_HDR_W+:OWL_IDX_W];
   assign load_needs_line = !bypass && fifo_needs_line;
 
   assign arrive = rd_data_valid && read_pipe1_q;

@@ -42,7 +42,11 @@ module dsl_tx_pack_chk (
     input logic         sent_push,
     input logic         sent_push_ready,
     input logic [  1:0] req_holds_data,
-    input logic         req_held
+    input logic         req_held,
+    input logic         req_head_valid,
+    input logic [  5:0] req_head_line,
+    input logic         req_head_needs_line,
+    input logic [133:0] req_head_word
 );
 
   localparam logic [5:0] OPC_RD = 6'h10;
@@ -138,6 +142,12 @@ module dsl_tx_pack_chk (
   // --------------------------------------------------------------------------
   // Line reads and clean-up
   // --------------------------------------------------------------------------
+  // The line index shadow agrees with the head word of the queue
+  assert property (@(posedge clk) disable iff (!armed)
+                   req_head_valid |-> req_head_line == req_head_word[133:128] &&
+                   req_head_needs_line == (req_head_word[5:0] != OPC_RD))
+  else $error("dsl_tx_pack: line index shadow differs from the queue head");
+
   assert property (@(posedge clk) disable iff (!armed) axi_pack_rd_data_valid |-> read_pipe1)
   else $error("dsl_tx_pack: line data arrived without a read two cycles before");
 
@@ -271,5 +281,9 @@ bind dsl_tx_pack dsl_tx_pack_chk u_dsl_tx_pack_chk (
     .sent_push             (claim[0]),
     .sent_push_ready       (sent_push_ready),
     .req_holds_data        (u_req.holds_data),
-    .req_held              (u_req.held_q)
+    .req_held              (u_req.held_q),
+    .req_head_valid        (u_req.fifo_pop_valid),
+    .req_head_line         (u_req.fifo_line),
+    .req_head_needs_line   (u_req.fifo_needs_line),
+    .req_head_word         (u_req.fifo_pop_data)
 );
