@@ -173,7 +173,7 @@ module dsl_tx_pack_req (
   wire                shadow_pop;
 
   assign shadow_push = fifo_push_valid && fifo_push_ready;
-  assign shadow_pop = fifo_pop_valid && fifo_pop_ready;
+  assign shadow_pop  = fifo_pop_valid && fifo_pop_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
