@@ -487,8 +487,11 @@ response stage. The fill stage takes the slot when it holds an unclaimed respons
 the response presented by dsl_ib_exe, which is then copied into the slot at the end of the same
 cycle. A claim from the port can only happen while the slot is free or released in that cycle,
 because the plan register holds the response claimed before, so the placement stage always reads
-the slot. Two responses are therefore visible to the fill stage at once, as before, and a
-response can start in every flit.
+the slot. The presented response is claimed only from its second cycle at the port, with its
+length registered in the first, so the port does not reach the start decision. A response
+presented to a free slot is loaded in its first cycle and claimed from the slot in the next. Two
+responses are therefore visible to the fill stage at once, as before, and a response that has
+waited at the port can start in the flit after the one before it.
 
 The second request line register goes. The SRAM read output register of dsl_ob_axi holds its
 line until the next read issued by the packer lands, so it is the prefetch stage. A line is
@@ -520,7 +523,8 @@ from its window, credit and link state in the same cycle and cannot be registere
 earlier, so the skid keeps that ready off the enables of the continuation and plan registers.
 
 The two management slots (320 bits each) stay. They are staging for messages of five quanta, read
-by the placement stage in the cycle after every management start.
+by the placement stage in the cycle after every management start. mgt_pack_ready is formed from
+the slot state alone, so a slot released in a cycle takes a new message from the next one.
 
 Read latency and the pipeline
 =============================
@@ -533,7 +537,14 @@ after a pop the new head is at the read port. Without a pop the head stays in a 
 register, which also takes the new head from the write register when it was pushed one cycle
 earlier and so is not in the register file yet. A pop can therefore take place in every cycle. A
 slot loads the header from the queue head in the cycle of the pop, and a write request issues
-its SRAM read with the line index from the same head.
+its SRAM read with the line index of the same head.
+
+The head word can come straight from the register file read port, which leaves too little of the
+cycle for the read request ports towards dsl_ob_axi. The line index and the line flag of every
+queued word are therefore also kept in a six-entry flop shadow in queue order (7 bits each), and
+pack_axi_rd_valid and pack_axi_rd_line are formed from it. The bound checker asserts that the
+shadow agrees with the head word. The read is also issued without looking at the loss flush, so a
+read that only the flush would let through waits one cycle.
 
 The queue rules are listed in the following table.
 
@@ -598,38 +609,74 @@ tags of dropped requests complete with SLVERR through pack_trk_drop, one per cyc
 responses that the packer has taken from dsl_ib_exe and not handed to dsl_tx_rply whole are lost
 with the slot, continuation, skid and output registers. Each is counted once: in the slot until
 its first segment is placed, then where its last quantum is (continuation, skid body or output
-body, unless that body is handed on in the loss cycle). Up to four can be lost at once, and
-pack_evt_rsp_flush carries up to three per cycle, starting in the cycle after the loss, so a
-count of four takes two cycles. dsl_csr adds it to CNT_EXE_STALE. The packer takes no response
-in the loss cycle, so one presented then is dropped and counted by dsl_ib_exe.
+body, unless that body is handed on in the loss cycle). exe_pack_rsp_ready is registered, so a
+response presented to a free slot in the loss cycle is taken and lost with the slot. It is
+counted here, and dsl_ib_exe, which counts only a response it still holds in the loss cycle, does
+not count it. Up to five can be lost at once, and pack_evt_rsp_flush carries up to three per
+cycle, starting in the cycle after the loss, so a count of four or five takes two cycles.
+dsl_csr adds it to CNT_EXE_STALE.
+
+Responses are taken from the cycle after lnk_up rises and, once the link has been up, also while
+lnk_up is low without a loss. A response presented during such a pause is therefore in the slot
+in the first cycle of UP. After a loss, nothing is taken until the cycle after lnk_up rises
+again, so pack_lnk_ready cannot be high while a response of the next session waits in the slot.
 
 Timing
 ======
 
-The credit loop is cut at dsl_crd. The packer's start decision (pack_crd_consume) is registered
-in dsl_crd and taken off the counter one cycle later, so no path runs from the decision into the
-counters. The avail flag offered to the packer is the counter less the start still in flight. It
-is formed from two flags registered with the counter (more than zero and more than one
-credits) and the registered start, so it is exact in every cycle and a VC can start in every
-flit down to its last credit. A credit returned in a cycle is counted from the next cycle, as
-before. The flags and avail are given in the following table.
+The credit loop is cut inside the packer. The start decision is registered in the packer and
+leaves as pack_crd_consume one cycle later, and dsl_crd takes it off the counter at the end of
+that cycle, so no path runs from the decision into dsl_crd and no port of the packer is driven
+by the decision. dsl_crd offers two flags registered with the counter, crd_pack_avail (more than
+zero credits) and crd_pack_more (more than one). The packer checks the credit of a VC against
+the counter less its own start still in flight, so the check is exact in every cycle and a VC
+can start in every flit down to its last credit. A credit returned in a cycle is counted from
+the next cycle, as before. The flags and the credit check are given in the following table.
 
 ==============  ==============  ===============  ===========================================
-Count above 0   Count above 1   Start in flight  avail
+crd_pack_avail  crd_pack_more   Start in flight  Credit for a start
 ==============  ==============  ===============  ===========================================
-No              No              No               Low
-Yes             No              No               High (the last credit)
-Yes             No              Yes              Low (the last credit is taken)
-Yes             Yes             Either           High
+Low             Low             No               No
+High            Low             No               Yes (the last credit)
+High            Low             Yes              No (the last credit is taken)
+High            High            Either           Yes
 ==============  ==============  ===============  ===========================================
 
-A loss clears the counter and the start in flight, and the peer's advertisement at UP loads the
-counter and drops a start of that cycle, as before. The behaviour at the ports of dsl_crd is
-unchanged, so credits count exactly as the interface specification states.
+A loss clears the counter, and the peer's advertisement at UP loads the counter and drops a
+consume of that cycle. The counter of dsl_crd therefore holds in every cycle the value the
+registered consume inside dsl_crd gave before, and crd_pack_avail keeps its meaning (credits
+held, after every consume that has left the packer).
 
-In the packer, the decision path runs from the plan, skid and slot registers through the slot
-state of the request queue and the eight-way selection of the precomputed fill decisions to
-pack_crd_consume. Four measures keep it short, as listed in the following table.
+Every port of the packer is timed with the budgets of syn/constraints.sdc. An output must leave
+a flop through little logic, and no path may run from an input to an output. The measures taken
+for the ports are listed in the following table.
+
+=====================  =====================================================================
+Port                   Measure
+=====================  =====================================================================
+pack_crd_consume       Registered start decision, checked against the start in flight.
+exe_pack_rsp_ready     Formed from a registered accept flag and the slot state. A response
+                       taken in the loss cycle is counted as flushed.
+exe_pack_rsp_hdr       The length of a presented response reaches the start decision only
+                       from a register, one cycle after it is first presented.
+mgt_pack_ready         Slot state alone, without the release of the same cycle.
+pack_lnk_ready         Registered. dsl_lnk reads it while the link is down, when nothing
+                       enters the packer.
+pack_axi_rd_valid,     Driven from the flop shadow of the queued line indices, and without
+pack_axi_rd_line       the loss flush.
+=====================  =====================================================================
+
+Two outputs still depend on inputs of the same cycle, because the fix lies in a neighbouring
+unit. pack_rply_valid is gated by lnk_up, since dsl_tx_rply forms its ready from the link state
+of the cycle before and relies on the packer to offer nothing in the loss cycle.
+pack_crd_ret_taken is formed from crd_pack_ret_valid, lnk_up and lnk_loss. Both paths are a flop
+of dsl_lnk or dsl_crd and one or two gates here, and they fail the budgets only because the two
+partition budgets add up to the whole cycle.
+
+In the packer, the decision path runs from the plan, skid and slot registers and from the
+credit flags through the slot state of the request queue and the eight-way selection of the
+precomputed fill decisions to the plan and start registers. The measures that keep it short are
+listed in the following table.
 
 =============================  ================================================================
 Measure                        Effect
@@ -640,8 +687,9 @@ Local advance                  The packer forms its own advance from the plan va
 Head ready without the flush   No claim is made in a loss cycle, so the ready flag of the
                                request head leaves the flush out, and lnk_loss no longer runs
                                through the line copy logic of the request slots.
-Response length compared late  Sets with the presented response form the position of their
-                               other members first, and the response length from the port is
+Response length registered     The length of a response at the port is registered before it
+                               reaches the decision. Sets with the response form the position
+                               of their other members first, and the response length is
                                compared against the room left instead of being added first.
 Sent queue pushed a cycle      The sent-request queue is pushed from the start register, so the
 later                          claim does not drive its entry enables. The body that completes
@@ -649,9 +697,9 @@ later                          claim does not drive its entry enables. The body 
 =============================  ================================================================
 
 The stall from dsl_tx_rply reaches only the output register enable, and the continuation and
-plan registers are enabled from the skid valid register. The response path reads lnk_up and
-lnk_loss unregistered (both are registers of dsl_lnk), so a response presented while the link
-was down is seen in the first cycle of UP.
+plan registers are enabled from the skid valid register.
+
+TIMING_RESULTS
 
 Layout partitions
 =================
@@ -680,10 +728,31 @@ logic.
 
 The response lane keeps the 2,112-bit slot next to its rotator. The request rotator takes the
 two request slots (2 x 2,432 bits) from the request slots partition, and each rotator hands a
-placed stream to the placement partition. These buses are registered on the sending side, and
-the rotators hold no registers, so a path from a slot or plan register through a rotator into the
-continuation or output registers crosses two partition boundaries. The partitions were not laid
-out, and their timing alone with port budgets was not run.
+placed stream to the placement partition. The partitions were not laid out, and their timing
+alone with port budgets was not run.
+
+The boundaries between these partitions do not meet the port budgets yet. The signals that
+break them are listed in the following table.
+
+====================================  ==============================================================
+Boundary                              Why it fails the budgets
+====================================  ==============================================================
+Request rotator and response lane     The placed streams are formed from the slot registers and the
+to placement and control              plan position, which is an input from the placement partition,
+                                      so they run from a partition input to a partition output.
+Placement and control to request      The claim is the start decision itself and leaves the fill
+slots and response lane               stage through its full depth.
+Request slots and response lane to    The head ready flags depend on the release of the same cycle,
+placement and control                 an input from the placement partition.
+====================================  ==============================================================
+
+A register after the rotators cannot be added within the flop budget as three placed streams
+(7,488 bits). One merged register of a body and its continuation (3,264 bits, replacing the
+2,304-bit continuation register) would cost about 960 flops and one outbound cycle, and the
+partition that holds it with the three rotators would have more than 50,000 cells, because the
+rotators alone have 47,853. Keeping the slot
+state next to the fill stage, with only the slot data in the slot partitions, would keep the
+claim and the head flags inside one partition.
 
 ===========================================================================
 Link-layer transmit storage
