@@ -699,7 +699,28 @@ later                          claim does not drive its entry enables. The body 
 The stall from dsl_tx_rply reaches only the output register enable, and the continuation and
 plan registers are enabled from the skid valid register.
 
-TIMING_RESULTS
+The worst setup slack of each path class of dsl_tx_pack alone, measured with make synth-units
+and the budgets of syn/constraints.sdc at the slow corner before placement, is given in the
+following table for the unit before these measures.
+
+=====================================  ==========  =========================================
+Path                                   Slack (ps)  Worst path
+=====================================  ==========  =========================================
+Start decision to pack_crd_consume     -944.7      Response header length at the port
+Line read request                      -316.5      lnk_loss through the read room
+pack_crd_ret_taken                     -176.6      lnk_loss and crd_pack_ret_valid
+exe_pack_rsp_ready                     -101.0      lnk_loss
+pack_rply_valid                        -48.9       lnk_up
+mgt_pack_ready                         320.8       Release of the same cycle
+pack_lnk_ready                         434.9       Request queue and slot state
+pack_axi_rd_line                       503.0       Register file read port
+Input to register                      137.3       exe_pack_rsp_hdr length to plan_pos
+Register to register                   771.3       Plan and slot state to cont_rem_q
+=====================================  ==========  =========================================
+
+The unit had 10,006 flops and 145,551 cells. After the measures it has 59 more flops by count
+of the RTL (the consume, accept, link ready and response length registers and the line index
+shadow). The unit was not synthesized again after the measures, so their slack is not measured.
 
 Layout partitions
 =================
