@@ -594,12 +594,16 @@ Write request handshake to               4           5 (the register file adds t
 pack_rply_valid, idle
 256-byte write stream, payload           88.0%       One flit per cycle and 88.0% in the unit
                                                      test full_rate_writes
-256-byte read stream, payload            85.8%       Unchanged, a response can start in every
-                                                     flit
+256-byte read stream, payload            85.8%       86.3% in the top-level test
+                                                     target_read_stream, a response that waits at
+                                                     the port can start in the next flit
 =======================================  ==========  =============================================
 
 The AR-to-flit path keeps its three packer cycles, so the top-level idle latency stays at 12
-against the limit of 14. The write idle latency is not a stated figure.
+against the limit of 14 (target_idle_latency). The write idle latency is not a stated figure. A
+response presented to an idle packer is claimed from the slot one cycle after it is taken, so
+the response path is one cycle longer than before the port budget measures. It is on neither
+stated idle latency path.
 
 Link loss
 =========
