@@ -703,28 +703,33 @@ later                          claim does not drive its entry enables. The body 
 The stall from dsl_tx_rply reaches only the output register enable, and the continuation and
 plan registers are enabled from the skid valid register.
 
-The worst setup slack of each path class of dsl_tx_pack alone, measured with make synth-units
-and the budgets of syn/constraints.sdc at the slow corner before placement, is given in the
-following table for the unit before these measures.
+The worst setup slack of each path class of dsl_tx_pack alone is given in the following table,
+before and after the measures. Both columns were measured with make synth-units and the budgets
+of syn/constraints.sdc, at the slow corner before placement.
 
-=====================================  ==========  =========================================
-Path                                   Slack (ps)  Worst path
-=====================================  ==========  =========================================
-Start decision to pack_crd_consume     -944.7      Response header length at the port
-Line read request                      -316.5      lnk_loss through the read room
-pack_crd_ret_taken                     -176.6      lnk_loss and crd_pack_ret_valid
-exe_pack_rsp_ready                     -101.0      lnk_loss
-pack_rply_valid                        -48.9       lnk_up
-mgt_pack_ready                         320.8       Release of the same cycle
-pack_lnk_ready                         434.9       Request queue and slot state
-pack_axi_rd_line                       503.0       Register file read port
-Input to register                      137.3       exe_pack_rsp_hdr length to plan_pos
-Register to register                   771.3       Plan and slot state to cont_rem_q
-=====================================  ==========  =========================================
+=====================================  ==========  ==========  ====================================
+Path                                   Before      After       Worst path after
+                                       (ps)        (ps)
+=====================================  ==========  ==========  ====================================
+pack_crd_consume                       -944.7      658.5       Start register
+pack_crd_ret_taken                     -176.6      -211.7      lnk_loss and crd_pack_ret_valid
+pack_rply_valid                        -48.9       -48.8       lnk_up
+exe_pack_rsp_ready                     -101.0      339.5       Skid register through the release
+pack_axi_rd_valid                      -316.5      258.7       Skid register through the release
+pack_axi_rd_line                       503.0       438.8       Shadow read pointer
+mgt_pack_ready                         320.8       610.9       Slot state
+pack_lnk_ready                         434.9       above 658   Registered
+Input to register                      137.3       534.6       crd_pack_more to the request slot
+                                                               state
+Register to register                   771.3       847.3       Plan and slot state to the request
+                                                               slot state
+=====================================  ==========  ==========  ====================================
 
-The unit had 10,006 flops and 145,551 cells. After the measures it has 59 more flops by count
-of the RTL (the consume, accept, link ready and response length registers and the line index
-shadow). The unit was not synthesized again after the measures, so their slack is not measured.
+The unit has 10,064 flops (10,006 before) and 143,502 cells (145,551 before). It does not meet
+the rule yet. Besides the two ports above that wait for their neighbours, three outputs are
+below 520 ps. The release of the response and request slots starts at the skid valid register,
+which also enables the 972-bit skid register and reaches the slots through three buffers, and
+the shadow read pointer drives 42 flops through two buffers before the six-way selection.
 
 Layout partitions
 =================
@@ -770,6 +775,12 @@ slots and response lane               stage through its full depth.
 Request slots and response lane to    The head ready flags depend on the release of the same cycle,
 placement and control                 an input from the placement partition.
 ====================================  ==============================================================
+
+The paths through these boundaries were taken from the netlist of make synth-units above. An
+output of a partition must leave its flop by 288 ps after the clock edge to keep 520 ps of
+slack against its budget. The claim leaves the fill stage 940 ps after the edge, a request slot
+stream leaves the request slots 351 ps after the edge and the request rotator 582 ps after it,
+and the response slot state leaves the response lane 379 ps after the edge.
 
 A register after the rotators cannot be added within the flop budget as three placed streams
 (7,488 bits). One merged register of a body and its continuation (3,264 bits, replacing the
