@@ -729,7 +729,7 @@ The unit has 10,064 flops (10,006 before) and 143,502 cells (145,551 before). It
 the rule yet. Besides the two ports above that wait for their neighbours, three outputs are
 below 520 ps. The release of the response and request slots starts at the skid valid register,
 which also enables the 972-bit skid register and reaches the slots through three buffers, and
-the shadow read pointer drives 42 flops through two buffers before the six-way selection.
+the shadow read pointer reaches the six-way selection of the 7-bit entries through two buffers.
 
 Layout partitions
 =================
