@@ -46,7 +46,9 @@ module dsl_tx_pack_chk (
     input logic         req_head_valid,
     input logic [  5:0] req_head_line,
     input logic         req_head_needs_line,
-    input logic [133:0] req_head_word
+    input logic [133:0] req_head_word,
+    input logic         rsp_seen_valid,
+    input logic [  5:0] rsp_seen_len
 );
 
   localparam logic [5:0] OPC_RD = 6'h10;
@@ -142,6 +144,13 @@ module dsl_tx_pack_chk (
   // --------------------------------------------------------------------------
   // Line reads and clean-up
   // --------------------------------------------------------------------------
+  // A response claimed from the port in its second cycle is still presented
+  // there, with the length registered in the first
+  assert property (@(posedge clk) disable iff (!armed)
+                   rsp_seen_valid && lnk_up && !lnk_loss |->
+                   exe_pack_rsp_valid && exe_pack_rsp_hdr[11:6] == rsp_seen_len)
+  else $error("dsl_tx_pack: presented response changed before it was taken");
+
   // The line index shadow agrees with the head word of the queue
   assert property (@(posedge clk) disable iff (!armed)
                    req_head_valid |-> req_head_line == req_head_word[133:128] &&
@@ -285,5 +294,7 @@ bind dsl_tx_pack dsl_tx_pack_chk u_dsl_tx_pack_chk (
     .req_head_valid        (u_req.fifo_pop_valid),
     .req_head_line         (u_req.fifo_line),
     .req_head_needs_line   (u_req.fifo_needs_line),
-    .req_head_word         (u_req.fifo_pop_data)
+    .req_head_word         (u_req.fifo_pop_data),
+    .rsp_seen_valid        (u_rsp.seen_valid_q),
+    .rsp_seen_len          (u_rsp.seen_len_q)
 );
