@@ -33,6 +33,7 @@ module dsl_tx_pack (
     output wire          mgt_pack_ready,
     input  wire [ 319:0] mgt_pack_msg,
     input  wire [   2:0] crd_pack_avail,
+    input  wire [   2:0] crd_pack_more,
     output wire [   2:0] pack_crd_consume,
     input  wire          crd_pack_ret_valid,
     input  wire [   1:0] crd_pack_ret_vc,
@@ -58,8 +59,8 @@ module dsl_tx_pack (
   // Link control
   // --------------------------------------------------------------------------
   reg                     accept_en_q;
-  reg                     run_q;
-  wire                    rsp_accept_en;
+  reg                     rsp_accept_q;
+  reg                     lnk_ready_q;
   reg                     drain_q;
   reg                     drop_q;
   reg                     drop_write_q;
@@ -111,6 +112,7 @@ module dsl_tx_pack (
   wire [REQ_STREAM_W-1:0] req_slot1;
   wire [RSP_STREAM_W-1:0] rsp_slot;
   wire                    rsp_staged;
+  wire                    rsp_taken_at_flush;
   wire                    plan_rsp_done;
   wire                    plan_rsp_cont;
   wire [MGT_STREAM_W-1:0] mgt_slot0;
@@ -131,14 +133,23 @@ module dsl_tx_pack (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accept_en_q  <= 1'b0;
-      run_q        <= 1'b0;
+      rsp_accept_q <= 1'b0;
+      lnk_ready_q  <= 1'b0;
       drain_q      <= 1'b0;
       drop_q       <= 1'b0;
       drop_write_q <= 1'b0;
       drop_tag_q   <= {TAG_W{1'b0}};
     end else begin
       accept_en_q <= lnk_up && !lnk_loss && !drain_q;
-      run_q       <= 1'b1;
+
+      // Responses are also taken while lnk_up is low without a loss, so one
+      // presented during a pause is in the slot in the first cycle of UP
+      rsp_accept_q <= (lnk_up || rsp_accept_q) && !lnk_loss && !drain_q;
+
+      // Registered for the port budget. Nothing enters while the link is
+      // down after a loss, so the flag cannot be high for a filled packer.
+      lnk_ready_q <= !drain_q && !lnk_loss && req_empty && rsp_empty && mgt_empty &&
+          !cont_active && !sent_valid;
 
       if (lnk_loss) begin
         drain_q <= 1'b1;
@@ -215,26 +226,24 @@ module dsl_tx_pack (
       .empty        (req_empty)
   );
 
-  // The fill stage sees a presented response in the first cycle of UP, so
-  // the response path takes the link state unregistered
-  assign rsp_accept_en = lnk_up && !drain_q && run_q;
-
   dsl_tx_pack_rsp u_rsp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .accept_en    (rsp_accept_en),
-      .flush        (lnk_loss),
-      .in_valid     (exe_pack_rsp_valid),
-      .in_ready     (exe_pack_rsp_ready),
-      .in_hdr       (exe_pack_rsp_hdr),
-      .in_data      (exe_pack_rsp_data),
-      .head_ready   (head_ready[PK_RSP]),
-      .head_len     (rsp_len),
-      .claim        (claim[PK_RSP]),
-      .release_valid(release_valid[PK_RSP]),
-      .slot_stream  (rsp_slot),
-      .staged       (rsp_staged),
-      .empty        (rsp_empty)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lnk_up        (lnk_up),
+      .accept_en     (rsp_accept_q),
+      .flush         (lnk_loss),
+      .in_valid      (exe_pack_rsp_valid),
+      .in_ready      (exe_pack_rsp_ready),
+      .in_hdr        (exe_pack_rsp_hdr),
+      .in_data       (exe_pack_rsp_data),
+      .head_ready    (head_ready[PK_RSP]),
+      .head_len      (rsp_len),
+      .claim         (claim[PK_RSP]),
+      .release_valid (release_valid[PK_RSP]),
+      .slot_stream   (rsp_slot),
+      .staged        (rsp_staged),
+      .taken_at_flush(rsp_taken_at_flush),
+      .empty         (rsp_empty)
   );
 
   assign head_slot[PK_RSP] = 1'b0;
@@ -268,6 +277,7 @@ module dsl_tx_pack (
       .advance      (advance),
       .head_ready   (head_ready),
       .avail        (crd_pack_avail),
+      .avail_more   (crd_pack_more),
       .req_len      (req_len),
       .rsp_len      (rsp_len),
       .head_slot    (head_slot),
@@ -277,6 +287,7 @@ module dsl_tx_pack (
       .ret_vc       (crd_pack_ret_vc),
       .ret_cnt      (crd_pack_ret_cnt),
       .claim        (claim),
+      .consume      (pack_crd_consume),
       .ret_taken    (pack_crd_ret_taken),
       .start        (pack_trk_start),
       .start_write  (pack_trk_start_write),
@@ -338,37 +349,36 @@ module dsl_tx_pack (
   // Placement and output
   // --------------------------------------------------------------------------
   dsl_tx_pack_place u_place (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (lnk_loss),
-      .lnk_up       (lnk_up),
-      .plan_valid   (plan_valid),
-      .plan_spill   (plan_spill),
-      .plan_spill_vc(plan_spill_vc),
-      .plan_cvc     (plan_cvc),
-      .plan_ccnt    (plan_ccnt),
-      .plan_req_done(plan_req_done),
-      .plan_rsp_done(plan_rsp_done),
-      .plan_rsp_cont(plan_rsp_cont),
-      .req_placed   (req_placed),
-      .rsp_placed   (rsp_placed),
-      .mgt_placed   (mgt_placed),
-      .rsp_staged   (rsp_staged),
-      .skid_full    (skid_full),
-      .out_valid    (pack_rply_valid),
-      .out_ready    (pack_rply_ready),
-      .out_body     (pack_rply_body),
-      .out_cvc      (pack_rply_cvc),
-      .out_ccnt     (pack_rply_ccnt),
-      .out_req_done (out_req_done),
-      .rsp_flush    (pack_evt_rsp_flush)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (lnk_loss),
+      .lnk_up            (lnk_up),
+      .plan_valid        (plan_valid),
+      .plan_spill        (plan_spill),
+      .plan_spill_vc     (plan_spill_vc),
+      .plan_cvc          (plan_cvc),
+      .plan_ccnt         (plan_ccnt),
+      .plan_req_done     (plan_req_done),
+      .plan_rsp_done     (plan_rsp_done),
+      .plan_rsp_cont     (plan_rsp_cont),
+      .req_placed        (req_placed),
+      .rsp_placed        (rsp_placed),
+      .mgt_placed        (mgt_placed),
+      .rsp_staged        (rsp_staged),
+      .rsp_taken_at_flush(rsp_taken_at_flush),
+      .skid_full         (skid_full),
+      .out_valid         (pack_rply_valid),
+      .out_ready         (pack_rply_ready),
+      .out_body          (pack_rply_body),
+      .out_cvc           (pack_rply_cvc),
+      .out_ccnt          (pack_rply_ccnt),
+      .out_req_done      (out_req_done),
+      .rsp_flush         (pack_evt_rsp_flush)
   );
 
-  assign pack_crd_consume = claim;
   assign pack_trk_drop = drop_q;
   assign pack_trk_drop_write = drop_write_q;
   assign pack_trk_drop_tag = drop_tag_q;
-  assign pack_lnk_ready      = !drain_q && req_empty && rsp_empty && mgt_empty && !cont_active &&
-      !sent_valid;
+  assign pack_lnk_ready = lnk_ready_q;
 
 endmodule

@@ -42,7 +42,13 @@ module dsl_tx_pack_chk (
     input logic         sent_push,
     input logic         sent_push_ready,
     input logic [  1:0] req_holds_data,
-    input logic         req_held
+    input logic         req_held,
+    input logic         req_head_valid,
+    input logic [  5:0] req_head_line,
+    input logic         req_head_needs_line,
+    input logic [133:0] req_head_word,
+    input logic         rsp_seen_valid,
+    input logic [  5:0] rsp_seen_len
 );
 
   localparam logic [5:0] OPC_RD = 6'h10;
@@ -95,9 +101,13 @@ module dsl_tx_pack_chk (
   assert property (@(posedge clk) disable iff (!armed) pack_crd_ret_taken |-> crd_pack_ret_valid)
   else $error("dsl_tx_pack: credit return taken while none is offered");
 
-  assert property (@(posedge clk) disable iff (!armed)
-                   !lnk_up || lnk_loss |-> pack_crd_consume == 3'b000 && !pack_crd_ret_taken)
+  assert property (@(posedge clk) disable iff (!armed) !lnk_up || lnk_loss |-> !pack_crd_ret_taken)
   else $error("dsl_tx_pack: fill decision while the link is not up");
+
+  // The consume leaves one cycle after its decision
+  assert property (@(posedge clk) disable iff (!armed)
+                   !lnk_up || lnk_loss |=> pack_crd_consume == 3'b000)
+  else $error("dsl_tx_pack: credit consumed for a decision while the link is not up");
 
   assert property (@(posedge clk) disable iff (!armed)
                    pack_rply_valid && pack_rply_cvc == 2'd0 |-> pack_rply_ccnt == 8'd0)
@@ -134,6 +144,19 @@ module dsl_tx_pack_chk (
   // --------------------------------------------------------------------------
   // Line reads and clean-up
   // --------------------------------------------------------------------------
+  // A response claimed from the port in its second cycle is still presented
+  // there, with the length registered in the first
+  assert property (@(posedge clk) disable iff (!armed)
+                   rsp_seen_valid && lnk_up && !lnk_loss |->
+                   exe_pack_rsp_valid && exe_pack_rsp_hdr[11:6] == rsp_seen_len)
+  else $error("dsl_tx_pack: presented response changed before it was taken");
+
+  // The line index shadow agrees with the head word of the queue
+  assert property (@(posedge clk) disable iff (!armed)
+                   req_head_valid |-> req_head_line == req_head_word[133:128] &&
+                   req_head_needs_line == (req_head_word[5:0] != OPC_RD))
+  else $error("dsl_tx_pack: line index shadow differs from the queue head");
+
   assert property (@(posedge clk) disable iff (!armed) axi_pack_rd_data_valid |-> read_pipe1)
   else $error("dsl_tx_pack: line data arrived without a read two cycles before");
 
@@ -141,8 +164,11 @@ module dsl_tx_pack_chk (
   assert property (@(posedge clk) disable iff (!armed) read_pipe1 |-> axi_pack_rd_data_valid)
   else $error("dsl_tx_pack: line data missing two cycles after the read");
 
+  // The flag is registered. Nothing enters from the second cycle with the
+  // link down, where dsl_lnk reads it.
   assert property (@(posedge clk) disable iff (!armed)
-                   pack_lnk_ready |-> req_empty && mgt_empty && cont_rem == 6'd0 && !drain)
+                   !lnk_up [* 2] ##1 pack_lnk_ready && !lnk_up |->
+                   req_empty && mgt_empty && cont_rem == 6'd0 && !drain)
   else $error("dsl_tx_pack: link ready with queued requests or a message in progress");
 
   assert property (@(posedge clk) disable iff (!armed) sent_push |-> sent_push_ready)
@@ -154,8 +180,10 @@ module dsl_tx_pack_chk (
   // --------------------------------------------------------------------------
   // Loss accounting and the request line register
   // --------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (!armed) exe_pack_rsp_ready |-> !lnk_loss)
-  else $error("dsl_tx_pack: response taken in the loss cycle");
+  // The ready is registered, so it can be high in the loss cycle, and the
+  // response taken then is counted as flushed
+  assert property (@(posedge clk) disable iff (!armed) lnk_loss || drain |=> !exe_pack_rsp_ready)
+  else $error("dsl_tx_pack: response taken after a loss before the link is up");
 
   assert property (@(posedge clk) disable iff (!armed) pack_evt_rsp_flush != 2'd0 |-> $past(
       lnk_loss
@@ -262,5 +290,11 @@ bind dsl_tx_pack dsl_tx_pack_chk u_dsl_tx_pack_chk (
     .sent_push             (claim[0]),
     .sent_push_ready       (sent_push_ready),
     .req_holds_data        (u_req.holds_data),
-    .req_held              (u_req.held_q)
+    .req_held              (u_req.held_q),
+    .req_head_valid        (u_req.fifo_pop_valid),
+    .req_head_line         (u_req.fifo_line),
+    .req_head_needs_line   (u_req.fifo_needs_line),
+    .req_head_word         (u_req.fifo_pop_data),
+    .rsp_seen_valid        (u_rsp.seen_valid_q),
+    .rsp_seen_len          (u_rsp.seen_len_q)
 );
