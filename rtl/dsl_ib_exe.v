@@ -111,21 +111,11 @@ module dsl_ib_exe (
   localparam [1:0] KIND_RD = 2'd0;
   localparam [1:0] KIND_WR = 2'd1;
   localparam [1:0] KIND_ATM = 2'd2;
-  localparam integer DATA_ROWS = 2;
-  localparam integer ROW_SLOT_W = IB_SLOT_W - 1;
   localparam [2:0] ERR_LIMIT = 3'd3;
-
-  function automatic [1:0] worst;
-    input [1:0] a;
-    input [1:0] b;
-    reg [1:0] na;
-    reg [1:0] nb;
-    begin
-      na    = (a == AXI_RESP_EXOKAY) ? AXI_RESP_OKAY : a;
-      nb    = (b == AXI_RESP_EXOKAY) ? AXI_RESP_OKAY : b;
-      worst = (na > nb) ? na : nb;
-    end
-  endfunction
+  // W jobs are queued at issue stage 2, so two entries may be in flight
+  localparam integer JOB_DEPTH = 5;
+  localparam integer JOB_COUNT_W = 3;
+  localparam [JOB_COUNT_W:0] JOB_LIMIT = 4'd5;
 
   // The link state itself is not needed, the loss pulse marks sessions
   /* verilator lint_off UNUSEDSIGNAL */
@@ -140,7 +130,6 @@ module dsl_ib_exe (
   wire                slot_avail;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [         6:0] arr_slot;
-  wire                arr_has_data = (unpk_exe_hdr[MQ_OPC_LSB+:MQ_OPC_W] != OPC_RD);
   wire                slot_free_valid;
   wire [         6:0] slot_free_index;
   reg  [IB_SLOTS-1:0] slot_stale_q;
@@ -188,53 +177,6 @@ module dsl_ib_exe (
       .wdata (unpk_exe_hdr),
       .rdata (hdr_rdata)
   );
-
-  // Write data and byte mask, one memory per row of 64 slots. Arrival writes
-  // win the port and block reads of both rows.
-  wire                             data_write = unpk_exe_valid & arr_has_data;
-  wire [            DATA_ROWS-1:0] data_row_we;
-  wire                             data_rd_en;
-  wire [            IB_SLOT_W-1:0] data_rd_slot;
-  wire [           ROW_SLOT_W-1:0] data_addr;
-  wire [DATA_ROWS*LINE_MASK_W-1:0] data_row_rdata;
-  reg                              data_rd_row_q;
-  wire [          LINE_MASK_W-1:0] data_rdata;
-
-  assign data_row_we = {DATA_ROWS{data_write}} & {arr_slot[IB_SLOT_W-1], ~arr_slot[IB_SLOT_W-1]};
-  assign data_addr   = data_write ? arr_slot[ROW_SLOT_W-1:0] : data_rd_slot[ROW_SLOT_W-1:0];
-
-  genvar data_row;
-  generate
-    for (data_row = 0; data_row < DATA_ROWS; data_row = data_row + 1) begin : g_data_row
-      localparam [0:0] ROW_INDEX = data_row;
-      wire row_read = data_rd_en & (data_rd_slot[IB_SLOT_W-1] == ROW_INDEX);
-
-      dsl_ram_1p #(
-          .WIDTH    (LINE_MASK_W),
-          .DEPTH    (IB_SLOTS / DATA_ROWS),
-          .COL_WIDTH(256),
-          .MACRO    ("fakeram7_64x256")
-      ) u_data_ram (
-          .clk   (clk),
-          .en    (data_row_we[data_row] | row_read),
-          .we    (data_row_we[data_row]),
-          .addr  (data_addr),
-          .col_we({9{1'b1}}),
-          .wdata ({unpk_exe_mask, unpk_exe_data}),
-          .rdata (data_row_rdata[data_row*LINE_MASK_W+:LINE_MASK_W])
-      );
-    end
-  endgenerate
-
-  // Row of the last read, the memory outputs have no reset either
-  always @(posedge clk) begin
-    if (data_rd_en) begin
-      data_rd_row_q <= data_rd_slot[IB_SLOT_W-1];
-    end
-  end
-
-  assign data_rdata = data_rd_row_q ? data_row_rdata[LINE_MASK_W+:LINE_MASK_W] :
-      data_row_rdata[0+:LINE_MASK_W];
 
   // ==========================================================================
   // Checks
@@ -336,13 +278,15 @@ module dsl_ib_exe (
   // ==========================================================================
   wire ctx_avail;
   wire [6:0] ctx_index;
+  wire ctx_free_valid;
+  wire [6:0] ctx_free_index;
   wire ar_head_wait;
   wire aw_head_wait;
   wire [127:0] aw_busy;
   wire [127:0] atm_pending;
   wire [AX_COUNT_W-1:0] ar_count;
   wire [AX_COUNT_W-1:0] aw_count;
-  wire [OUT_COUNT_W-1:0] job_count;
+  wire [JOB_COUNT_W-1:0] job_count;
   wire [OUT_COUNT_W-1:0] fq_count;
   wire [1:0] err_count;
 
@@ -375,7 +319,6 @@ module dsl_ib_exe (
 
   wire ar_room = ({1'b0, ar_count} + {2'b00, i1_read_ok}) < AX_LIMIT;
   wire aw_room = ({1'b0, aw_count} + {2'b00, i1_any_write}) < AX_LIMIT;
-  wire job_room = ({1'b0, job_count} + {3'b000, i1_any_write}) < {1'b0, OUT_LIMIT};
   wire fq_room = ({1'b0, fq_count} + {3'b000, i1_slot_done}) < {1'b0, OUT_LIMIT};
 
   // An atomic waits for every earlier write of its bucket, and later writes
@@ -383,6 +326,9 @@ module dsl_ib_exe (
   // not in the lists yet.
   wire i2_any_write = i2_valid_q & i2_any_write_q;
   wire i2_atm_write = i2_valid_q & i2_atm_write_q;
+  wire [JOB_COUNT_W:0] job_held = {1'b0, job_count} + {{JOB_COUNT_W{1'b0}}, i1_any_write} +
+      {{JOB_COUNT_W{1'b0}}, i2_any_write};
+  wire job_room = (job_held < JOB_LIMIT);
   wire write_clear = wq_atomic ?
       (~aw_busy[wq_bucket] & ~atm_pending[wq_bucket] & ~i1_any_write & ~i2_any_write) :
       (~atm_pending[wq_bucket] & ~i1_atm_write & ~i2_atm_write);
@@ -406,6 +352,18 @@ module dsl_ib_exe (
 
   wire tail_rd_valid = issue_grant & (pick_write ? ~wq_atomic : ~rq_error);
   wire [6:0] tail_rd_bucket = pick_write ? wq_bucket : rq_bucket;
+
+  dsl_ib_exe_free #(
+      .COUNT(IB_CTXS)
+  ) u_ctx_free (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(ctx_avail),
+      .alloc_ready(issue_grant),
+      .alloc_index(ctx_index),
+      .free_valid (ctx_free_valid),
+      .free_index (ctx_free_index)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -539,25 +497,139 @@ module dsl_ib_exe (
   assign m_axi_awvalid = aw_valid;
 
   // ==========================================================================
+  // Issue stage 2: context fill
+  // ==========================================================================
+  // The context record, lists and flags are written a cycle after the AR or
+  // AW is queued. The fill is then driven from flops, and it still lands
+  // before the earliest R or B of the request.
+  reg [6:0] i2_ctx_q;
+  reg [9:0] i2_src_q;
+  reg [7:0] i2_tag_q;
+  reg [3:0] i2_gen_q;
+  reg [1:0] i2_kind_q;
+  reg [1:0] i2_status_q;
+  reg [7:0] i2_offset_q;
+  reg [5:0] i2_len_q;
+  reg [2:0] i2_size_q;
+  reg [7:0] i2_second_q;
+  reg       i2_stale_q;
+  reg       i2_read_q;
+  reg       i2_write_q;
+  reg [6:0] i2_bucket_q;
+  reg [6:0] i2_slot_q;
+  reg [7:0] i2_start_q;
+  reg [7:0] i2_beats_m1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i2_valid_q <= 1'b0;
+    end else begin
+      i2_valid_q <= i1_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (i1_valid_q) begin
+      i2_ctx_q       <= i1_ctx_q;
+      i2_src_q       <= h_src;
+      i2_tag_q       <= h_tag;
+      i2_gen_q       <= h_gen;
+      i2_kind_q      <= h_kind;
+      i2_status_q    <= i1_status_q;
+      i2_offset_q    <= h_offset;
+      i2_len_q       <= h_len;
+      i2_size_q      <= h_size;
+      i2_second_q    <= h_second;
+      i2_stale_q     <= slot_stale_q[i1_slot_q] | lnk_loss;
+      i2_read_q      <= i1_read_ok;
+      i2_write_q     <= i1_any_write & ~i1_atomic_q;
+      i2_atm_write_q <= i1_atm_write;
+      i2_any_write_q <= i1_any_write;
+      i2_error_q     <= i1_error;
+      i2_bucket_q    <= i1_bucket_q;
+      i2_slot_q      <= i1_slot_q;
+      i2_start_q     <= h_addr[7:0];
+      i2_beats_m1_q  <= h_axlen;
+    end
+  end
+
+  // ==========================================================================
+  // List tails
+  // ==========================================================================
+  // Tails of both lists of a bucket share one word, each half written with
+  // its own mask. The word is read at issue stage 0 and completed in stage 1
+  // with the appends made since the read, the newer first, so the fill of
+  // stage 2 takes it from a register.
+  wire        tail_we = i2_valid_q & (i2_read_q | i2_write_q);
+  wire [13:0] tail_rdata;
+  wire [13:0] tail_merged;
+  reg  [13:0] tail_word_q;
+  reg         tail_last_valid_q;
+  reg  [ 6:0] tail_last_bucket_q;
+  reg  [13:0] tail_last_word_q;
+
+  assign tail_merged = i2_write_q ? {tail_word_q[13:7], i2_ctx_q} : {i2_ctx_q, tail_word_q[6:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_last_valid_q <= 1'b0;
+    end else begin
+      tail_last_valid_q <= tail_we;
+    end
+  end
+
+  always @(posedge clk) begin
+    tail_last_bucket_q <= i2_bucket_q;
+    tail_last_word_q   <= tail_merged;
+    if (tail_we && i2_bucket_q == i1_bucket_q) begin
+      tail_word_q <= tail_merged;
+    end else if (tail_last_valid_q && tail_last_bucket_q == i1_bucket_q) begin
+      tail_word_q <= tail_last_word_q;
+    end else begin
+      tail_word_q <= tail_rdata;
+    end
+  end
+
+  dsl_rf_1r1w #(
+      .WIDTH(14),
+      .DEPTH(IB_CTXS),
+      .MACRO("fakeregfile_128x64")
+  ) u_tail (
+      .clk  (clk),
+      .we   (tail_we),
+      .waddr(i2_bucket_q),
+      .wmask(i2_write_q ? 14'h007f : 14'h3f80),
+      .wdata({i2_ctx_q, i2_ctx_q}),
+      .re   (tail_rd_valid),
+      .raddr(tail_rd_bucket),
+      .rdata(tail_rdata)
+  );
+
+  // ==========================================================================
   // W data
   // ==========================================================================
+  // The job leaves for the write data partition from the stage 2 registers
   wire       w_free_valid;
   wire [6:0] w_free_slot;
 
-  dsl_ib_exe_wr u_wr (
+  dsl_ib_exe_wr #(
+      .JOB_DEPTH  (JOB_DEPTH),
+      .JOB_COUNT_W(JOB_COUNT_W)
+  ) u_wr (
       .clk         (clk),
       .rst_n       (rst_n),
-      .job_valid   (i1_any_write),
-      .job_slot    (i1_slot_q),
-      .job_start   (h_addr[7:0]),
-      .job_size    (h_size),
-      .job_beats_m1(h_axlen),
-      .job_atomic  (i1_atomic_q),
+      .arr_valid   (unpk_exe_valid),
+      .arr_opcode  (unpk_exe_hdr[MQ_OPC_LSB+:MQ_OPC_W]),
+      .arr_slot    (arr_slot),
+      .arr_data    (unpk_exe_data),
+      .arr_mask    (unpk_exe_mask),
+      .job_valid   (i2_valid_q & i2_any_write_q),
+      .job_slot    (i2_slot_q),
+      .job_start   (i2_start_q),
+      .job_size    (i2_size_q),
+      .job_beats_m1(i2_beats_m1_q),
+      .job_atomic  (i2_atm_write_q),
       .job_count   (job_count),
-      .data_busy   (data_write),
-      .data_rd_en  (data_rd_en),
-      .data_rd_slot(data_rd_slot),
-      .data_rdata  (data_rdata),
       .m_axi_wdata (m_axi_wdata),
       .m_axi_wstrb (m_axi_wstrb),
       .m_axi_wlast (m_axi_wlast),
@@ -606,200 +678,56 @@ module dsl_ib_exe (
   assign exe_crd_free = crd_free_q;
 
   // ==========================================================================
-  // Issue stage 2: context fill
+  // Contexts, B and R, response output
   // ==========================================================================
-  // The context record, lists and flags are written a cycle after the AR or
-  // AW is queued. The fill is then driven from flops, and it still lands
-  // before the earliest R or B of the request.
-  reg [6:0] i2_ctx_q;
-  reg [9:0] i2_src_q;
-  reg [7:0] i2_tag_q;
-  reg [3:0] i2_gen_q;
-  reg [1:0] i2_kind_q;
-  reg [1:0] i2_status_q;
-  reg [7:0] i2_offset_q;
-  reg [5:0] i2_len_q;
-  reg [2:0] i2_size_q;
-  reg [7:0] i2_second_q;
-  reg       i2_stale_q;
-  reg       i2_read_q;
-  reg       i2_write_q;
-  reg [6:0] i2_bucket_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      i2_valid_q <= 1'b0;
-    end else begin
-      i2_valid_q <= i1_valid_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (i1_valid_q) begin
-      i2_ctx_q       <= i1_ctx_q;
-      i2_src_q       <= h_src;
-      i2_tag_q       <= h_tag;
-      i2_gen_q       <= h_gen;
-      i2_kind_q      <= h_kind;
-      i2_status_q    <= i1_status_q;
-      i2_offset_q    <= h_offset;
-      i2_len_q       <= h_len;
-      i2_size_q      <= h_size;
-      i2_second_q    <= h_second;
-      i2_stale_q     <= slot_stale_q[i1_slot_q] | lnk_loss;
-      i2_read_q      <= i1_read_ok;
-      i2_write_q     <= i1_any_write & ~i1_atomic_q;
-      i2_atm_write_q <= i1_atm_write;
-      i2_any_write_q <= i1_any_write;
-      i2_error_q     <= i1_error;
-      i2_bucket_q    <= i1_bucket_q;
-    end
-  end
-
-  // ==========================================================================
-  // Contexts, B and R
-  // ==========================================================================
-  wire          cand_valid;
-  wire          cand_line;
-  wire          cand_has_line;
-  wire [   1:0] cand_line_status;
-  wire          cand_take;
-  wire [   9:0] rsp_src;
-  wire [   7:0] rsp_tag;
-  wire [   3:0] rsp_gen;
-  wire [   1:0] rsp_kind;
-  wire [   1:0] rsp_status;
-  wire [   7:0] rsp_offset;
-  wire [   5:0] rsp_len;
-  wire          rsp_stale;
-  wire [   1:0] line_release;
-  wire [2047:0] out_data;
-  reg           out_line_q;
-  reg           out_has_line_q;
-  wire          stale_staged;
-
   dsl_ib_exe_ctx u_ctx (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .lnk_loss        (lnk_loss),
-      .ctx_avail       (ctx_avail),
-      .ctx_alloc       (issue_grant),
-      .ctx_alloc_index (ctx_index),
-      .tail_rd_valid   (tail_rd_valid),
-      .tail_rd_bucket  (tail_rd_bucket),
-      .issue_bucket    (i1_bucket_q),
-      .ar_head_wait    (ar_head_wait),
-      .aw_head_wait    (aw_head_wait),
-      .fill_valid      (i2_valid_q),
-      .fill_ctx        (i2_ctx_q),
-      .fill_src        (i2_src_q),
-      .fill_tag        (i2_tag_q),
-      .fill_gen        (i2_gen_q),
-      .fill_kind       (i2_kind_q),
-      .fill_status     (i2_status_q),
-      .fill_offset     (i2_offset_q),
-      .fill_len        (i2_len_q),
-      .fill_size       (i2_size_q),
-      .fill_second     (i2_second_q),
-      .fill_stale      (i2_stale_q),
-      .fill_read       (i2_read_q),
-      .fill_write      (i2_write_q),
-      .fill_atomic     (i2_atm_write_q),
-      .fill_error      (i2_error_q),
-      .fill_bucket     (i2_bucket_q),
-      .err_count       (err_count),
-      .aw_busy         (aw_busy),
-      .atm_pending     (atm_pending),
-      .m_axi_bid       (m_axi_bid),
-      .m_axi_bresp     (m_axi_bresp),
-      .m_axi_bvalid    (m_axi_bvalid),
-      .m_axi_bready    (m_axi_bready),
-      .m_axi_rid       (m_axi_rid),
-      .m_axi_rdata     (m_axi_rdata),
-      .m_axi_rresp     (m_axi_rresp),
-      .m_axi_rlast     (m_axi_rlast),
-      .m_axi_rvalid    (m_axi_rvalid),
-      .m_axi_rready    (m_axi_rready),
-      .cand_valid      (cand_valid),
-      .cand_has_line   (cand_has_line),
-      .cand_line       (cand_line),
-      .cand_line_status(cand_line_status),
-      .cand_take       (cand_take),
-      .rsp_src         (rsp_src),
-      .rsp_tag         (rsp_tag),
-      .rsp_gen         (rsp_gen),
-      .rsp_kind        (rsp_kind),
-      .rsp_status      (rsp_status),
-      .rsp_offset      (rsp_offset),
-      .rsp_len         (rsp_len),
-      .rsp_stale       (rsp_stale),
-      .line_release    (line_release),
-      .out_has_line    (out_has_line_q),
-      .out_line        (out_line_q),
-      .out_data        (out_data),
-      .stale_staged    (stale_staged),
-      .evt_stray       (exe_evt_stray)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lnk_loss          (lnk_loss),
+      .ctx_free_valid    (ctx_free_valid),
+      .ctx_free_index    (ctx_free_index),
+      .ar_head_wait      (ar_head_wait),
+      .aw_head_wait      (aw_head_wait),
+      .tail_word         (tail_word_q),
+      .fill_valid        (i2_valid_q),
+      .fill_ctx          (i2_ctx_q),
+      .fill_src          (i2_src_q),
+      .fill_tag          (i2_tag_q),
+      .fill_gen          (i2_gen_q),
+      .fill_kind         (i2_kind_q),
+      .fill_status       (i2_status_q),
+      .fill_offset       (i2_offset_q),
+      .fill_len          (i2_len_q),
+      .fill_size         (i2_size_q),
+      .fill_second       (i2_second_q),
+      .fill_stale        (i2_stale_q),
+      .fill_read         (i2_read_q),
+      .fill_write        (i2_write_q),
+      .fill_atomic       (i2_atm_write_q),
+      .fill_error        (i2_error_q),
+      .fill_bucket       (i2_bucket_q),
+      .err_count         (err_count),
+      .aw_busy           (aw_busy),
+      .atm_pending       (atm_pending),
+      .m_axi_bid         (m_axi_bid),
+      .m_axi_bresp       (m_axi_bresp),
+      .m_axi_bvalid      (m_axi_bvalid),
+      .m_axi_bready      (m_axi_bready),
+      .m_axi_rid         (m_axi_rid),
+      .m_axi_rdata       (m_axi_rdata),
+      .m_axi_rresp       (m_axi_rresp),
+      .m_axi_rlast       (m_axi_rlast),
+      .m_axi_rvalid      (m_axi_rvalid),
+      .m_axi_rready      (m_axi_rready),
+      .cfg_node_id       (cfg_node_id),
+      .sweep_done        (sweep_done),
+      .exe_pack_rsp_valid(exe_pack_rsp_valid),
+      .exe_pack_rsp_ready(exe_pack_rsp_ready),
+      .exe_pack_rsp_hdr  (exe_pack_rsp_hdr),
+      .exe_pack_rsp_data (exe_pack_rsp_data),
+      .evt_stale         (exe_evt_stale),
+      .lnk_ready         (exe_lnk_ready),
+      .evt_stray         (exe_evt_stray)
   );
-
-  // ==========================================================================
-  // Response output
-  // ==========================================================================
-  reg out_valid_q;
-  reg [63:0] out_hdr_q;
-  reg evt_stale_q;
-  reg lnk_ready_q;
-
-  wire out_fire = out_valid_q & exe_pack_rsp_ready;
-  wire out_free = ~out_valid_q | exe_pack_rsp_ready;
-  // Nothing is taken in the loss cycle, so every later pick sees the new
-  // stale marks
-  wire take_drop = cand_valid & rsp_stale & ~lnk_loss;
-  wire take_load = cand_valid & ~rsp_stale & out_free & ~lnk_loss;
-  wire loss_drop = lnk_loss & out_valid_q & ~exe_pack_rsp_ready;
-  wire [1:0] rsp_final = cand_has_line ? worst(cand_line_status, rsp_status) : rsp_status;
-  wire rsp_no_data = (rsp_final != AXI_RESP_OKAY) | (rsp_kind == KIND_WR);
-  wire [5:0] rsp_msg_len = rsp_no_data ? 6'd1 : rsp_len;
-  wire [5:0] rsp_opcode = OPC_RD_RSP + {4'b0000, rsp_kind};
-  wire [63:0] rsp_hdr = {
-    10'd0, rsp_offset, rsp_final, rsp_gen, rsp_tag, cfg_node_id, rsp_src, rsp_msg_len, rsp_opcode
-  };
-
-  assign cand_take = take_drop | take_load;
-
-  // A line is released when its response leaves or is dropped
-  assign line_release[0] = (take_drop & cand_has_line & ~cand_line) |
-      ((out_fire | loss_drop) & out_has_line_q & ~out_line_q);
-  assign line_release[1] = (take_drop & cand_has_line & cand_line) |
-      ((out_fire | loss_drop) & out_has_line_q & out_line_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      evt_stale_q <= 1'b0;
-      lnk_ready_q <= 1'b0;
-    end else begin
-      if (take_load) begin
-        out_valid_q <= 1'b1;
-      end else if (out_fire || loss_drop) begin
-        out_valid_q <= 1'b0;
-      end
-      evt_stale_q <= take_drop | loss_drop;
-      lnk_ready_q <= sweep_done & ~stale_staged & ~lnk_loss;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (take_load) begin
-      out_hdr_q      <= rsp_hdr;
-      out_line_q     <= cand_line;
-      out_has_line_q <= cand_has_line;
-    end
-  end
-
-  assign exe_pack_rsp_valid = out_valid_q;
-  assign exe_pack_rsp_hdr   = out_hdr_q;
-  assign exe_pack_rsp_data  = out_data;
-  assign exe_evt_stale      = evt_stale_q;
-  assign exe_lnk_ready      = lnk_ready_q;
 
 endmodule

@@ -7,17 +7,14 @@ module dsl_ib_exe_ctx (
     input wire rst_n,
     input wire lnk_loss,
 
-    // Context allocation and tail read at issue stage 0
-    output wire       ctx_avail,
-    input  wire       ctx_alloc,
-    output wire [6:0] ctx_alloc_index,
-    input  wire       tail_rd_valid,
-    input  wire [6:0] tail_rd_bucket,
+    // Context release, one cycle after the response is taken
+    output wire       ctx_free_valid,
+    output wire [6:0] ctx_free_index,
     output wire       ar_head_wait,
     output wire       aw_head_wait,
 
-    // Bucket of the request in issue stage 1
-    input wire [6:0] issue_bucket,
+    // Tails of the bucket of the fill, completed by the issue stages
+    input wire [13:0] tail_word,
 
     // Context fill at issue stage 1
     input  wire       fill_valid,
@@ -57,27 +54,15 @@ module dsl_ib_exe_ctx (
     input  wire          m_axi_rvalid,
     output reg           m_axi_rready,
 
-    // Completed context picked for a response
-    output wire       cand_valid,
-    output wire       cand_has_line,
-    output wire       cand_line,
-    output wire [1:0] cand_line_status,
-    input  wire       cand_take,
-    output wire [9:0] rsp_src,
-    output wire [7:0] rsp_tag,
-    output wire [3:0] rsp_gen,
-    output wire [1:0] rsp_kind,
-    output wire [1:0] rsp_status,
-    output wire [7:0] rsp_offset,
-    output wire [5:0] rsp_len,
-    output wire       rsp_stale,
-
-    // Staging line release, and the line of the response held at the output
-    input  wire [   1:0] line_release,
-    input  wire          out_has_line,
-    input  wire          out_line,
-    output wire [2047:0] out_data,
-    output wire          stale_staged,
+    // Responses to tx_pack
+    input  wire [   9:0] cfg_node_id,
+    input  wire          sweep_done,
+    output wire          exe_pack_rsp_valid,
+    input  wire          exe_pack_rsp_ready,
+    output wire [  63:0] exe_pack_rsp_hdr,
+    output wire [2047:0] exe_pack_rsp_data,
+    output wire          evt_stale,
+    output wire          lnk_ready,
 
     // Stray B or R burst
     output wire evt_stray
@@ -90,6 +75,7 @@ module dsl_ib_exe_ctx (
 
   localparam integer IDS = 128;
   localparam [1:0] KIND_RD = 2'd0;
+  localparam [1:0] KIND_WR = 2'd1;
   localparam [1:0] KIND_ATM = 2'd2;
   localparam integer HALF_W = LINE_W / 2;
   localparam integer HALF_BYTES = LINE_BYTES / 2;
@@ -135,21 +121,8 @@ module dsl_ib_exe_ctx (
   reg  [IB_CTXS-1:0] ctx_await_b_q;
   reg  [IB_CTXS-1:0] ctx_await_r_q;
   reg  [    IDS-1:0] atm_pending_q;
-
-  wire               ctx_free_valid;
-  wire [        6:0] ctx_free_index;
-
-  dsl_ib_exe_free #(
-      .COUNT(IB_CTXS)
-  ) u_ctx_free (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc_valid(ctx_avail),
-      .alloc_ready(ctx_alloc),
-      .alloc_index(ctx_alloc_index),
-      .free_valid (ctx_free_valid),
-      .free_index (ctx_free_index)
-  );
+  wire               cand_take;
+  wire [        1:0] line_release;
 
   assign atm_pending = atm_pending_q;
 
@@ -169,55 +142,6 @@ module dsl_ib_exe_ctx (
   wire [AR_ENTRY_W-1:0] ar_s1_entry;
   wire [       IDS-1:0] ar_valid;
 
-  // Tails of both lists of a bucket share one word, each half written with
-  // its own mask. The word is read at issue stage 0 and completed in stage 1
-  // with the appends made since the read, the newer first, so the fill of
-  // stage 2 takes it from a register.
-  wire [          13:0] tail_rdata;
-  wire [          13:0] tail_merged;
-  wire                  tail_we = fill_valid & (fill_read | fill_write);
-  reg  [          13:0] tail_word_q;
-  reg                   tail_last_valid_q;
-  reg  [           6:0] tail_last_bucket_q;
-  reg  [          13:0] tail_last_word_q;
-
-  assign tail_merged = fill_write ? {tail_word_q[13:7], fill_ctx} : {fill_ctx, tail_word_q[6:0]};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tail_last_valid_q <= 1'b0;
-    end else begin
-      tail_last_valid_q <= tail_we;
-    end
-  end
-
-  always @(posedge clk) begin
-    tail_last_bucket_q <= fill_bucket;
-    tail_last_word_q   <= tail_merged;
-    if (tail_we && fill_bucket == issue_bucket) begin
-      tail_word_q <= tail_merged;
-    end else if (tail_last_valid_q && tail_last_bucket_q == issue_bucket) begin
-      tail_word_q <= tail_last_word_q;
-    end else begin
-      tail_word_q <= tail_rdata;
-    end
-  end
-
-  dsl_rf_1r1w #(
-      .WIDTH(14),
-      .DEPTH(IDS),
-      .MACRO("fakeregfile_128x64")
-  ) u_tail (
-      .clk  (clk),
-      .we   (tail_we),
-      .waddr(fill_bucket),
-      .wmask(fill_write ? 14'h007f : 14'h3f80),
-      .wdata({fill_ctx, fill_ctx}),
-      .re   (tail_rd_valid),
-      .raddr(tail_rd_bucket),
-      .rdata(tail_rdata)
-  );
-
   dsl_ib_exe_list #(
       .ENTRY_W   (7),
       .PEND_SLOTS(LIST_PEND_SLOTS)
@@ -227,7 +151,7 @@ module dsl_ib_exe_ctx (
       .app_valid (fill_valid & fill_write),
       .app_id    (fill_bucket),
       .app_entry (fill_ctx),
-      .app_tail  (tail_word_q[6:0]),
+      .app_tail  (tail_word[6:0]),
       .pend_busy (aw_pend_busy),
       .list_valid(aw_busy),
       .beat_valid(b_fire & ~m_axi_bid[7]),
@@ -248,7 +172,7 @@ module dsl_ib_exe_ctx (
       .app_valid (fill_valid & fill_read),
       .app_id    (fill_bucket),
       .app_entry ({fill_size, fill_second, fill_ctx}),
-      .app_tail  (tail_word_q[13:7]),
+      .app_tail  (tail_word[13:7]),
       .pend_busy (ar_pend_busy),
       .list_valid(ar_valid),
       .beat_valid(r_fire & ~m_axi_rid[7]),
@@ -419,10 +343,6 @@ module dsl_ib_exe_ctx (
       r_size_q <= place_size;
     end
   end
-
-  // Responses without a line carry zeros, so the payload holds while stalled
-  assign out_data = {LINE_W{out_has_line}} &
-      (out_line ? {line_half_q[3], line_half_q[2]} : {line_half_q[1], line_half_q[0]});
 
   // --------------------------------------------------------------------------
   // Burst state and RREADY
@@ -620,31 +540,105 @@ module dsl_ib_exe_ctx (
   wire [1:0] rec_status = rec_rdata[REC_STATUS_LSB+:2];
   wire [1:0] rec_kind = rec_rdata[REC_KIND_LSB+:2];
 
-  assign cand_valid = cand_valid_q;
-  assign cand_has_line = cand_has_line_q;
-  assign cand_line = cand_line_q;
-  assign cand_line_status = line_status_q[cand_line_q];
-
-  // A taken context returns to the free list at once, its line later
-  assign ctx_free_valid = cand_take;
-  assign ctx_free_index = cand_ctx_q;
-
-  assign rsp_src = rec_rdata[REC_SRC_LSB+:10];
-  assign rsp_tag = rec_rdata[REC_TAG_LSB+:8];
-  assign rsp_gen = rec_rdata[REC_GEN_LSB+:4];
-  assign rsp_kind = rec_kind;
-  assign rsp_offset = rec_rdata[REC_OFFSET_LSB+:8];
-  assign rsp_len = rec_rdata[REC_LEN_LSB+:6];
-  assign rsp_stale = ctx_stale_q[cand_ctx_q];
-
   // A failed check decides the status, otherwise B and R do
-  assign rsp_status = (rec_status != AXI_RESP_OKAY) ? rec_status : ((rec_kind != KIND_RD) ? worst(
+  wire [1:0] cand_line_status = line_status_q[cand_line_q];
+  wire [1:0] cand_status = (rec_status != AXI_RESP_OKAY) ? rec_status :
+      ((rec_kind != KIND_RD) ? worst(
       AXI_RESP_OKAY, cand_bresp
   ) : AXI_RESP_OKAY);
+  wire cand_stale = ctx_stale_q[cand_ctx_q];
 
-  assign stale_staged = (line_alloc_q[0] & line_complete_q[0] & ctx_stale_q[line_ctx_q[0]]) |
+  wire stale_staged = (line_alloc_q[0] & line_complete_q[0] & ctx_stale_q[line_ctx_q[0]]) |
       (line_alloc_q[1] & line_complete_q[1] & ctx_stale_q[line_ctx_q[1]]) |
       (cand_valid_q & cand_has_line_q & ctx_stale_q[cand_ctx_q]);
+
+  // ==========================================================================
+  // Response output
+  // ==========================================================================
+  reg out_valid_q;
+  reg [63:0] out_hdr_q;
+  reg [1:0] out_select_q;
+  reg evt_stale_q;
+  reg lnk_ready_q;
+  reg ctx_free_valid_q;
+  reg [6:0] ctx_free_index_q;
+
+  wire out_fire = out_valid_q & exe_pack_rsp_ready;
+  wire out_free = ~out_valid_q | exe_pack_rsp_ready;
+  // Nothing is taken in the loss cycle, so every later pick sees the new
+  // stale marks
+  wire take_drop = cand_valid_q & cand_stale & ~lnk_loss;
+  wire take_load = cand_valid_q & ~cand_stale & out_free & ~lnk_loss;
+  wire loss_drop = lnk_loss & out_valid_q & ~exe_pack_rsp_ready;
+  wire out_leave = out_fire | loss_drop;
+  wire [1:0] rsp_final = cand_has_line_q ? worst(cand_line_status, cand_status) : cand_status;
+  wire rsp_no_data = (rsp_final != AXI_RESP_OKAY) | (rec_kind == KIND_WR);
+  wire [5:0] rsp_len = rsp_no_data ? 6'd1 : rec_rdata[REC_LEN_LSB+:6];
+  wire [5:0] rsp_opcode = OPC_RD_RSP + {4'b0000, rec_kind};
+  wire [63:0] rsp_hdr = {
+    10'd0,
+    rec_rdata[REC_OFFSET_LSB+:8],
+    rsp_final,
+    rec_rdata[REC_GEN_LSB+:4],
+    rec_rdata[REC_TAG_LSB+:8],
+    cfg_node_id,
+    rec_rdata[REC_SRC_LSB+:10],
+    rsp_len,
+    rsp_opcode
+  };
+
+  assign cand_take = take_drop | take_load;
+
+  // A line is released when its response leaves or is dropped
+  assign line_release[0] = (take_drop & cand_has_line_q & ~cand_line_q) |
+      (out_leave & out_select_q[0]);
+  assign line_release[1] = (take_drop & cand_has_line_q & cand_line_q) |
+      (out_leave & out_select_q[1]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q      <= 1'b0;
+      out_select_q     <= 2'b00;
+      evt_stale_q      <= 1'b0;
+      lnk_ready_q      <= 1'b0;
+      ctx_free_valid_q <= 1'b0;
+    end else begin
+      if (take_load) begin
+        out_valid_q  <= 1'b1;
+        out_select_q <= {2{cand_has_line_q}} & {cand_line_q, ~cand_line_q};
+      end else if (out_leave) begin
+        out_valid_q  <= 1'b0;
+        out_select_q <= 2'b00;
+      end
+      evt_stale_q      <= take_drop | loss_drop;
+      lnk_ready_q      <= sweep_done & ~stale_staged & ~lnk_loss;
+      ctx_free_valid_q <= cand_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_load) begin
+      out_hdr_q <= rsp_hdr;
+    end
+    if (cand_take) begin
+      ctx_free_index_q <= cand_ctx_q;
+    end
+  end
+
+  // The line is chosen by two one-hot flops with nothing behind them but
+  // the AND-OR, because the output leaves the partition. Responses without
+  // a line carry zeros, so the payload holds while stalled.
+  assign exe_pack_rsp_data = ({LINE_W{out_select_q[0]}} & {line_half_q[1], line_half_q[0]}) |
+      ({LINE_W{out_select_q[1]}} & {line_half_q[3], line_half_q[2]});
+  assign exe_pack_rsp_valid = out_valid_q;
+  assign exe_pack_rsp_hdr = out_hdr_q;
+  assign evt_stale = evt_stale_q;
+  assign lnk_ready = lnk_ready_q;
+
+  // A taken context returns to the free ring a cycle later, its line when
+  // the response leaves
+  assign ctx_free_valid = ctx_free_valid_q;
+  assign ctx_free_index = ctx_free_index_q;
 
   // ==========================================================================
   // Line state

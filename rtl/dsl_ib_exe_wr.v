@@ -2,24 +2,28 @@
 // dsl_ib_exe_wr.v : inbound write data lines and W beats
 // ============================================================================
 
-module dsl_ib_exe_wr (
+module dsl_ib_exe_wr #(
+    parameter integer JOB_DEPTH   = 5,
+    parameter integer JOB_COUNT_W = 3
+) (
     input wire clk,
     input wire rst_n,
 
-    // Write jobs in AW order
-    input  wire       job_valid,
-    input  wire [6:0] job_slot,
-    input  wire [7:0] job_start,
-    input  wire [2:0] job_size,
-    input  wire [7:0] job_beats_m1,
-    input  wire       job_atomic,
-    output wire [2:0] job_count,
+    // Arriving request, written into the data memories
+    input wire          arr_valid,
+    input wire [   5:0] arr_opcode,
+    input wire [   6:0] arr_slot,
+    input wire [2047:0] arr_data,
+    input wire [ 255:0] arr_mask,
 
-    // Inbound data memory read port
-    input  wire          data_busy,
-    output wire          data_rd_en,
-    output wire [   6:0] data_rd_slot,
-    input  wire [2303:0] data_rdata,
+    // Write jobs in AW order
+    input  wire                   job_valid,
+    input  wire [            6:0] job_slot,
+    input  wire [            7:0] job_start,
+    input  wire [            2:0] job_size,
+    input  wire [            7:0] job_beats_m1,
+    input  wire                   job_atomic,
+    output wire [JOB_COUNT_W-1:0] job_count,
 
     // W channel
     output wire [1023:0] m_axi_wdata,
@@ -47,7 +51,8 @@ module dsl_ib_exe_wr (
   localparam integer JOB_BEATS_LSB = 18;
   localparam integer JOB_ATOMIC = 26;
   localparam integer JOB_W = 27;
-  localparam integer JOB_DEPTH = 4;
+  localparam integer DATA_ROWS = 2;
+  localparam integer ROW_SLOT_W = IB_SLOT_W - 1;
   localparam integer HALF_W = LINE_W / 2;
   localparam integer HALF_BYTES = LINE_BYTES / 2;
   localparam integer HALF_MASK_W = MASK_W / 2;
@@ -79,6 +84,56 @@ module dsl_ib_exe_wr (
   );
 
   // --------------------------------------------------------------------------
+  // Data memories
+  // --------------------------------------------------------------------------
+  // Write data and byte mask, one memory per row of 64 slots. Arrival writes
+  // win the port and block reads of both rows.
+  wire                             data_write = arr_valid & (arr_opcode != OPC_RD);
+  wire [            DATA_ROWS-1:0] data_row_we;
+  wire                             data_rd_en;
+  wire [            IB_SLOT_W-1:0] data_rd_slot;
+  wire [           ROW_SLOT_W-1:0] data_addr;
+  wire [DATA_ROWS*LINE_MASK_W-1:0] data_row_rdata;
+  reg                              data_rd_row_q;
+  wire [          LINE_MASK_W-1:0] data_rdata;
+
+  assign data_row_we = {DATA_ROWS{data_write}} & {arr_slot[IB_SLOT_W-1], ~arr_slot[IB_SLOT_W-1]};
+  assign data_addr   = data_write ? arr_slot[ROW_SLOT_W-1:0] : data_rd_slot[ROW_SLOT_W-1:0];
+
+  genvar data_row;
+  generate
+    for (data_row = 0; data_row < DATA_ROWS; data_row = data_row + 1) begin : g_data_row
+      localparam [0:0] ROW_INDEX = data_row;
+      wire row_read = data_rd_en & (data_rd_slot[IB_SLOT_W-1] == ROW_INDEX);
+
+      dsl_ram_1p #(
+          .WIDTH    (LINE_MASK_W),
+          .DEPTH    (IB_SLOTS / DATA_ROWS),
+          .COL_WIDTH(256),
+          .MACRO    ("fakeram7_64x256")
+      ) u_data_ram (
+          .clk   (clk),
+          .en    (data_row_we[data_row] | row_read),
+          .we    (data_row_we[data_row]),
+          .addr  (data_addr),
+          .col_we({9{1'b1}}),
+          .wdata ({arr_mask, arr_data}),
+          .rdata (data_row_rdata[data_row*LINE_MASK_W+:LINE_MASK_W])
+      );
+    end
+  endgenerate
+
+  // Row of the last read, the memory outputs have no reset either
+  always @(posedge clk) begin
+    if (data_rd_en) begin
+      data_rd_row_q <= data_rd_slot[IB_SLOT_W-1];
+    end
+  end
+
+  assign data_rdata = data_rd_row_q ? data_row_rdata[LINE_MASK_W+:LINE_MASK_W] :
+      data_row_rdata[0+:LINE_MASK_W];
+
+  // --------------------------------------------------------------------------
   // Line read, two line buffers
   // --------------------------------------------------------------------------
   reg  [LINE_MASK_W-1:0] line_q        [0:1];
@@ -98,7 +153,7 @@ module dsl_ib_exe_wr (
   // returns, because the memory output does not hold across arrival writes.
   assign held = {1'b0, line_valid_q[0]} + {1'b0, line_valid_q[1]} + {1'b0, rd_valid_q};
   assign line_room = (held < 2'd2);
-  assign job_pop = job_head_valid & ~data_busy & line_room;
+  assign job_pop = job_head_valid & ~data_write & line_room;
 
   assign data_rd_en = job_pop;
   assign data_rd_slot = job_head[JOB_SLOT_LSB+:IB_SLOT_W];
