@@ -421,6 +421,7 @@ module dsl_csr (
   wire                  apb_capture;
   wire                  apb_done;
   wire                  apb_fw_refused;
+  wire                  apb_armed;
   wire                  apb_commit;
 
   assign apb_attr       = reg_attr(apb_paddr);
@@ -432,7 +433,8 @@ module dsl_csr (
   assign apb_capture    = apb_psel && !(apb_penable && apb_pready);
   assign apb_done       = apb_psel && apb_penable && apb_pready;
   assign apb_fw_refused = apb_fw_q && fw_busy_q;
-  assign apb_commit     = apb_done && apb_write_q && !apb_err_q && !apb_fw_refused;
+  assign apb_armed      = apb_pready && apb_write_q && !apb_err_q && !apb_fw_refused;
+  assign apb_commit     = apb_psel && apb_penable && apb_armed;
   assign apb_pslverr    = apb_err_q || apb_fw_refused;
   assign apb_prdata     = apb_rdata_q;
 
@@ -914,24 +916,28 @@ module dsl_csr (
       .ADDR_W    (REG_ADDR_W),
       .DATA_W    (REG_DATA_W)
   ) u_win (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .sw_we      (sw_we),
-      .sw_addr    (sw_addr),
-      .sw_wdata   (sw_wdata),
-      .sw_wmask   (sw_wmask),
-      .rd_addr_apb(apb_paddr),
-      .rd_data_apb(apb_rd_win),
-      .rd_addr_mgt(mgt_addr),
-      .rd_data_mgt(mgt_rd_win),
-      .obw_en     (cfg_obw_en),
-      .obw_base   (cfg_obw_base),
-      .obw_mask   (cfg_obw_mask),
-      .obw_dst    (cfg_obw_dst),
-      .obw_rbase  (cfg_obw_rbase),
-      .ibw_en     (cfg_ibw_en),
-      .ibw_base   (cfg_ibw_base),
-      .ibw_mask   (cfg_ibw_mask)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sw_we       (sw_we),
+      .apb_psel    (apb_psel),
+      .apb_penable (apb_penable),
+      .sw_apb_armed(apb_armed),
+      .sw_mgt_we   (mgt_commit),
+      .sw_addr     (sw_addr),
+      .sw_wdata    (sw_wdata),
+      .sw_wmask    (sw_wmask),
+      .rd_addr_apb (apb_paddr),
+      .rd_data_apb (apb_rd_win),
+      .rd_addr_mgt (mgt_addr),
+      .rd_data_mgt (mgt_rd_win),
+      .obw_en      (cfg_obw_en),
+      .obw_base    (cfg_obw_base),
+      .obw_mask    (cfg_obw_mask),
+      .obw_dst     (cfg_obw_dst),
+      .obw_rbase   (cfg_obw_rbase),
+      .ibw_en      (cfg_ibw_en),
+      .ibw_base    (cfg_ibw_base),
+      .ibw_mask    (cfg_ibw_mask)
   );
 
 endmodule

@@ -14,6 +14,10 @@ module dsl_csr_win #(
     input  wire                         rst_n,
     // Software write port
     input  wire                         sw_we,
+    input  wire                         apb_psel,
+    input  wire                         apb_penable,
+    input  wire                         sw_apb_armed,
+    input  wire                         sw_mgt_we,
     input  wire [           ADDR_W-1:0] sw_addr,
     input  wire [           DATA_W-1:0] sw_wdata,
     input  wire [           DATA_W-1:0] sw_wmask,
@@ -34,8 +38,42 @@ module dsl_csr_win #(
     output wire [IB_WINDOWS*BASE_W-1:0] ibw_mask
 );
 
-  // The two groups sit in separate layout partitions. Each decodes its own
-  // address region and reads zero outside it, so the read data are ORed.
+  // Shared definitions, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dsl_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // The outbound registers sit in a layout partition of their own, which
+  // holds flops only. Their read multiplexers are here, next to the read
+  // data registers of dsl_csr, so no path runs through that partition.
+  localparam integer SIZE_W = WIN_CTRL_SIZE_W;
+  localparam integer OB_IDX_LSB = $clog2(REG_OBW_STRIDE);
+  localparam integer OB_IDX_W = $clog2(OB_WINDOWS);
+  localparam integer OB_REGION_LSB = OB_IDX_LSB + OB_IDX_W;
+  localparam integer OB_WORD_W = OB_IDX_LSB - 2;
+
+  localparam [OB_WORD_W-1:0] WORD_CTRL = 0;
+  localparam [OB_WORD_W-1:0] WORD_LBASE_LO = 1;
+  localparam [OB_WORD_W-1:0] WORD_LBASE_HI = 2;
+  localparam [OB_WORD_W-1:0] WORD_RBASE_LO = 3;
+  localparam [OB_WORD_W-1:0] WORD_RBASE_HI = 4;
+
+  localparam [ADDR_W-OB_REGION_LSB-1:0] OB_REGION = REG_OBW_CTRL[ADDR_W-1:OB_REGION_LSB];
+
+  // Size in effect, from the mask: 12 plus the number of clear low bits
+  function automatic [SIZE_W-1:0] mask_size;
+    input [BASE_W-1:0] mask;
+    integer b;
+    begin
+      mask_size = WIN_SIZE_MAX[SIZE_W-1:0];
+      for (b = BASE_W - 1; b >= 0; b = b - 1) begin
+        if (mask[b]) begin
+          mask_size = b[SIZE_W-1:0] + WIN_SIZE_MIN[SIZE_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   wire [DATA_W-1:0] ob_rd_apb;
   wire [DATA_W-1:0] ob_rd_mgt;
   wire [DATA_W-1:0] ib_rd_apb;
@@ -51,22 +89,64 @@ module dsl_csr_win #(
       .ADDR_W (ADDR_W),
       .DATA_W (DATA_W)
   ) u_ob (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .sw_we      (sw_we),
-      .sw_addr    (sw_addr),
-      .sw_wdata   (sw_wdata),
-      .sw_wmask   (sw_wmask),
-      .rd_addr_apb(rd_addr_apb),
-      .rd_data_apb(ob_rd_apb),
-      .rd_addr_mgt(rd_addr_mgt),
-      .rd_data_mgt(ob_rd_mgt),
-      .obw_en     (obw_en),
-      .obw_base   (obw_base),
-      .obw_mask   (obw_mask),
-      .obw_dst    (obw_dst),
-      .obw_rbase  (obw_rbase)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .apb_psel    (apb_psel),
+      .apb_penable (apb_penable),
+      .sw_apb_armed(sw_apb_armed),
+      .sw_mgt_we   (sw_mgt_we),
+      .sw_addr     (sw_addr),
+      .sw_wdata    (sw_wdata),
+      .sw_wmask    (sw_wmask),
+      .obw_en      (obw_en),
+      .obw_base    (obw_base),
+      .obw_mask    (obw_mask),
+      .obw_dst     (obw_dst),
+      .obw_rbase   (obw_rbase)
   );
+
+  // Read images, zero outside the outbound group
+  genvar p;
+
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_ob_rd
+      wire [   ADDR_W-1:0] addr;
+      wire [ OB_IDX_W-1:0] index;
+      wire [OB_WORD_W-1:0] part;
+      wire [   BASE_W-1:0] base;
+      wire [   BASE_W-1:0] rbase;
+      reg  [   DATA_W-1:0] data;
+
+      assign addr  = (p == 0) ? rd_addr_apb : rd_addr_mgt;
+      assign index = addr[OB_IDX_LSB+:OB_IDX_W];
+      assign part  = addr[2+:OB_WORD_W];
+      assign base  = obw_base[index*BASE_W+:BASE_W];
+      assign rbase = obw_rbase[index*BASE_W+:BASE_W];
+
+      always @* begin
+        data = {DATA_W{1'b0}};
+        if ((addr[1:0] == 2'b00) && (addr[ADDR_W-1:OB_REGION_LSB] == OB_REGION)) begin
+          case (part)
+            WORD_CTRL: begin
+              data[WIN_CTRL_EN] = obw_en[index];
+              data[OBW_CTRL_DST_LSB+:DST_W] = obw_dst[index*DST_W+:DST_W];
+              data[WIN_CTRL_SIZE_LSB+:SIZE_W] = mask_size(obw_mask[index*BASE_W+:BASE_W]);
+            end
+            WORD_LBASE_LO: data[WIN_BASE_LO_LSB+:WIN_BASE_LO_W] = base[0+:WIN_BASE_LO_W];
+            WORD_LBASE_HI:
+            data[WIN_BASE_HI_LSB+:WIN_BASE_HI_W] = base[WIN_BASE_LO_W+:WIN_BASE_HI_W];
+            WORD_RBASE_LO: data[WIN_BASE_LO_LSB+:WIN_BASE_LO_W] = rbase[0+:WIN_BASE_LO_W];
+            WORD_RBASE_HI:
+            data[WIN_BASE_HI_LSB+:WIN_BASE_HI_W] = rbase[WIN_BASE_LO_W+:WIN_BASE_HI_W];
+            default: data = {DATA_W{1'b0}};
+          endcase
+        end
+      end
+    end
+  endgenerate
+
+  assign ob_rd_apb = g_ob_rd[0].data;
+  assign ob_rd_mgt = g_ob_rd[1].data;
 
   // ==========================================================================
   // Inbound windows

@@ -11,19 +11,18 @@ module dsl_csr_win_ob #(
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
-    // Software write port
-    input  wire                      sw_we,
+    // Software write port. The APB strobes come straight from the pins and
+    // the rest of the APB write condition from flops of dsl_csr.
+    input  wire                      apb_psel,
+    input  wire                      apb_penable,
+    input  wire                      sw_apb_armed,
+    input  wire                      sw_mgt_we,
     // Byte offset bits are checked by the attribute decode in dsl_csr
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [        ADDR_W-1:0] sw_addr,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [        DATA_W-1:0] sw_wdata,
     input  wire [        DATA_W-1:0] sw_wmask,
-    // Read ports, zero outside the outbound group
-    input  wire [        ADDR_W-1:0] rd_addr_apb,
-    output wire [        DATA_W-1:0] rd_data_apb,
-    input  wire [        ADDR_W-1:0] rd_addr_mgt,
-    output wire [        DATA_W-1:0] rd_data_mgt,
     // Windows
     output wire [       WINDOWS-1:0] obw_en,
     output wire [WINDOWS*BASE_W-1:0] obw_base,
@@ -67,20 +66,6 @@ module dsl_csr_win_ob #(
     end
   endfunction
 
-  // Size in effect, from the mask: 12 plus the number of clear low bits
-  function automatic [SIZE_W-1:0] mask_size;
-    input [BASE_W-1:0] mask;
-    integer b;
-    begin
-      mask_size = WIN_SIZE_MAX[SIZE_W-1:0];
-      for (b = BASE_W - 1; b >= 0; b = b - 1) begin
-        if (mask[b]) begin
-          mask_size = b[SIZE_W-1:0] + WIN_SIZE_MIN[SIZE_W-1:0];
-        end
-      end
-    end
-  endfunction
-
   // ==========================================================================
   // Write decode
   // ==========================================================================
@@ -98,30 +83,24 @@ module dsl_csr_win_ob #(
   wire [WIN_BASE_HI_W-1:0] hi_data;
   wire [WIN_BASE_HI_W-1:0] hi_mask;
 
-  assign ob_we      = sw_we && (sw_addr[ADDR_W-1:REGION_LSB] == REGION);
-  assign ob_index   = sw_addr[IDX_LSB+:IDX_W];
-  assign ob_word    = sw_addr[2+:WORD_W];
-  assign en_data    = sw_wdata[WIN_CTRL_EN];
-  assign en_mask    = sw_wmask[WIN_CTRL_EN];
-  assign size_data  = sw_wdata[WIN_CTRL_SIZE_LSB+:SIZE_W];
+  assign ob_we      = ((apb_psel && apb_penable && sw_apb_armed) || sw_mgt_we) &&
+      (sw_addr[ADDR_W-1:REGION_LSB] == REGION);
+  assign ob_index = sw_addr[IDX_LSB+:IDX_W];
+  assign ob_word = sw_addr[2+:WORD_W];
+  assign en_data = sw_wdata[WIN_CTRL_EN];
+  assign en_mask = sw_wmask[WIN_CTRL_EN];
+  assign size_data = sw_wdata[WIN_CTRL_SIZE_LSB+:SIZE_W];
   assign size_write = sw_wmask[WIN_CTRL_SIZE_LSB];
-  assign dst_data   = sw_wdata[OBW_CTRL_DST_LSB+:DST_W];
-  assign dst_mask   = sw_wmask[OBW_CTRL_DST_LSB+:DST_W];
-  assign lo_data    = sw_wdata[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
-  assign lo_mask    = sw_wmask[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
-  assign hi_data    = sw_wdata[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
-  assign hi_mask    = sw_wmask[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
+  assign dst_data = sw_wdata[OBW_CTRL_DST_LSB+:DST_W];
+  assign dst_mask = sw_wmask[OBW_CTRL_DST_LSB+:DST_W];
+  assign lo_data = sw_wdata[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
+  assign lo_mask = sw_wmask[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
+  assign hi_data = sw_wdata[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
+  assign hi_mask = sw_wmask[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
 
   // ==========================================================================
   // Window registers
   // ==========================================================================
-  wire [DATA_W-1:0] ob_ctrl_word    [0:WINDOWS-1];
-  wire [BASE_W-1:0] ob_mask_word    [0:WINDOWS-1];
-  wire [DATA_W-1:0] ob_lbase_lo_word[0:WINDOWS-1];
-  wire [DATA_W-1:0] ob_lbase_hi_word[0:WINDOWS-1];
-  wire [DATA_W-1:0] ob_rbase_lo_word[0:WINDOWS-1];
-  wire [DATA_W-1:0] ob_rbase_hi_word[0:WINDOWS-1];
-
   genvar w;
 
   generate
@@ -131,28 +110,8 @@ module dsl_csr_win_ob #(
       reg  [ DST_W-1:0] dst_q;
       reg  [BASE_W-1:0] base_q;
       reg  [BASE_W-1:0] rbase_q;
-      reg  [DATA_W-1:0] ctrl_word;
-      reg  [DATA_W-1:0] lbase_lo_word;
-      reg  [DATA_W-1:0] lbase_hi_word;
-      reg  [DATA_W-1:0] rbase_lo_word;
-      reg  [DATA_W-1:0] rbase_hi_word;
       wire              sel;
       wire              en_next;
-
-      // Read images, SIZE added after the read multiplexer
-      always @* begin
-        ctrl_word = {DATA_W{1'b0}};
-        ctrl_word[WIN_CTRL_EN] = en_q;
-        ctrl_word[OBW_CTRL_DST_LSB+:DST_W] = dst_q;
-        lbase_lo_word = {DATA_W{1'b0}};
-        lbase_lo_word[WIN_BASE_LO_LSB+:WIN_BASE_LO_W] = base_q[0+:WIN_BASE_LO_W];
-        lbase_hi_word = {DATA_W{1'b0}};
-        lbase_hi_word[WIN_BASE_HI_LSB+:WIN_BASE_HI_W] = base_q[WIN_BASE_LO_W+:WIN_BASE_HI_W];
-        rbase_lo_word = {DATA_W{1'b0}};
-        rbase_lo_word[WIN_BASE_LO_LSB+:WIN_BASE_LO_W] = rbase_q[0+:WIN_BASE_LO_W];
-        rbase_hi_word = {DATA_W{1'b0}};
-        rbase_hi_word[WIN_BASE_HI_LSB+:WIN_BASE_HI_W] = rbase_q[WIN_BASE_LO_W+:WIN_BASE_HI_W];
-      end
 
       assign sel     = ob_we && (ob_index == w[IDX_W-1:0]);
       assign en_next = en_mask ? en_data : en_q;
@@ -194,13 +153,6 @@ module dsl_csr_win_ob #(
         end
       end
 
-      assign ob_ctrl_word[w]             = ctrl_word;
-      assign ob_mask_word[w]             = mask_q;
-      assign ob_lbase_lo_word[w]         = lbase_lo_word;
-      assign ob_lbase_hi_word[w]         = lbase_hi_word;
-      assign ob_rbase_lo_word[w]         = rbase_lo_word;
-      assign ob_rbase_hi_word[w]         = rbase_hi_word;
-
       assign obw_en[w]                   = en_q;
       assign obw_base[w*BASE_W+:BASE_W]  = base_q;
       assign obw_mask[w*BASE_W+:BASE_W]  = mask_q;
@@ -208,43 +160,5 @@ module dsl_csr_win_ob #(
       assign obw_rbase[w*BASE_W+:BASE_W] = rbase_q;
     end
   endgenerate
-
-  // ==========================================================================
-  // Read ports
-  // ==========================================================================
-  genvar p;
-
-  generate
-    for (p = 0; p < 2; p = p + 1) begin : g_rd
-      wire [ADDR_W-1:0] addr;
-      wire [ IDX_W-1:0] ob_sel;
-      wire [WORD_W-1:0] ob_part;
-      reg  [DATA_W-1:0] data;
-
-      assign addr    = (p == 0) ? rd_addr_apb : rd_addr_mgt;
-      assign ob_sel  = addr[IDX_LSB+:IDX_W];
-      assign ob_part = addr[2+:WORD_W];
-
-      always @* begin
-        data = {DATA_W{1'b0}};
-        if ((addr[1:0] == 2'b00) && (addr[ADDR_W-1:REGION_LSB] == REGION)) begin
-          case (ob_part)
-            WORD_CTRL: begin
-              data = ob_ctrl_word[ob_sel];
-              data[WIN_CTRL_SIZE_LSB+:SIZE_W] = mask_size(ob_mask_word[ob_sel]);
-            end
-            WORD_LBASE_LO: data = ob_lbase_lo_word[ob_sel];
-            WORD_LBASE_HI: data = ob_lbase_hi_word[ob_sel];
-            WORD_RBASE_LO: data = ob_rbase_lo_word[ob_sel];
-            WORD_RBASE_HI: data = ob_rbase_hi_word[ob_sel];
-            default:       data = {DATA_W{1'b0}};
-          endcase
-        end
-      end
-    end
-  endgenerate
-
-  assign rd_data_apb = g_rd[0].data;
-  assign rd_data_mgt = g_rd[1].data;
 
 endmodule

@@ -683,3 +683,29 @@ async def test_random_mix(dut):
     env.set_event_rates(0)
     await env.cycles(10)
     env.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_obw_write_strobes(dut):
+    """The outbound window registers take their APB write enable from the
+    APB pins and the armed condition of dsl_csr. Writes back to back with
+    reads of the same word, with management writes to the same window
+    committing in between, read back the value the model expects, and the
+    configuration outputs follow every write."""
+    env = await start(dut, seed=23)
+    rng = env.rng
+    names = ["OBW_CTRL", "OBW_LBASE_LO", "OBW_LBASE_HI", "OBW_RBASE_LO", "OBW_RBASE_HI"]
+    for _ in range(60):
+        window = rng.choice([0, 1, 17, 31])
+        target = addr(f"{rng.choice(names)}{window}")
+        await env.apb_write(target, rng.getrandbits(32), strobe=rng.randrange(1, 16))
+        await env.apb_read(target)
+        if rng.random() < 0.5:
+            other = addr(f"{rng.choice(names)}{window}")
+            value = rng.getrandbits(32)
+            request_future = env.mgt_submit(OP_WRITE, other, value, value)
+            await env.apb_write(target, rng.getrandbits(32))
+            await request_future.done.wait()
+            await env.apb_read(other)
+            await env.apb_read(target)
+    env.finish()

@@ -37,6 +37,7 @@ TESTS = [
     "test_first_cycle_reads",
     "test_reset_mid_traffic",
     "test_random_mix",
+    "test_obw_write_strobes",
 ]
 
 
