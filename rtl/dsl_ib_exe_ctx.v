@@ -79,6 +79,8 @@ module dsl_ib_exe_ctx (
   localparam [1:0] KIND_ATM = 2'd2;
   localparam integer HALF_W = LINE_W / 2;
   localparam integer HALF_BYTES = LINE_BYTES / 2;
+  localparam integer QUANTA = LINE_BYTES / 8;
+  localparam integer QUANTUM_W = 64;
 
   // Response record fields
   localparam integer REC_SRC_LSB = 0;
@@ -558,6 +560,8 @@ module dsl_ib_exe_ctx (
   reg out_valid_q;
   reg [63:0] out_hdr_q;
   reg [1:0] out_select_q;
+  reg [QUANTA-1:0] out_quanta0_q;
+  reg [QUANTA-1:0] out_quanta1_q;
   reg evt_stale_q;
   reg lnk_ready_q;
   reg ctx_free_valid_q;
@@ -587,6 +591,20 @@ module dsl_ib_exe_ctx (
     rsp_opcode
   };
 
+  // Quanta of the line carried by the message, from the offset's quantum
+  wire [5:0] rsp_first = {1'b0, rec_rdata[REC_OFFSET_LSB+3+:5]};
+  wire [5:0] rsp_data_quanta = rsp_len - 6'd1;
+  wire [QUANTA-1:0] rsp_quanta;
+
+  genvar quantum;
+  generate
+    for (quantum = 0; quantum < QUANTA; quantum = quantum + 1) begin : g_quantum
+      localparam [5:0] QUANTUM = quantum;
+      wire [5:0] distance = QUANTUM - rsp_first;
+      assign rsp_quanta[quantum] = cand_has_line_q & (distance < rsp_data_quanta);
+    end
+  endgenerate
+
   assign cand_take = take_drop | take_load;
 
   // A line is released when its response leaves or is dropped
@@ -594,6 +612,21 @@ module dsl_ib_exe_ctx (
       (out_leave & out_select_q[0]);
   assign line_release[1] = (take_drop & cand_has_line_q & cand_line_q) |
       (out_leave & out_select_q[1]);
+
+  // A line is selected per quantum by flops of its own, which keeps their
+  // fanout low on the way to the port. Quanta outside the message read zero.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_quanta0_q <= {QUANTA{1'b0}};
+      out_quanta1_q <= {QUANTA{1'b0}};
+    end else if (take_load) begin
+      out_quanta0_q <= rsp_quanta & {QUANTA{~cand_line_q}};
+      out_quanta1_q <= rsp_quanta & {QUANTA{cand_line_q}};
+    end else if (out_leave) begin
+      out_quanta0_q <= {QUANTA{1'b0}};
+      out_quanta1_q <= {QUANTA{1'b0}};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -625,11 +658,18 @@ module dsl_ib_exe_ctx (
     end
   end
 
-  // The line is chosen by two one-hot flops with nothing behind them but
-  // the AND-OR, because the output leaves the partition. Responses without
-  // a line carry zeros, so the payload holds while stalled.
-  assign exe_pack_rsp_data = ({LINE_W{out_select_q[0]}} & {line_half_q[1], line_half_q[0]}) |
-      ({LINE_W{out_select_q[1]}} & {line_half_q[3], line_half_q[2]});
+  wire [LINE_W-1:0] line0 = {line_half_q[1], line_half_q[0]};
+  wire [LINE_W-1:0] line1 = {line_half_q[3], line_half_q[2]};
+
+  generate
+    for (quantum = 0; quantum < QUANTA; quantum = quantum + 1) begin : g_out
+      localparam integer LSB = quantum * QUANTUM_W;
+      assign exe_pack_rsp_data[LSB+:QUANTUM_W] =
+          ({QUANTUM_W{out_quanta0_q[quantum]}} & line0[LSB+:QUANTUM_W]) |
+          ({QUANTUM_W{out_quanta1_q[quantum]}} & line1[LSB+:QUANTUM_W]);
+    end
+  endgenerate
+
   assign exe_pack_rsp_valid = out_valid_q;
   assign exe_pack_rsp_hdr = out_hdr_q;
   assign evt_stale = evt_stale_q;

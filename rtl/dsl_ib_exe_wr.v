@@ -92,19 +92,23 @@ module dsl_ib_exe_wr #(
   wire [            DATA_ROWS-1:0] data_row_we;
   wire                             data_rd_en;
   wire [            IB_SLOT_W-1:0] data_rd_slot;
-  wire [           ROW_SLOT_W-1:0] data_addr;
+  wire [ DATA_ROWS*ROW_SLOT_W-1:0] data_addr;
   wire [DATA_ROWS*LINE_MASK_W-1:0] data_row_rdata;
   reg                              data_rd_row_q;
   wire [          LINE_MASK_W-1:0] data_rdata;
 
   assign data_row_we = {DATA_ROWS{data_write}} & {arr_slot[IB_SLOT_W-1], ~arr_slot[IB_SLOT_W-1]};
-  assign data_addr   = data_write ? arr_slot[ROW_SLOT_W-1:0] : data_rd_slot[ROW_SLOT_W-1:0];
 
   genvar data_row;
   generate
     for (data_row = 0; data_row < DATA_ROWS; data_row = data_row + 1) begin : g_data_row
       localparam [0:0] ROW_INDEX = data_row;
       wire row_read = data_rd_en & (data_rd_slot[IB_SLOT_W-1] == ROW_INDEX);
+
+      // Each row has its own address multiplexer, selected by its own write,
+      // which halves the macro pins behind the late arrival valid
+      assign data_addr[data_row*ROW_SLOT_W+:ROW_SLOT_W] = data_row_we[data_row] ?
+          arr_slot[ROW_SLOT_W-1:0] : data_rd_slot[ROW_SLOT_W-1:0];
 
       dsl_ram_1p #(
           .WIDTH    (LINE_MASK_W),
@@ -115,7 +119,7 @@ module dsl_ib_exe_wr #(
           .clk   (clk),
           .en    (data_row_we[data_row] | row_read),
           .we    (data_row_we[data_row]),
-          .addr  (data_addr),
+          .addr  (data_addr[data_row*ROW_SLOT_W+:ROW_SLOT_W]),
           .col_we({9{1'b1}}),
           .wdata ({arr_mask, arr_data}),
           .rdata (data_row_rdata[data_row*LINE_MASK_W+:LINE_MASK_W])

@@ -53,7 +53,7 @@ module dsl_ib_exe_chk (
     input logic [6:0] hdr_addr,
     input logic [1:0] data_en,
     input logic [1:0] data_we,
-    input logic [5:0] data_addr,
+    input logic [11:0] data_addr,
     input logic       slot_free_valid,
     input logic [6:0] slot_free_index,
 
@@ -298,10 +298,10 @@ module dsl_ib_exe_chk (
         hdr_written_q[hdr_addr] <= 1'b1;
       end
       if (data_en[0] && data_we[0]) begin
-        data_written_q[{1'b0, data_addr}] <= 1'b1;
+        data_written_q[{1'b0, data_addr[5:0]}] <= 1'b1;
       end
       if (data_en[1] && data_we[1]) begin
-        data_written_q[{1'b1, data_addr}] <= 1'b1;
+        data_written_q[{1'b1, data_addr[11:6]}] <= 1'b1;
       end
     end
   end
@@ -312,12 +312,12 @@ module dsl_ib_exe_chk (
 
   assert property (@(posedge clk) disable iff (!checking)
                    data_en[0] && !data_we[0] |-> data_written_q[{
-    1'b0, data_addr
+    1'b0, data_addr[5:0]
   }])
   else $error("ib_exe: slot data read before its arrival write");
   assert property (@(posedge clk) disable iff (!checking)
                    data_en[1] && !data_we[1] |-> data_written_q[{
-    1'b1, data_addr
+    1'b1, data_addr[11:6]
   }])
   else $error("ib_exe: slot data read before its arrival write");
 

@@ -923,3 +923,71 @@ async def same_bucket_consecutive_fills(dut):
     )
     assert hazards["one_back"] > 20 and hazards["two_back"] > 0, "consecutive fills not reached"
     bench.finish()
+
+
+@watchdog(60000)
+async def write_jobs_full_from_stage2(dut):
+    """W held off while 256-byte writes keep arriving. Jobs enter the W job
+    queue from issue stage 2, so issue counts the jobs of stages 1 and 2 and
+    stops before the queue is full. No more AWs are taken than there are
+    job entries and line buffers, and every write lands once W resumes."""
+    bench = Bench(dut, "wjobs")
+    configure(bench)
+    await bench.reset()
+    await grant_all(bench, [71])
+    rng = bench.rng
+    tags = Tags()
+    bench.mem.aw_ready_p = 1.0
+    bench.mem.w_ready_p = 0.0
+    bench.mem.b_valid_p = 1.0
+    bench.rsp_ready_p = 1.0
+    for i in range(40):
+        bench.submit(write_req(tags, rng, 71, WRITE_BASE + 0x20000 + i * 256, 256))
+    for _ in range(400):
+        await FallingEdge(dut.clk)
+    held = len(bench.mem.aw_log)
+    dut._log.info("AWs taken while W is held off: %d", held)
+    # Five queued jobs and two lines read for W
+    assert 0 < held <= 7, f"{held} AWs taken with W held off"
+    # A W burst resumed in the cycle the issue stages fill the last entry
+    for phase in range(8):
+        bench.mem.w_ready_p = 1.0 if phase % 2 == 0 else 0.0
+        for _ in range(rng.randint(3, 12)):
+            await FallingEdge(dut.clk)
+    bench.mem.w_ready_p = 0.7
+    await bench.drain()
+    bench.finish()
+
+
+@watchdog(60000)
+async def response_stall_context_reuse(dut):
+    """Reads answered at once while the response port toggles between
+    stalled and open, with more requests than contexts. A taken context
+    returns to the free ring one cycle after the take, and a line is
+    released in the cycle its response leaves while the next candidate is
+    loaded into the output register."""
+    bench = Bench(dut, "ctxreuse")
+    configure(bench)
+    await bench.reset()
+    await grant_all(bench, [72, 73])
+    rng = bench.rng
+    tags = Tags()
+    for name in ["aw_ready_p", "w_ready_p", "ar_ready_p", "r_valid_p", "b_valid_p"]:
+        setattr(bench.mem, name, 1.0)
+    bench.mem.latency = (1, 3)
+    for i in range(400):
+        src = 72 + (i % 2)
+        if rng.random() < 0.7:
+            addr, nbytes, size = random_range(rng, READ_BASE, 0x10000)
+            bench.submit(read_req(tags, src, addr, nbytes, size))
+        else:
+            page = WRITE_BASE + (src % 64) * 0x1000
+            addr, nbytes, size = random_range(rng, page, 0x1000)
+            bench.submit(write_req(tags, rng, src, addr, nbytes, size))
+    for phase in range(40):
+        bench.rsp_ready_p = [0.0, 1.0, 0.5][phase % 3]
+        for _ in range(rng.randint(2, 40)):
+            await FallingEdge(dut.clk)
+    bench.rsp_ready_p = 0.8
+    await bench.drain()
+    bench.finish()

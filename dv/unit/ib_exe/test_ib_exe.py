@@ -43,6 +43,8 @@ TESTS = [
     "atomic_waits_for_b",
     "stray_responses",
     "same_bucket_consecutive_fills",
+    "write_jobs_full_from_stage2",
+    "response_stall_context_reuse",
 ]
 
 
