@@ -53,9 +53,9 @@ dsl_tx_pack            11,000    10,006   145,551         304.3
 dsl_tx_rply             8,000     6,513    41,467         928.5
 dsl_rx_chk              4,500     4,388    23,280        1303.1
 dsl_rx_unpk             7,000     7,099   108,643         810.2
-dsl_ib_exe             12,000    11,784    72,795         718.1
+dsl_ib_exe             12,000    11,784    72,795                                               718.1
 dsl_mgt                 2,500     1,838     9,696         907.3
-dsl_csr                 8,000     7,777    70,843         879.0
+dsl_csr                 8,000     7,777    70,843                                               879.0
 dsl_lnk and dsl_crd     1,000       317     3,376         928.7
 Sum of the units       75,000    69,848   600,732              
 ===================  ========  ========  ========  ============
@@ -997,7 +997,9 @@ The arriving request is written into the header SRAM and, for a write, into the 
 SRAM in its arrival cycle, straight from the rx_unpk output register (unpk_exe_hdr,
 unpk_exe_data, unpk_exe_mask). The arrival register (2,304 + 128 bits) is removed. The arrival
 always wins both SRAM ports, and the issue read and the W line read wait for a cycle without an
-arrival.
+arrival. The inbound data SRAMs belong to dsl_ib_exe_wr, which decodes the arrival write from
+unpk_exe_valid and the opcode itself. Each of the two SRAM rows has its own address multiplexer,
+selected by the write of that row.
 
 The W channel is driven from the W staging line through the line and half select, with
 registered selects, and the strobes are the line's mask half ANDed with the lane enables of the
@@ -1142,17 +1144,20 @@ List pending, forwarding and lookup stages    230
 Atomic pending per bucket                     128
 AR and AW output queues (3 x 78, 3 x 84)      486
 Queue output buffers and pointers (7 queues)  360
-Issue, fill and check stages                  370
-W job queue and beat state                    160
+Issue, fill and check stages                  393
+W job queue and beat state                    187
 R and B pipelines, line state                 100
-Response output and events                    90
-Total                                         11,652
+Response output, quantum selects and events   154
+Context release register                      8
+Total                                         11,774
 ============================================  ======
 
-The flow's synthesis of the unit alone counts 11,784 flops, against 32,200 before the storage
-rework. The three-entry AR and AW queues keep one issue per cycle, because the room check counts
+The flow's synthesis of the unit alone counted 11,784 flops before the partition boundaries
+were registered, against 32,200 before the storage rework. The estimate above adds the 122 flops
+of the partition changes. The three-entry AR and AW queues keep one issue per cycle, because the room check counts
 the entry in issue stage 1 and the queues are pushed there. The error queue has three entries and
-its room check counts the errors in issue stages 1 and 2.
+its room check counts the errors in issue stages 1 and 2. The W job queue is pushed at issue
+stage 2 and has five entries, and its room check counts the writes in issue stages 1 and 2.
 
 Latency
 =======
@@ -1179,6 +1184,12 @@ registered as described above. The slot header SRAM, the inbound data SRAMs and 
 still take their address and enables from the arrival and issue choice through a two-way
 multiplexer, and their write data straight from the rx_unpk output register.
 
+The unit is laid out as three partitions (see Layout partitions), and every signal between them
+leaves a flop. The W job is queued from the issue stage 2 registers, one cycle after the AW, so
+the job fields computed from the header SRAM output stay inside the issue partition. A taken
+context returns to the free ring one cycle after the take. Neither change is on the path from
+the arrival to the AR.
+
 ===========================================================================
 Layout partitions
 ===========================================================================
@@ -1194,29 +1205,67 @@ The partitions are given in the following table.
 ============  ====================  =========================================================  ========
 Unit          Partition             Instances                                                  Cells
 ============  ====================  =========================================================  ========
-dsl_ib_exe    Issue and checks      dsl_ib_exe own logic, u_fw, u_hdr_ram, u_read_q,           16,141
-                                    u_write_q, u_slot_free
-dsl_ib_exe    Contexts              u_ctx                                                      32,440
-dsl_ib_exe    Write data            u_wr, g_data_row[0..1].u_data_ram                          24,214
+dsl_ib_exe    Issue and checks      dsl_ib_exe own logic, u_fw, u_hdr_ram, u_read_q,           16,216
+                                    u_write_q, u_slot_free, u_ctx_free, u_tail
+dsl_ib_exe    Contexts              u_ctx                                                      32,351
+dsl_ib_exe    Write data            u_wr with its g_data_row[0..1].u_data_ram                  24,200
 dsl_csr       Outbound windows      u_win.u_ob                                                 32,829
-dsl_csr       Registers             dsl_csr own logic, u_win, u_win.u_ib, u_cnt, u_rd_apb,     38,014
-                                    u_rd_mgt
+dsl_csr       Registers             dsl_csr own logic, u_win with the outbound read            38,014
+                                    multiplexers, u_win.u_ib, u_cnt, u_rd_apb, u_rd_mgt
 dsl_rx_unpk   Parse                 dsl_rx_unpk own logic, g_record[0..14].u_pos, u_rot_cont   31,167
 dsl_rx_unpk   Requests              u_rot_req, u_line_req, u_mask                              39,447
 dsl_rx_unpk   Responses, messages   u_rot_rsp, u_line_rsp, u_mgt                               38,029
 ============  ====================  =========================================================  ========
 
-The inbound data SRAMs sit with the W staging lines, so the 2,304-bit line runs from the unit's
-input port through the write data partition to the W channel. The response line is selected
-inside u_ctx, so 2,048 bits leave the contexts partition, straight to the output port. The
-window registers of dsl_csr are split into the outbound group (dsl_csr_win_ob) and the inbound
-group (dsl_csr_win_ib). Each decodes its own address region for writes and reads zero outside
-it, so dsl_csr_win only ORs the two read results. In dsl_rx_unpk the stage-B body (960 bits) and
-the continuation line (2,048 bits) leave the parse partition toward both others.
+In dsl_rx_unpk the stage-B body (960 bits) and the continuation line (2,048 bits) leave the
+parse partition toward both others.
 
-The port budgets of the partitions and the timing of each partition alone with them have not
-been run. The slack figures above are those of each unit alone with 20% of the cycle on its
-ports.
+The cells of dsl_ib_exe and dsl_csr were counted before the partition boundaries were
+registered. The port budgets of the dsl_rx_unpk partitions and the timing of each of them alone
+have not been run.
+
+Inbound executor and register partitions
+========================================
+
+Every signal between two partitions of dsl_ib_exe or dsl_csr leaves a flop or a macro through
+at most one gate or multiplexer, or comes straight from a unit input, and no path runs from an input of
+a partition to one of its outputs. The signals between the partitions are given in the
+following table.
+
+============================  ================  ================  =====================================
+Signals                       From              To                Source
+============================  ================  ================  =====================================
+fill_*, tail_word             Issue and checks  Contexts          Issue stage 2 and tail word registers
+sweep_done                    Issue and checks  Contexts          Sweep flag
+ctx_free_valid, _index        Contexts          Issue and checks  Release register
+aw_busy, atm_pending          Contexts          Issue and checks  Per-bucket flops
+ar_head_wait, aw_head_wait    Contexts          Issue and checks  OR of the three pending flags
+err_count                     Contexts          Issue and checks  Error queue count
+job_*                         Issue and checks  Write data        Issue stage 2 registers
+arr_slot                      Issue and checks  Write data        Slot counter or ring output buffer
+job_count, free_*             Write data        Issue and checks  Job queue count, read register
+sw_addr, sw_wdata, sw_wmask   Registers         Outbound windows  APB or management registers
+sw_apb_armed, sw_mgt_we       Registers         Outbound windows  APB flags, management state
+obw_*                         Outbound windows  Registers         Window registers
+============================  ================  ================  =====================================
+
+The response line leaves the contexts partition through one AND-OR per bit, selected per 8-byte
+quantum by flops loaded with the response, and quanta outside the message carry zeros. The
+outbound windows take apb_psel and apb_penable straight from the unit inputs and are written in
+the cycle of the APB access, as before. Their read multiplexers sit in dsl_csr_win, next to the
+read data registers of dsl_csr.
+
+After these changes the units and the partitions dsl_ib_exe_ctx, dsl_ib_exe_wr and
+dsl_csr_win_ob alone have not yet been synthesized with the port budgets, so their slack is not
+given here. The issue and register partitions hold the parent's own logic and cannot be run
+alone. Their paths to and from the other partitions end or start at the flops listed above.
+
+Before these changes, make synth-units with the port budgets of syn/constraints.sdc left
+406.2 ps in dsl_ib_exe, from unpk_exe_valid through the shared address
+multiplexer of both data SRAM rows, and 468.2 ps from the response line select to
+exe_pack_rsp_data. dsl_csr left 646.0 ps, from dev_id_q to cfg_node_id, but the read
+multiplexers of the outbound windows ran from apb_paddr through the outbound partition to the
+registers partition.
 
 ===========================================================================
 Timing closure and layout
