@@ -1255,10 +1255,27 @@ outbound windows take apb_psel and apb_penable straight from the unit inputs and
 the cycle of the APB access, as before. Their read multiplexers sit in dsl_csr_win, next to the
 read data registers of dsl_csr.
 
-After these changes the units and the partitions dsl_ib_exe_ctx, dsl_ib_exe_wr and
-dsl_csr_win_ob alone have not yet been synthesized with the port budgets, so their slack is not
-given here. The issue and register partitions hold the parent's own logic and cannot be run
-alone. Their paths to and from the other partitions end or start at the flops listed above.
+The worst setup slack of the partitions alone at the slow corner before placement is given in
+the following table. dsl_ib_exe_ctx, dsl_ib_exe_wr and dsl_csr_win_ob were each run by make
+synth-units from a copy of the unit's configuration with the module as DESIGN_NAME, so every
+port that is not a port of dsl_top has the budget of a port between two partitions.
+
+==========================  =======  =======  ==========  ==========================================
+Partition (module)          Flops    Cells    Slack (ps)  Worst path
+==========================  =======  =======  ==========  ==========================================
+Contexts (dsl_ib_exe_ctx)    5,727   28,068       -13.4   fill_bucket through the AW list append
+                                                          bypass and B stage 1 to the done queue
+Write data (dsl_ib_exe_wr)   4,826   29,236       575.7   arr_opcode to the data SRAM enables
+Outbound windows             3,776   20,028       684.0   en_q to obw_en
+(dsl_csr_win_ob)
+==========================  =======  =======  ==========  ==========================================
+
+The contexts partition does not meet the rule yet. The fill arrives from the issue stage 2
+registers at 3/5 of the cycle, and the lists bypass a fill appended in the same cycle into the
+stage-1 lookup of B, whose result decides the push into the done queue. The response line of the
+same partition leaves 580.7 ps. dsl_ib_exe and dsl_csr as a whole have not been run after these
+changes. The issue and register partitions hold the parent's own logic and cannot be run alone.
+Their paths to and from the other partitions end or start at the flops listed above.
 
 Before these changes, make synth-units with the port budgets of syn/constraints.sdc left
 406.2 ps in dsl_ib_exe, from unpk_exe_valid through the shared address
