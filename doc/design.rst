@@ -1152,9 +1152,8 @@ Context release register                      8
 Total                                         11,774
 ============================================  ======
 
-The flow's synthesis of the unit alone counted 11,784 flops before the partition boundaries
-were registered, against 32,200 before the storage rework. The estimate above adds the 122 flops
-of the partition changes. The three-entry AR and AW queues keep one issue per cycle, because the room check counts
+The flow's synthesis of the unit alone counts 11,907 flops, against 32,200 before the storage
+rework. The three-entry AR and AW queues keep one issue per cycle, because the room check counts
 the entry in issue stage 1 and the queues are pushed there. The error queue has three entries and
 its room check counts the errors in issue stages 1 and 2. The W job queue is pushed at issue
 stage 2 and has five entries, and its room check counts the writes in issue stages 1 and 2.
@@ -1205,10 +1204,10 @@ The partitions are given in the following table.
 ============  ====================  =========================================================  ========
 Unit          Partition             Instances                                                  Cells
 ============  ====================  =========================================================  ========
-dsl_ib_exe    Issue and checks      dsl_ib_exe own logic, u_fw, u_hdr_ram, u_read_q,           16,216
+dsl_ib_exe    Issue and checks      dsl_ib_exe own logic, u_fw, u_hdr_ram, u_read_q,           10,299
                                     u_write_q, u_slot_free, u_ctx_free, u_tail
-dsl_ib_exe    Contexts              u_ctx                                                      32,351
-dsl_ib_exe    Write data            u_wr with its g_data_row[0..1].u_data_ram                  24,200
+dsl_ib_exe    Contexts              u_ctx                                                      29,052
+dsl_ib_exe    Write data            u_wr with its g_data_row[0..1].u_data_ram                  29,235
 dsl_csr       Outbound windows      u_win.u_ob                                                 32,829
 dsl_csr       Registers             dsl_csr own logic, u_win with the outbound read            38,014
                                     multiplexers, u_win.u_ib, u_cnt, u_rd_apb, u_rd_mgt
@@ -1220,8 +1219,7 @@ dsl_rx_unpk   Responses, messages   u_rot_rsp, u_line_rsp, u_mgt                
 In dsl_rx_unpk the stage-B body (960 bits) and the continuation line (2,048 bits) leave the
 parse partition toward both others.
 
-The cells of dsl_ib_exe and dsl_csr were counted before the partition boundaries were
-registered. The port budgets of the dsl_rx_unpk partitions and the timing of each of them alone
+The cells of dsl_csr were counted before the partition boundaries were registered. The port budgets of the dsl_rx_unpk partitions and the timing of each of them alone
 have not been run.
 
 Inbound executor and register partitions
@@ -1273,8 +1271,10 @@ Outbound windows             3,776   20,028       684.0   en_q to obw_en
 The contexts partition does not meet the rule yet. The fill arrives from the issue stage 2
 registers at 3/5 of the cycle, and the lists bypass a fill appended in the same cycle into the
 stage-1 lookup of B, whose result decides the push into the done queue. The response line of the
-same partition leaves 580.7 ps. dsl_ib_exe and dsl_csr as a whole have not been run after these
-changes. The issue and register partitions hold the parent's own logic and cannot be run alone.
+same partition leaves 580.7 ps. dsl_ib_exe as a whole leaves 507.2 ps, from the firewall SRAM
+through the row multiplexer of its wrapper to exe_csr_fw_rdata, so this output misses the rule
+by 12.8 ps. The next path leaves 574.6 ps, from unpk_exe_hdr to the data SRAM enables. dsl_csr
+as a whole has not been run after these changes. The issue and register partitions hold the parent's own logic and cannot be run alone.
 Their paths to and from the other partitions end or start at the flops listed above.
 
 Before these changes, make synth-units with the port budgets of syn/constraints.sdc left
