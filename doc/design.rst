@@ -1208,8 +1208,8 @@ dsl_ib_exe    Issue and checks      dsl_ib_exe own logic, u_fw, u_hdr_ram, u_rea
                                     u_write_q, u_slot_free, u_ctx_free, u_tail
 dsl_ib_exe    Contexts              u_ctx                                                      29,052
 dsl_ib_exe    Write data            u_wr with its g_data_row[0..1].u_data_ram                  29,235
-dsl_csr       Outbound windows      u_win.u_ob                                                 32,829
-dsl_csr       Registers             dsl_csr own logic, u_win with the outbound read            38,014
+dsl_csr       Outbound windows      u_win.u_ob                                                 19,962
+dsl_csr       Registers             dsl_csr own logic, u_win with the outbound read            52,594
                                     multiplexers, u_win.u_ib, u_cnt, u_rd_apb, u_rd_mgt
 dsl_rx_unpk   Parse                 dsl_rx_unpk own logic, g_record[0..14].u_pos, u_rot_cont   31,167
 dsl_rx_unpk   Requests              u_rot_req, u_line_req, u_mask                              39,447
@@ -1219,7 +1219,7 @@ dsl_rx_unpk   Responses, messages   u_rot_rsp, u_line_rsp, u_mgt                
 In dsl_rx_unpk the stage-B body (960 bits) and the continuation line (2,048 bits) leave the
 parse partition toward both others.
 
-The cells of dsl_csr were counted before the partition boundaries were registered. The port budgets of the dsl_rx_unpk partitions and the timing of each of them alone
+The port budgets of the dsl_rx_unpk partitions and the timing of each of them alone
 have not been run.
 
 Inbound executor and register partitions
@@ -1273,9 +1273,12 @@ registers at 3/5 of the cycle, and the lists bypass a fill appended in the same 
 stage-1 lookup of B, whose result decides the push into the done queue. The response line of the
 same partition leaves 580.7 ps. dsl_ib_exe as a whole leaves 507.2 ps, from the firewall SRAM
 through the row multiplexer of its wrapper to exe_csr_fw_rdata, so this output misses the rule
-by 12.8 ps. The next path leaves 574.6 ps, from unpk_exe_hdr to the data SRAM enables. dsl_csr
-as a whole has not been run after these changes. The issue and register partitions hold the parent's own logic and cannot be run alone.
-Their paths to and from the other partitions end or start at the flops listed above.
+by 12.8 ps. The next path leaves 574.6 ps, from unpk_exe_hdr to the data SRAM enables. dsl_csr as
+a whole leaves 652.5 ps, from the inbound window registers to cfg_ibw_en, with 7,777 flops and
+72,556 cells. Its registers partition grew by the outbound read multiplexers to 52,594 cells,
+above the partition size of about 50,000. The issue and register partitions hold the parent's
+own logic and cannot be run alone. Their paths to and from the other partitions end or start at
+the flops listed above.
 
 Before these changes, make synth-units with the port budgets of syn/constraints.sdc left
 406.2 ps in dsl_ib_exe, from unpk_exe_valid through the shared address
