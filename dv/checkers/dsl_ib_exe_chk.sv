@@ -53,7 +53,7 @@ module dsl_ib_exe_chk (
     input logic [6:0] hdr_addr,
     input logic [1:0] data_en,
     input logic [1:0] data_we,
-    input logic [5:0] data_addr,
+    input logic [11:0] data_addr,
     input logic       slot_free_valid,
     input logic [6:0] slot_free_index,
 
@@ -298,10 +298,10 @@ module dsl_ib_exe_chk (
         hdr_written_q[hdr_addr] <= 1'b1;
       end
       if (data_en[0] && data_we[0]) begin
-        data_written_q[{1'b0, data_addr}] <= 1'b1;
+        data_written_q[{1'b0, data_addr[5:0]}] <= 1'b1;
       end
       if (data_en[1] && data_we[1]) begin
-        data_written_q[{1'b1, data_addr}] <= 1'b1;
+        data_written_q[{1'b1, data_addr[11:6]}] <= 1'b1;
       end
     end
   end
@@ -312,12 +312,12 @@ module dsl_ib_exe_chk (
 
   assert property (@(posedge clk) disable iff (!checking)
                    data_en[0] && !data_we[0] |-> data_written_q[{
-    1'b0, data_addr
+    1'b0, data_addr[5:0]
   }])
   else $error("ib_exe: slot data read before its arrival write");
   assert property (@(posedge clk) disable iff (!checking)
                    data_en[1] && !data_we[1] |-> data_written_q[{
-    1'b1, data_addr
+    1'b1, data_addr[11:6]
   }])
   else $error("ib_exe: slot data read before its arrival write");
 
@@ -508,7 +508,7 @@ bind dsl_ib_exe dsl_ib_exe_chk u_dsl_ib_exe_chk (
     .ar_ready          (ar_ready),
     .aw_push           (i1_any_write),
     .aw_ready          (aw_ready),
-    .job_push          (i1_any_write),
+    .job_push          (u_wr.job_valid),
     .job_ready         (u_wr.job_push_ready),
     .fq_push           (i1_slot_done),
     .fq_ready          (fq_ready),
@@ -530,9 +530,9 @@ bind dsl_ib_exe dsl_ib_exe_chk u_dsl_ib_exe_chk (
     .hdr_en            (u_hdr_ram.en),
     .hdr_we            (u_hdr_ram.we),
     .hdr_addr          (u_hdr_ram.addr),
-    .data_en           ({g_data_row[1].u_data_ram.en, g_data_row[0].u_data_ram.en}),
-    .data_we           ({g_data_row[1].u_data_ram.we, g_data_row[0].u_data_ram.we}),
-    .data_addr         (data_addr),
+    .data_en           ({u_wr.g_data_row[1].u_data_ram.en, u_wr.g_data_row[0].u_data_ram.en}),
+    .data_we           ({u_wr.g_data_row[1].u_data_ram.we, u_wr.g_data_row[0].u_data_ram.we}),
+    .data_addr         (u_wr.data_addr),
     .slot_free_valid   (slot_free_valid),
     .slot_free_index   (slot_free_index),
     .csr_exe_fw_req    (csr_exe_fw_req),
