@@ -1543,9 +1543,9 @@ dsl_lnk                     dsl_lnk                       whole unit
 dsl_crd                     dsl_crd                       whole unit
 dsl_ob_trk_tags             dsl_ob_trk_tags               module of u_rtags and u_wtags
 dsl_ob_trk_part_core        dsl_ob_trk                    all but u_rtags and u_wtags
-dsl_ib_exe_part_issue       dsl_ib_exe                    all but u_ctx, u_wr and the data SRAM rows
+dsl_ib_exe_part_issue       dsl_ib_exe                    all but u_ctx and u_wr
 dsl_ib_exe_part_ctx         dsl_ib_exe                    u_ctx
-dsl_ib_exe_part_wdata       dsl_ib_exe                    u_wr and the two data SRAM rows
+dsl_ib_exe_part_wdata       dsl_ib_exe                    u_wr, with the data SRAMs
 dsl_csr_part_ob             dsl_csr                       u_win/u_ob
 dsl_csr_part_regs           dsl_csr                       all but u_win/u_ob
 dsl_rx_unpk_part_parse      dsl_rx_unpk                   all but the request and response groups

@@ -4,7 +4,7 @@
 
 export DESIGN_NAME      = dsl_ib_exe
 export DESIGN_NICKNAME  = dsl_ib_exe_part_issue
-export DSL_PART_CUT     = u_ctx u_wr g_data_row[0].u_data_ram g_data_row[1].u_data_ram
+export DSL_PART_CUT     = u_ctx u_wr
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.55
 
