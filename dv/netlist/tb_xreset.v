@@ -13,8 +13,10 @@ module tb_xreset;
   localparam RESET_CYCLES = 8;
   localparam CONTROL_COUNT = 16;
 
-  // Past the quiet period of 2,048 cycles, so the first flits are sent
+  // Past the quiet period of 2,048 cycles, so the first flits are sent.
+  // +check_cycles=<n> changes it, +progress=<n> sets the progress lines.
   localparam CHECK_CYCLES = 2600;
+  localparam PROGRESS_CYCLES = 100;
 
   // --------------------------------------------------------------------------
   // Clock and reset
@@ -193,8 +195,11 @@ module tb_xreset;
   // Sequence and check
   // --------------------------------------------------------------------------
   // Outputs are sampled on the falling edge, half a cycle away from the
-  // edge that changes them.
+  // edge that changes them. The run ends at the first unknown output,
+  // because the netlist takes about half a second a cycle in Icarus.
   integer cycle;
+  integer check_cycles;
+  integer progress_cycles;
   integer unknown_cycles;
   integer first_unknown;
   integer toggles;
@@ -202,17 +207,28 @@ module tb_xreset;
 
   initial begin
     skip_reset = $test$plusargs("no_reset");
+    if (!$value$plusargs("check_cycles=%d", check_cycles)) check_cycles = CHECK_CYCLES;
+    if (!$value$plusargs("progress=%d", progress_cycles)) progress_cycles = PROGRESS_CYCLES;
     rst_n = skip_reset;
     unknown_cycles = 0;
     first_unknown = -1;
     toggles = 0;
+    $display("xreset: simulation started");
+    $fflush;
 
     repeat (RESET_CYCLES) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    $display("xreset: reset released");
+    $fflush;
 
-    for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
+    for (cycle = 0; cycle < check_cycles && first_unknown < 0; cycle = cycle + 1) begin
       @(negedge clk);
+      if (cycle > 0 && cycle % progress_cycles == 0) begin
+        $display("progress: cycle %0d of %0d, %0d with an unknown control output", cycle,
+                 check_cycles, unknown_cycles);
+        $fflush;
+      end
       if ((^control) !== 1'b0 && (^control) !== 1'b1) begin
         unknown_cycles = unknown_cycles + 1;
         if (first_unknown < 0) begin
@@ -226,9 +242,8 @@ module tb_xreset;
       last_control = control;
     end
 
-    $display(
-        "xreset: %0d of %0d cycles after release had an unknown control output, %0d changes seen",
-        unknown_cycles, CHECK_CYCLES, toggles);
+    $display("xreset: %0d of %0d cycles checked had an unknown control output, %0d changes seen",
+             unknown_cycles, cycle, toggles);
     report_control;
     if (unknown_cycles == 0) begin
       $display("XRESET PASS");
