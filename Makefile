@@ -226,7 +226,9 @@ CELL_MODELS    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 MACRO_MODELS   = $(sort $(wildcard syn/models/*.v))
 IVERILOG      ?= iverilog
 VVP           ?= vvp
-EQUIV_UNIT    ?= dsl_tx_rply
+
+# Wall time and peak memory of the long steps, where GNU time is installed
+TIME = $(if $(wildcard /usr/bin/time),/usr/bin/time -f "time: %e s wall and %M kB peak memory")
 
 # Simulation netlists with the top renamed, for Icarus and for Verilator
 netlist-gate:
@@ -253,29 +255,38 @@ netlist-test: netlist-gate
 	  $(PYTEST) -p no:xdist dv/netlist/netlist_test.py
 
 # Reset from unknown state in Icarus with the ASAP7 cell models. The run
-# without reset must see unknown outputs, or the check proves nothing.
+# without reset must see unknown outputs, or the check proves nothing. The
+# reset run takes tens of minutes on the integrated netlist, so its last
+# progress line is printed every minute.
 netlist-xreset: netlist-gate
 	@test -n "$(MACRO_MODELS)" || { echo "error: no macro model in syn/models" >&2; exit 1; }
 	@if grep -qw initial $(GATE_DIR)/$(GATE_TOP)_cells.v; then \
 	  echo "error: the netlist sets initial values" >&2; exit 1; \
 	fi
 	@mkdir -p $(GATE_DIR)/xreset
-	$(IVERILOG) -g2012 -o $(GATE_DIR)/xreset/tb_xreset.vvp dv/netlist/tb_xreset.v \
+	$(TIME) $(IVERILOG) -g2012 -o $(GATE_DIR)/xreset/tb_xreset.vvp dv/netlist/tb_xreset.v \
 	  $(GATE_DIR)/$(GATE_TOP)_cells.v $(MACRO_MODELS) \
 	  $(sort $(wildcard $(CELL_MODELS)/asap7sc7p5t_*_RVT_TT_*.v)) $(CELL_MODELS)/empty.v \
 	  > $(GATE_DIR)/xreset/build.log 2>&1 || { tail -n 20 $(GATE_DIR)/xreset/build.log; exit 1; }
+	@grep '^time:' $(GATE_DIR)/xreset/build.log || true
 	@set -e; \
 	for run in reset no_reset; do \
 	  plusarg=; if [ $$run = no_reset ]; then plusarg=+no_reset; fi; \
+	  log=$(GATE_DIR)/xreset/$$run.log; \
 	  echo "$(VVP) -n tb_xreset.vvp $$plusarg"; \
-	  status=0; $(VVP) -n $(GATE_DIR)/xreset/tb_xreset.vvp $$plusarg > $(GATE_DIR)/xreset/$$run.log 2>&1 || status=$$?; \
-	  grep '^xreset:' $(GATE_DIR)/xreset/$$run.log | tail -n 1; \
-	  verdict=$$(grep -E '^XRESET (PASS|FAIL)$$' $(GATE_DIR)/xreset/$$run.log || true); \
+	  $(TIME) $(VVP) -n $(GATE_DIR)/xreset/tb_xreset.vvp $$plusarg > $$log 2>&1 & pid=$$!; \
+	  while kill -0 $$pid 2> /dev/null; do \
+	    sleep 60; grep '^progress:' $$log | tail -n 1; \
+	  done; \
+	  status=0; wait $$pid || status=$$?; \
+	  grep '^xreset:' $$log | tail -n 1; \
+	  grep '^time:' $$log || true; \
+	  verdict=$$(grep -E '^XRESET (PASS|FAIL)$$' $$log || true); \
 	  if [ $$status -ne 0 ] || [ -z "$$verdict" ]; then \
-	    tail -n 20 $(GATE_DIR)/xreset/$$run.log; echo "error: the $$run run did not finish" >&2; exit 1; \
+	    tail -n 20 $$log; echo "error: the $$run run did not finish" >&2; exit 1; \
 	  fi; \
 	  if [ $$run = reset ] && [ "$$verdict" != "XRESET PASS" ]; then \
-	    cat $(GATE_DIR)/xreset/$$run.log; echo "error: a control output is unknown after reset" >&2; exit 1; \
+	    cat $$log; echo "error: a control output is unknown after reset" >&2; exit 1; \
 	  fi; \
 	  if [ $$run = no_reset ] && [ "$$verdict" != "XRESET FAIL" ]; then \
 	    echo "error: without reset every control output was known, so the check cannot fail" >&2; exit 1; \
@@ -283,46 +294,31 @@ netlist-xreset: netlist-gate
 	done; \
 	echo "netlist-xreset: every control output is known after reset"
 
-# One unit's netlist against its RTL, sequentially from reset, with the SEC
+# Each unit's netlist against its RTL, sequentially from reset, with the SEC
 # engine of yosys-abc (dprove on a Yosys miter). A proof that does not finish
 # within EQUIV_TIMEOUT seconds is a failure. A netlist with one cell changed
 # (an AND2 made an OR2) must then be found different, or the proof means
-# nothing.
-EQUIV_SYNTH    = $(BUILD_ABS)/synth/$(EQUIV_UNIT)/results/asap7/$(EQUIV_UNIT)/base/1_2_yosys.v
-EQUIV_DIR      = $(BUILD_ABS)/equiv/$(EQUIV_UNIT)
+# nothing. Every unit is tried, and the target fails if one is not proved.
+EQUIV_UNITS   ?= $(or $(EQUIV_UNIT),dsl_lnk dsl_crd dsl_mgt dsl_rx_chk dsl_ob_axi dsl_tx_rply)
 EQUIV_TIMEOUT ?= 3600
 
 equiv: filelists
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
 	  || { echo "error: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
-	@test -f $(EQUIV_SYNTH) \
-	  || { echo "error: netlist $(EQUIV_SYNTH) is missing, run make synth-units UNITS=$(EQUIV_UNIT) BUILD=$(BUILD) first" >&2; exit 1; }
-	@rm -rf $(EQUIV_DIR) && mkdir -p $(EQUIV_DIR)/netlist $(EQUIV_DIR)/mutant
-	@sed '0,/AND2x2_ASAP7_75t_R /s//OR2x2_ASAP7_75t_R /' $(EQUIV_SYNTH) > $(EQUIV_DIR)/mutant.v
-	@cmp -s $(EQUIV_SYNTH) $(EQUIV_DIR)/mutant.v \
-	  && { echo "error: the netlist has no AND2x2 cell to change" >&2; exit 1; } || true
-	@set -e; \
-	for run in netlist mutant; do \
-	  dir=$(EQUIV_DIR)/$$run; \
-	  netlist=$(EQUIV_SYNTH); if [ $$run = mutant ]; then netlist=$(EQUIV_DIR)/mutant.v; fi; \
-	  echo "equiv: $$run $$netlist"; \
-	  DSL_FILELIST=$(SYN_FILELIST) DSL_UNIT=$(EQUIV_UNIT) DSL_NETLIST=$$netlist DSL_EQUIV_DIR=$$dir \
-	    yosys -q -l $$dir/miter.log -c dv/netlist/equiv.tcl > /dev/null 2>&1 \
-	    || { tail -n 20 $$dir/miter.log; exit 1; }; \
-	  status=0; \
-	  ( cd $$dir && timeout $(EQUIV_TIMEOUT) yosys-abc -c "read_aiger miter.aig; dprove" > dprove.log 2>&1 ) \
-	    || status=$$?; \
-	  grep -E '^Networks are' $$dir/dprove.log || true; \
-	  if [ $$status -eq 124 ]; then echo "error: the $$run proof did not finish in $(EQUIV_TIMEOUT) s" >&2; exit 1; fi; \
-	  if [ $$status -ne 0 ]; then tail -n 20 $$dir/dprove.log; echo "error: yosys-abc failed" >&2; exit 1; fi; \
-	  if [ $$run = netlist ] && ! grep -q '^Networks are equivalent' $$dir/dprove.log; then \
-	    echo "error: $(EQUIV_UNIT) is not proved equal to its RTL" >&2; exit 1; \
+	@mkdir -p $(BUILD)/equiv
+	@failed=; \
+	for unit in $(EQUIV_UNITS); do \
+	  netlist=$(BUILD_ABS)/synth/$$unit/results/asap7/$$unit/base/1_2_yosys.v; \
+	  if [ ! -f $$netlist ]; then \
+	    echo "equiv: $$unit FAIL, netlist $$netlist is missing, run make synth-units UNITS=$$unit first"; \
+	    failed="$$failed $$unit"; continue; \
 	  fi; \
-	  if [ $$run = mutant ] && ! grep -q '^Networks are not equivalent' $$dir/dprove.log; then \
-	    echo "error: the changed netlist was not found different, so the proof shows nothing" >&2; exit 1; \
-	  fi; \
+	  echo "equiv: $$unit $$netlist"; \
+	  dv/netlist/equiv_unit.sh $$unit $$netlist $(BUILD_ABS)/equiv/$$unit $(EQUIV_TIMEOUT) $(SYN_FILELIST) \
+	    || failed="$$failed $$unit"; \
 	done; \
-	echo "equiv: $(EQUIV_UNIT) netlist equals its RTL"
+	if [ -n "$$failed" ]; then echo "error: not proved equal to the RTL:$$failed" >&2; exit 1; fi; \
+	echo "equiv: every unit's netlist equals its RTL"
 
 # ----------------------------------------------------------------------------
 # Clean

@@ -38,6 +38,11 @@ yosys hierarchy -check -top $unit
 yosys proc
 yosys flatten
 yosys memory
+
+# A register without reset whose loads are constant in some bits holds those
+# bits from its first load on, and synthesis ties them off. The same
+# optimization on the RTL makes both sides start alike.
+yosys opt -fine
 yosys opt_clean
 cut_and_reset
 yosys rename $unit rtl
