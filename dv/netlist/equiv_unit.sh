@@ -22,20 +22,24 @@ fail() {
 # ----------------------------------------------------------------------------
 # Changed netlist
 # ----------------------------------------------------------------------------
-# The first BUFx2 that drives a port becomes an INVx1, which flips that port
-# in every state. The run on it must end "not equivalent". A change deep in
-# the logic, such as an AND2 made an OR2, can sit behind a long counter where
-# the bounded search of dprove does not reach it.
+# The first BUFx2 or INVx1 that drives an output of the unit is swapped for
+# the other, which flips that output in every state. The run on it must end "not equivalent".
+# A change deep in the logic, such as an AND2 made an OR2, can sit behind a
+# long counter where the bounded search of dprove does not reach it.
 rm -rf "$dir" && mkdir -p "$dir/netlist" "$dir/mutant"
-python3 - "$netlist" "$dir/mutant.v" << 'EOF_PY' || fail "the netlist has no BUFx2 that drives a port"
+python3 - "$netlist" "$dir/mutant.v" "$unit" << 'EOF_PY' || fail "no BUFx2 or INVx1 drives an output of $unit"
 import re, sys
 text = open(sys.argv[1]).read()
-buffer = re.compile(r"BUFx2_ASAP7_75t_R(\s+\S+\s*\(\s*\.A\([^)]*\),\s*\.Y\([A-Za-z][^)]*\))")
-match = buffer.search(text)
+top = re.search(r"^module\s+" + re.escape(sys.argv[3]) + r"\s*\(.*?^endmodule", text, re.MULTILINE | re.DOTALL)
+ports = set(re.findall(r"^\s*output\s+(?:\[[^\]]*\]\s*)?(\w+)\s*;", top.group(0), re.MULTILINE)) if top else set()
+swap = {"BUFx2": "INVx1", "INVx1": "BUFx2"}
+single = re.compile(r"(BUFx2|INVx1)_ASAP7_75t_R(\s+\S+\s*\(\s*\.A\([^)]*\),\s*\.Y\((\w+)[^)]*\))")
+match = next((m for m in single.finditer(text, top.start(), top.end()) if m.group(3) in ports), None) if top else None
 if not match:
     sys.exit(1)
-open(sys.argv[2], "w").write(text[: match.start()] + "INVx1_ASAP7_75t_R" + match.group(1) + text[match.end() :])
-print("equiv: changed cell" + match.group(1).split("(")[0].rstrip() + " from BUFx2 to INVx1")
+new = swap[match.group(1)]
+open(sys.argv[2], "w").write(text[: match.start()] + new + "_ASAP7_75t_R" + match.group(2) + text[match.end() :])
+print(f"equiv: changed cell {match.group(2).split('(')[0].strip()} driving {match.group(3)} from {match.group(1)} to {new}")
 EOF_PY
 
 # ----------------------------------------------------------------------------
