@@ -835,9 +835,9 @@ Gate-level netlist
 ===========================
 
 The netlist that make synth writes (1_2_yosys.v of the dsl_top flow run in $(BUILD)/synth) is
-checked by the three targets of the following table. Each reads the flow results in its BUILD
-folder and fails with an error when the netlist is absent, so a missing netlist is never a
-pass.
+checked by the first two targets of the following table, and the unit netlists of make
+synth-units by the third. Each reads the flow results in its BUILD folder and fails with an
+error when a netlist is absent, so a missing netlist is never a pass.
 
 ==============  ===============================================================================
 Target          What it does
@@ -846,8 +846,8 @@ netlist-test    Runs rw_directed with the netlist as instance a of tb_dual and t
                 instance b, under Verilator
 netlist-xreset  Starts the cell netlist from unknown state in Icarus, holds reset, and checks
                 the control outputs every cycle after release
-equiv           Proves the netlist of one unit (EQUIV_UNIT, dsl_tx_rply by default) equal to
-                its RTL from reset, with yosys-abc
+equiv           Proves the netlist of every unit in EQUIV_UNITS equal to its RTL from reset,
+                with yosys-abc
 ==============  ===============================================================================
 
 Simulation netlists
@@ -886,11 +886,19 @@ past the quiet period of 2,048 cycles, the following control outputs must each b
 * m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready,
 * apb_pready, apb_pslverr, irq.
 
-The bench is run a second time with +no_reset, which never asserts rst_n. That run must see an
-unknown control output, which shows that the check can fail.
+The run ends at the first cycle with an unknown control output and prints XRESET FAIL with the
+values of all sixteen. The bench prints a progress line every 100 cycles, and make shows the
+latest one each minute, because the integrated netlist simulates at about two cycles a second
+in Icarus. The plusargs +check_cycles=<n> and +progress=<n> change the two counts for a
+shorter trial. The bench is run a second time with +no_reset, which never asserts rst_n. That
+run must see an unknown control output, which shows that the check can fail.
 
 Equivalence
 ===========
+
+The target runs dv/netlist/equiv_unit.sh for every unit of EQUIV_UNITS, by default the units
+laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply). It tries every
+unit and fails if one is not proved. EQUIV_UNIT=<unit> still selects a single unit.
 
 dv/netlist/equiv.tcl reads the unit's RTL with -DSYNTHESIS and its netlist with the cell
 functions from the Liberty files, and flattens both. The macros are cut out on both sides,
@@ -899,49 +907,88 @@ Both sides start in their reset state. The netlist keeps reset flops in cells th
 inverted value (DFFASRHQNx1), so an all-zero start is not the same state on both sides. A
 Yosys simulation step with rst_n low therefore sets every reset flop, and the flops without
 reset start at zero on both sides (setundef -init -zero). That is the same state only while
-those flops are cells that store the true value, as the DFFHQx4 cells of dsl_tx_rply and
-dsl_mgt do. Asynchronous resets are turned into
-resets sampled at the clock (async2sync) on both sides. Yosys builds a miter that pairs the
-ports by name and writes it as AIGER, and yosys-abc's dprove, the sequential equivalence engine
-behind dsec, proves its output constant. A proof that ends undecided or runs past EQUIV_TIMEOUT
-(3,600 s) fails the target. The run is then repeated with one AND2x2 cell of the netlist made
-an OR2x2, which must be found different.
+those flops are cells that store the true value, as the DFFHQx4 cells of the units do.
+
+A register without reset that is loaded with a constant in some bits holds those bits from
+its first load on, and synthesis replaces them by tie cells. Its zero start would then differ
+from the netlist (the CTRL_MAGIC bits of the control flit held by dsl_lnk). The RTL side is
+therefore run through opt -fine before the start state is set, which ties off the same bits.
+Asynchronous resets are turned into resets sampled at the clock (async2sync) on both sides.
+Yosys builds a miter that pairs the ports by name and writes it as AIGER, and yosys-abc's
+dprove, the sequential equivalence engine behind dsec, proves its output constant. A proof
+that ends undecided or runs past EQUIV_TIMEOUT (3,600 s) fails the unit.
+
+The run is then repeated on a netlist in which the first BUFx2 or INVx1 that drives an output
+of the unit is swapped for the other, and that netlist must be found different. The output is
+flipped in every state, so the change is always visible. An AND2x2 made an OR2x2, used before,
+can sit behind a long counter, where dprove's bounded search does not reach it (the changed
+dsl_lnk netlist had no verdict after two minutes). The changed cell only shows that the miter
+and the engine report a difference, not that a fault deep in the logic would be found.
 
 Netlist results
 ===============
 
-make synth was run on the integrated design with NUM_CORES=2. Yosys took 4,750 s with a peak
-of 2.2 GB and wrote a netlist of 619,143 cells, with 49,108 DFFHQx4 and 20,286 DFFASRHQNx1
-flops and 92 macros. The runs of the targets on that netlist and on the unit netlists of make
-synth-units are listed in the following table.
+The runs were made at commit f1ada5c. A make synth run of that commit was started but waited
+for a flow slot for the whole of the work and gave no netlist, so the integrated netlists used
+are those of two earlier make synth runs, whose commits were not recorded. The first has
+619,143 cells, with 49,108 DFFHQx4 and 20,286 DFFASRHQNx1 flops and 92 macros (Yosys took
+4,750 s with a peak of 2.2 GB). The second is the netlist of the whole-design figures of the
+README (595,494 cells, 69,870 flops). The unit netlists are likewise from earlier make
+synth-units runs, and each proof compares its netlist with the RTL of f1ada5c. The machine was
+shared with other runs (load 18 to 30 on 8 cores), so the wall times are long. The runs are
+listed in the following table.
 
-======================================  ===========================================  ============
-Run                                     Result                                       Wall time
-======================================  ===========================================  ============
-make equiv EQUIV_UNIT=dsl_mgt           Equal, proved by dprove in 63 s, the         2.5 min
-                                        changed netlist found different
-make equiv (dsl_tx_rply)                Not finished, dprove ended UNDECIDED after   32 min
-                                        1,659 s with 1,993 flops left in the
-                                        reduced miter
-Flat netlist, first netlist-gate        Stopped at 12 GB during flatten, replaced    10 min
-                                        by the unflattened netlist
-netlist-gate, both netlists             Written, 5.8 GB peak in Yosys                4.7 min
-Icarus build of tb_xreset.v             Built, 2.5 GB in vvp                         4.5 min
-Icarus run of tb_xreset.v with reset    Not finished, no result after 14 min of      Not known
-                                        simulation
-netlist-test                            Not finished, Verilator was still            Not known
-                                        verilating after 7 min at 6.4 GB
-======================================  ===========================================  ============
+========================================  ==========  ========================================  =========  ========
+Run                                       Netlist     Result                                    Wall time  Peak
+========================================  ==========  ========================================  =========  ========
+Icarus build of tb_xreset.v               First       Built                                     5.1 min    6.8 GB
+tb_xreset.v with reset, 300 cycles        First       Pass, no unknown control output           4.9 min    2.5 GB
+tb_xreset.v with reset, 2,600 cycles      First       Pass, no unknown control output, 7        46 min     2.5 GB
+                                                      changes of the control outputs
+netlist-gate                              Second      Written                                   9.6 min    5.5 GB
+Icarus build of tb_xreset.v               Second      Built                                     5.4 min    6.5 GB
+tb_xreset.v with reset, 2,600 cycles      Second      Pass, no unknown control output, 7        26 min     2.4 GB
+                                                      changes of the control outputs
+tb_xreset.v with +no_reset                Second      Fail at the first cycle, as required      1.3 min    2.4 GB
+Verilator --hierarchical, one block per   First       Stopped, the top process held 6.4 GB      3 min      6.4 GB
+unit                                                  after reading the netlist, and every
+                                                      block reads the whole netlist again
+Verilator --lib-create of one unit        First       dsl_lnk built as a library, dsl_tx_pack   1.2 min,   0.3 GB,
+                                                      stopped while translating                 7 min      11 GB
+Yosys flatten of dsl_tx_pack with the     First       423,000 gates written as 130 MB of        3.8 min    4.4 GB
+Liberty cell models                                   Verilog, not used further
+========================================  ==========  ========================================  =========  ========
 
-PDR on the reduced dsl_tx_rply miter did not finish in 1,100 s, and BMC on it found no
-difference in 5 cycles in 600 s, so that proof is open. The machine was shared with other
-runs throughout (load 18 to 30 on 8 cores), so the times are long. Partitioned equivalence with
-eqy, which pairs the flops by name, was tried on dsl_mgt and did not get past combining the
-designs, so it is not used. The gate-level bench itself was checked by running rw_directed
-with a copy of the RTL renamed dsl_top_gate as instance a, which passed, and tb_xreset.v was
-checked the same way in Icarus, where the RTL passed with reset and failed with +no_reset.
-Neither requirement on the integrated netlist (a passing top-level test, known control outputs
-after reset) has a result yet.
+make netlist-xreset thus passed on the second netlist in 42 minutes, with every control
+output known after reset. The Verilator runs show that a split of the netlist by unit does not
+keep Verilator within 10 GB, because the largest unit alone (dsl_tx_pack) passed 11 GB. The
+requirement of a passing top-level test on the netlist therefore has no result. The bench itself was checked before by
+running rw_directed with a copy of the RTL renamed dsl_top_gate as instance a, which passed,
+and tb_xreset.v was checked the same way in Icarus at f1ada5c, where the RTL passed with reset
+and failed with +no_reset.
+
+make equiv ran over the six units with EQUIV_TIMEOUT set to 1,500 s, as separate runs so that
+they could go in parallel. Its results are given in the following table, with the dprove time
+of the netlist run.
+
+===========  ========================================  ===========  ==============================
+Unit         Result                                    dprove       Changed netlist
+===========  ========================================  ===========  ==============================
+dsl_lnk      Equal                                     3.0 s        Found different in 0.2 s
+dsl_crd      Equal                                     4.5 s        Found different in 0.2 s
+dsl_mgt      Equal                                     93 s         Found different in 0.3 s
+dsl_rx_chk   Undecided, 1,806 of 8,776 miter flops     769 s        Not run
+             left in the reduced miter
+dsl_ob_axi   Equal                                     487 s        Found different in 1.2 s
+dsl_tx_rply  Not finished (13,060 miter flops)         1,500 s      Not run
+===========  ========================================  ===========  ==============================
+
+No proof needed more than 0.3 GB. The two units without a result are the two that contain the
+CRC-32 of a whole flit (dsl_crc32), and the induction of dprove reached its conflict limit on
+both. The dsl_tx_rply netlist may also predate the last change of dsl_tx_rply.v (a88bfb6).
+dprove on the dsl_tx_rply miter of an earlier netlist, without retiming and with a conflict
+limit of 20,000, gave no verdict in 1,500 s either. Before the RTL side was run through opt -fine, dsl_lnk was reported different
+in frame 0 on the CTRL_MAGIC bits of its control flit, which the netlist ties off.
 
 ===========================
 Interpretations
