@@ -928,13 +928,15 @@ and the engine report a difference, not that a fault deep in the logic would be 
 Netlist results
 ===============
 
-The runs were made at commit f1ada5c. A make synth run of that commit was started but waited
-for a flow slot for the whole of the work and gave no netlist, so the integrated netlists used
+The runs were made at commit f1ada5c. A make synth run of that commit waited 71 minutes for a
+flow slot and had not ended when these results were written, so the integrated netlists used
 are those of two earlier make synth runs, whose commits were not recorded. The first has
 619,143 cells, with 49,108 DFFHQx4 and 20,286 DFFASRHQNx1 flops and 92 macros (Yosys took
 4,750 s with a peak of 2.2 GB). The second is the netlist of the whole-design figures of the
-README (595,494 cells, 69,870 flops). The unit netlists are likewise from earlier make
-synth-units runs, and each proof compares its netlist with the RTL of f1ada5c. The machine was
+README (595,494 cells, 69,870 flops). The netlists of dsl_lnk, dsl_crd and dsl_mgt are from
+make synth-units at f1ada5c (1,955, 1,430 and 9,696 cells). Those of the other three units are
+from earlier make synth-units runs, and each proof compares its netlist with the RTL of
+f1ada5c. The machine was
 shared with other runs (load 18 to 30 on 8 cores), so the wall times are long. The runs are
 listed in the following table.
 
@@ -968,15 +970,16 @@ and tb_xreset.v was checked the same way in Icarus at f1ada5c, where the RTL pas
 and failed with +no_reset.
 
 make equiv ran over the six units with EQUIV_TIMEOUT set to 1,500 s, as separate runs so that
-they could go in parallel. Its results are given in the following table, with the dprove time
+they could go in parallel. The earlier netlists of dsl_lnk, dsl_crd and dsl_mgt were proved
+equal as well. Its results are given in the following table, with the dprove time
 of the netlist run.
 
 ===========  ========================================  ===========  ==============================
 Unit         Result                                    dprove       Changed netlist
 ===========  ========================================  ===========  ==============================
-dsl_lnk      Equal                                     3.0 s        Found different in 0.2 s
-dsl_crd      Equal                                     4.5 s        Found different in 0.2 s
-dsl_mgt      Equal                                     93 s         Found different in 0.3 s
+dsl_lnk      Equal                                     2.1 s        Found different in 0.2 s
+dsl_crd      Equal                                     3.3 s        Found different in 0.3 s
+dsl_mgt      Equal                                     82 s         Found different in 0.4 s
 dsl_rx_chk   Undecided, 1,806 of 8,776 miter flops     769 s        Not run
              left in the reduced miter
 dsl_ob_axi   Equal                                     487 s        Found different in 1.2 s
