@@ -421,6 +421,7 @@ module dsl_lnk (
   wire want_resume = resume_ok | ((state_q == LST_UP) & ~peer_up_q & resuming_q);
   wire want_answer = answer_q & (state_q == LST_UP);
   wire want_any = want_param | want_resume;
+  wire link_down = (state_q == LST_DISABLED) | (state_q == LST_WAIT_PCS);
 
   // The advertisement is read one cycle after the capture pulse
   wire load = ~ctrl_valid_q & ~capture_q & ((want_any & (now_q | ivl_due_q)) | want_answer);
@@ -471,7 +472,12 @@ module dsl_lnk (
         answer_q <= 1'b0;
       end
 
-      if (load) begin
+      // A body still waiting when the link has dropped to WAIT_PCS or
+      // DISABLED is withdrawn, so no CTRL flit of the old epochs leaves after
+      // a loss. At a loss this is the edge at which dsl_tx_rply flushes.
+      if (link_down) begin
+        ctrl_valid_q <= 1'b0;
+      end else if (load) begin
         ctrl_valid_q <= 1'b1;
       end else if (lnk_rply_ctrl_ready) begin
         ctrl_valid_q <= 1'b0;

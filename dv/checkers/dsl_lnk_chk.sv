@@ -52,12 +52,23 @@ module dsl_lnk_chk (
   localparam logic [2:0] LST_UP = 3'd3;
   localparam logic [2:0] LST_RETRAIN = 3'd4;
 
+  // A waiting body is withdrawn only once the link is down
   assert property (@(posedge clk) disable iff (!checking)
-                   lnk_rply_ctrl_valid && !lnk_rply_ctrl_ready |=>
+                   lnk_rply_ctrl_valid && !lnk_rply_ctrl_ready && lnk_state >= LST_PARAM |=>
                    lnk_rply_ctrl_valid && $stable(
       lnk_rply_ctrl_body
   ))
   else $error("dsl_lnk: CTRL flit withdrawn or changed while waiting for ready");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_state < LST_PARAM |=> !lnk_rply_ctrl_valid)
+  else $error("dsl_lnk: CTRL flit of the old epochs offered after the link went down");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   lnk_rply_ctrl_valid |-> lnk_rply_ctrl_body[15:8] == lnk_epoch)
+  else $error("dsl_lnk: CTRL flit offered with another epoch than the own");
+
+  c_ctrl_withdrawn :
+  cover property (@(posedge clk) checking && lnk_loss && lnk_rply_ctrl_valid && !lnk_rply_ctrl_ready);
 
   assert property (@(posedge clk) disable iff (!checking) lnk_state <= LST_RETRAIN)
   else $error("dsl_lnk: unknown state %0d", lnk_state);

@@ -151,6 +151,7 @@ class End:
         self.ctrl_rx = []  # (cycle, Flit body) CTRL flits delivered to dsl_lnk
         self.lnk = {}
         self.loss_cycle = -100
+        self.old_flits = 0  # flits of the session before a loss still to leave
         self.sessions = 0
 
     def sig(self, name):
@@ -269,15 +270,19 @@ class LinkBench:
 
     def _sample(self, end):
         p = end.p
+        # A flit accepted in the cycle before a loss is delivered in the loss
+        # cycle, so it belongs to the old session
+        if end.get("chk_unpk_valid"):
+            self._check_delivery(end, end.get("chk_unpk_flit"))
         if self.with_lnk:
             for name in ("lnk_loss", "lnk_attach", "lnk_detach", "lnk_resume"):
                 if end.get(name):
                     end.lnk[name] = end.lnk.get(name, 0) + 1
             if end.get("lnk_loss"):
                 self.new_session(end)
-        # Deliveries of the peer's DATA flits and the event pulses
-        if end.get("chk_unpk_valid"):
-            self._check_delivery(end, end.get("chk_unpk_flit"))
+                # The flit presented now leaves at this edge or is kept
+                end.old_flits = end.get("pcs_tx_valid")
+        # Event pulses
         end.dup += end.get("chk_evt_dup")
         end.crc_evt += end.get("chk_evt_crc")
         end.seq_evt += end.get("chk_evt_seq")
@@ -345,6 +350,9 @@ class LinkBench:
         p = end.p
         peer = end.peer
         # Until both ends have left the old session their numbering differs
+        if end.old_flits:
+            end.old_flits -= 1
+            return
         if end.sessions != peer.sessions:
             return
         # The ack never runs ahead of what this end delivered, and never goes back

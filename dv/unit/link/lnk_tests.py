@@ -403,8 +403,9 @@ async def retrain_peer_restarts(dut):
     watcher.cancel()
     hide["on"] = False
 
-    # A CTRL flit that B loaded before its loss still leaves after it, with
-    # the old epochs. It is lost here, so A's loss comes from B's new epoch.
+    # A CTRL flit that B presented at pcs_tx at its loss edge still leaves
+    # after it, with the old epochs. It is lost here, so A's loss comes from
+    # B's new epoch.
     old_epoch = a.get("lnk_peer_epoch")
     tb.ch["b"].hooks.insert(
         0, lambda f, i: "drop" if not f.is_data and f.ctype != CTRL_PARAM and f.epoch == old_epoch else "pass")
@@ -433,4 +434,66 @@ async def retrain_peer_restarts(dut):
 
     await tb.wait_for(lambda: both_up(tb), QUIET + 5000, "both ends UP again")
     assert agreed(tb)
+    await traffic(tb, 50)
+
+
+@watchdog(60000)
+async def stale_ctrl_after_loss(dut):
+    """B's output FIFO is full because pcs_tx_ready is low, and B loads the
+    IDLE answer to a PARAM flit with the current epochs. A PARAM flit with a
+    new sender epoch then makes B declare a loss while that answer still
+    waits for dsl_tx_rply. Apart from the flit presented at the loss edge,
+    no CTRL flit of the old epochs leaves B after the loss."""
+    tb = await start(dut, "stale")
+    a, b = tb.a, tb.b
+    await tb.wait_for(lambda: both_up(tb), QUIET + 3000, "both ends UP")
+    for end in (a, b):
+        end.queue_bodies(400)
+    await tb.wait_for(lambda: b.delivered > 50, 3000, "traffic")
+
+    # Handshake of B's CTRL port in every cycle
+    trace = {}
+
+    async def watch():
+        while True:
+            trace[tb.cycle] = (b.get("lnk_ctrl_valid"), b.get("lnk_ctrl_ready"), b.get("lnk_loss"))
+            await tb.cycles(1)
+
+    watcher = cocotb.start_soon(watch())
+
+    # B's FIFO fills with ack-only flits, so no DATA flit of B waits at the
+    # loss edge
+    tb.data_enable["b"] = False
+    await tb.wait_for(lambda: a.delivered == len(b.sent), 500, "B's DATA delivered")
+    b.ready_rate = 0.0
+    await tb.wait_for(lambda: b.get("dbg_occ") == 5, 200, "B's output FIFO full")
+    old_epoch, old_peer_epoch = b.get("lnk_epoch"), b.get("lnk_peer_epoch")
+    ack = a.wire[-1][1].ack
+
+    # PARAM with the current epochs, answered by an IDLE flit
+    body = ctrl_body(CTRL_PARAM, LST_UP, old_peer_epoch, old_epoch)
+    tb.ch["a"].queue.append((tb.cycle + 1, make_flit(1, 0, ack, 0, 0, 0, body), 0))
+    await tb.wait_for(lambda: b.get("lnk_ctrl_valid") == 1, 200, "IDLE answer loaded at B")
+    await tb.cycles(4)
+    assert b.get("lnk_ctrl_valid") == 1 and b.get("lnk_ctrl_ready") == 0, "answer taken"
+
+    # PARAM with a new sender epoch, a restart of the peer
+    new_peer_epoch = old_peer_epoch % 255 + 1
+    body = ctrl_body(CTRL_PARAM, LST_PARAM, new_peer_epoch, 0)
+    tb.ch["a"].queue.append((tb.cycle + 1, make_flit(1, 0, ack, 0, 0, 0, body), 0))
+    await tb.wait_for(lambda: b.lnk.get("lnk_loss", 0) == 1, 200, "loss at B")
+    loss_cycle = b.loss_cycle
+    await tb.cycles(20)
+    b.ready_rate = 0.9
+    tb.data_enable["b"] = True
+    await tb.wait_for(lambda: both_up(tb), QUIET + 5000, "both ends UP again")
+    watcher.cancel()
+
+    before = [trace[c] for c in range(loss_cycle - 3, loss_cycle) if c in trace]
+    assert before and all(v == 1 and r == 0 and not loss for v, r, loss in before), (
+        f"no CTRL body waited at B before its loss: {before}")
+    after = [(c, f) for c, f in b.wire if c > loss_cycle]
+    stale = [(c, f.ctype) for c, f in after[1:] if not f.is_data and f.epoch == old_epoch]
+    assert not stale, f"B sent CTRL flits of the old epoch {old_epoch} after its loss: {stale}"
+    assert b.get("lnk_epoch") != old_epoch
     await traffic(tb, 50)

@@ -46,6 +46,7 @@ LNK_TESTS = [
     "lock_drop_before_data",
     "stray_resume_in_up",
     "retrain_peer_restarts",
+    "stale_ctrl_after_loss",
 ]
 
 
