@@ -795,6 +795,15 @@ to one when a flit is kept and to zero otherwise. All of this happens at the los
 computed before the loss never lands on a flit of the new session, and the first flit selected
 after the loss is written at the new write pointer with its own CRC.
 
+A CTRL body that dsl_lnk loaded before the loss and that is still waiting for
+lnk_rply_ctrl_ready is withdrawn by dsl_lnk at the end of its first cycle in WAIT_PCS or
+DISABLED. At a loss this is the loss edge, so the body is either selected in the loss cycle and
+dropped there, or withdrawn. This is the only case in which lnk_rply_ctrl_valid falls without a
+transfer. dsl_tx_rply computes its ready from the valid of the previous cycle, so a ready that
+is high in the cycle after a withdrawal selects nothing. A lock drop in PARAM withdraws the
+waiting body in the same way, but it raises no lnk_loss, so PARAM flits of the old epoch that
+are already in the output FIFO are not dropped.
+
 Results
 =======
 
