@@ -51,6 +51,39 @@ module dsl_crd (
     end
   endfunction
 
+  // Round robin pick of a VC with pending returns, starting at turn, and
+  // its count saturated to the flit field
+  function automatic [CCNT_W+2:0] offer_of;
+    input [1:0] turn;
+    input [VCS-1:0] has;
+    input [VCS*ADV_W-1:0] pending;
+    reg [2:0] candidate;
+    reg [1:0] pick;
+    reg pick_valid;
+    reg [ADV_W-1:0] count;
+    integer n;
+    begin
+      pick_valid = 1'b0;
+      pick       = 2'd0;
+      for (n = 2; n >= 0; n = n - 1) begin
+        candidate = {1'b0, turn} + n[2:0];
+        if (candidate >= 3'd3) begin
+          candidate = candidate - 3'd3;
+        end
+        if (has[candidate[1:0]]) begin
+          pick_valid = 1'b1;
+          pick       = candidate[1:0];
+        end
+      end
+      count = pending[pick*ADV_W+:ADV_W];
+      if (count > {{(ADV_W - CCNT_W) {1'b0}}, CCNT_MAX}) begin
+        offer_of = {pick_valid, pick, CCNT_MAX};
+      end else begin
+        offer_of = {pick_valid, pick, count[CCNT_W-1:0]};
+      end
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Transmit counters
   // --------------------------------------------------------------------------
@@ -128,16 +161,24 @@ module dsl_crd (
   wire [   VCS-1:0] free;
 
   reg  [ ADV_W-1:0] occupied_next[0:VCS-1];
+  reg  [ ADV_W-1:0] pending_keep [0:VCS-1];
+  reg  [ ADV_W-1:0] pending_take [0:VCS-1];
   reg  [ ADV_W-1:0] pending_next [0:VCS-1];
-  reg  [   VCS-1:0] has_pending;
-  reg  [       1:0] offer;
-  reg               offer_valid;
-  reg  [       2:0] candidate;
-  reg  [       1:0] turn_next;
-  integer i, n, u;
+  reg  [   VCS-1:0] has_keep;
+  reg  [   VCS-1:0] has_take;
+  reg  [       1:0] turn_take;
+  wire [       1:0] offer_keep;
+  wire [       1:0] offer_take;
+  wire              offer_keep_valid;
+  wire              offer_take_valid;
+  wire [CCNT_W-1:0] count_keep;
+  wire [CCNT_W-1:0] count_take;
+  integer i, u;
 
   assign free = {mgt_crd_free, trk_crd_free, exe_crd_free};
 
+  // The next offer is formed for both outcomes of pack_crd_ret_taken, which
+  // then only selects the result, so the partition input ends in a mux.
   always @(*) begin
     for (i = 0; i < VCS; i = i + 1) begin
       occupied_next[i] = occupied_q[i];
@@ -148,38 +189,35 @@ module dsl_crd (
       end
 
       // Frees in the capture cycle are part of the advertisement
-      pending_next[i] = pending_q[i];
+      pending_keep[i] = pending_q[i];
+      pending_take[i] = pending_q[i];
       if (lnk_crd_capture) begin
-        pending_next[i] = {ADV_W{1'b0}};
+        pending_keep[i] = {ADV_W{1'b0}};
+        pending_take[i] = {ADV_W{1'b0}};
       end else begin
-        if (pack_crd_ret_taken && (ret_vc_q == i[VC_W-1:0] + 2'd1)) begin
-          pending_next[i] = pending_next[i] - {{(ADV_W - CCNT_W) {1'b0}}, ret_cnt_q};
+        if (ret_vc_q == i[VC_W-1:0] + 2'd1) begin
+          pending_take[i] = pending_take[i] - {{(ADV_W - CCNT_W) {1'b0}}, ret_cnt_q};
         end
         if (free[i]) begin
-          pending_next[i] = pending_next[i] + 1'b1;
+          pending_keep[i] = pending_keep[i] + 1'b1;
+          pending_take[i] = pending_take[i] + 1'b1;
         end
       end
-      has_pending[i] = (pending_next[i] != {ADV_W{1'b0}});
+      pending_next[i] = pack_crd_ret_taken ? pending_take[i] : pending_keep[i];
+      has_keep[i]     = (pending_keep[i] != {ADV_W{1'b0}});
+      has_take[i]     = (pending_take[i] != {ADV_W{1'b0}});
     end
 
     // Round robin from the VC after the last one returned
-    turn_next = turn_q;
-    if (pack_crd_ret_taken) begin
-      turn_next = (ret_vc_q == VC_MGT) ? 2'd0 : ret_vc_q;
-    end
-    offer_valid = 1'b0;
-    offer       = 2'd0;
-    for (n = 2; n >= 0; n = n - 1) begin
-      candidate = {1'b0, turn_next} + n[2:0];
-      if (candidate >= 3'd3) begin
-        candidate = candidate - 3'd3;
-      end
-      if (has_pending[candidate[1:0]]) begin
-        offer_valid = 1'b1;
-        offer       = candidate[1:0];
-      end
-    end
+    turn_take = (ret_vc_q == VC_MGT) ? 2'd0 : ret_vc_q;
   end
+
+  assign {offer_keep_valid, offer_keep, count_keep} = offer_of(
+      turn_q, has_keep, {pending_keep[2], pending_keep[1], pending_keep[0]}
+  );
+  assign {offer_take_valid, offer_take, count_take} = offer_of(
+      turn_take, has_take, {pending_take[2], pending_take[1], pending_take[0]}
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,14 +239,16 @@ module dsl_crd (
         end
       end
 
-      ret_valid_q <= lnk_up && offer_valid;
-      ret_vc_q    <= offer + 2'd1;
-      if (pending_next[offer] > {{(ADV_W - CCNT_W) {1'b0}}, CCNT_MAX}) begin
-        ret_cnt_q <= CCNT_MAX;
+      if (pack_crd_ret_taken) begin
+        ret_valid_q <= lnk_up && offer_take_valid;
+        ret_vc_q    <= offer_take + 2'd1;
+        ret_cnt_q   <= count_take;
+        turn_q      <= turn_take;
       end else begin
-        ret_cnt_q <= pending_next[offer][CCNT_W-1:0];
+        ret_valid_q <= lnk_up && offer_keep_valid;
+        ret_vc_q    <= offer_keep + 2'd1;
+        ret_cnt_q   <= count_keep;
       end
-      turn_q <= turn_next;
     end
   end
 

@@ -241,9 +241,18 @@ module dsl_mgt_ntf (
   wire [    IDX_W-1:0] pick_entry = pick[SLOT_W-1:1];
   wire                 pick_attach = pick[0];
   wire [  ROUTE_W-1:0] pick_route = cfg_ntf_route[pick_entry*ROUTE_W+:ROUTE_W];
-  wire                 pick_path = (pick_route[NTF_ROUTE_LEN_LSB+:NTF_ROUTE_LEN_W] != 0);
+  wire [  ENTRIES-1:0] route_path;
+  wire                 pick_path = route_path[pick_entry];
   wire [  VALUE_W-1:0] pick_value;
   wire [MGT_MSG_W-1:0] message;
+
+  // The path flag of every entry is formed ahead of the pick, so the pick
+  // selects one bit instead of reducing the selected length field.
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_route_path
+      assign route_path[e] = (cfg_ntf_route[e*ROUTE_W+NTF_ROUTE_LEN_LSB+:NTF_ROUTE_LEN_W] != 0);
+    end
+  endgenerate
 
   assign pick_value = {
     {(VALUE_W - NTF_VALUE_EVENT - 1) {1'b0}}, pick_attach, pick_attach ? tid_attach : tid_detach

@@ -389,3 +389,37 @@ async def last_credit(dut):
     for vc in VCS:
         if bench.model.tx[vc] != 0:
             raise AssertionError(f"{NAMES[vc]} model holds {bench.model.tx[vc]} at the end")
+
+
+@watchdog(10000)
+async def take_with_free(dut):
+    """The only VC with pending returns has its offer taken in the cycle in
+    which it frees one more slot, many cycles in a row. Each next offer is
+    formed from the pending count less the taken return plus the free, and
+    the other VCs, with nothing pending, are never offered."""
+    bench = CrdBench(dut, "takefree")
+    await bench.start()
+    bench.consume_rate = 0.0
+    bench.return_rate = 0.0
+    bench.free_rate = 0.0
+    bench.take_rate = 0.0
+    bench.msg_rate = 1.0
+    await bench.link_up()
+    await bench.cycles(40)
+    bench.msg_rate = 0.0
+    bench.take_rate = 1.0
+    rsp = 2
+    repeats = 0
+    for _ in range(30):
+        freed = bench.model.occupied[rsp] > 0
+        if freed:
+            bench.frees_forced = {rsp}
+        offer = bench.model.outputs()["offer"]
+        await bench.cycle_once()
+        if offer == (rsp, 1) and freed:
+            repeats += 1
+        if offer is not None and offer[0] != rsp:
+            raise AssertionError(f"{NAMES[offer[0]]} offered with nothing pending")
+    if repeats < 10:
+        raise AssertionError(f"a take met a free of the same VC in only {repeats} cycles")
+    bench.check_conservation()

@@ -11,7 +11,9 @@ from sim import build_and_test
 HERE = Path(__file__).resolve().parent
 
 
-@pytest.mark.parametrize("testcase", ["capture_rule", "random_sessions", "large_returns", "last_credit"])
+@pytest.mark.parametrize(
+    "testcase", ["capture_rule", "random_sessions", "large_returns", "last_credit", "take_with_free"]
+)
 def test_crd(testcase):
     build_and_test(
         toplevel="dsl_crd",
