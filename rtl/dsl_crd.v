@@ -51,39 +51,6 @@ module dsl_crd (
     end
   endfunction
 
-  // Round robin pick of a VC with pending returns, starting at turn, and
-  // its count saturated to the flit field
-  function automatic [CCNT_W+2:0] offer_of;
-    input [1:0] turn;
-    input [VCS-1:0] has;
-    input [VCS*ADV_W-1:0] pending;
-    reg [2:0] candidate;
-    reg [1:0] pick;
-    reg pick_valid;
-    reg [ADV_W-1:0] count;
-    integer n;
-    begin
-      pick_valid = 1'b0;
-      pick       = 2'd0;
-      for (n = 2; n >= 0; n = n - 1) begin
-        candidate = {1'b0, turn} + n[2:0];
-        if (candidate >= 3'd3) begin
-          candidate = candidate - 3'd3;
-        end
-        if (has[candidate[1:0]]) begin
-          pick_valid = 1'b1;
-          pick       = candidate[1:0];
-        end
-      end
-      count = pending[pick*ADV_W+:ADV_W];
-      if (count > {{(ADV_W - CCNT_W) {1'b0}}, CCNT_MAX}) begin
-        offer_of = {pick_valid, pick, CCNT_MAX};
-      end else begin
-        offer_of = {pick_valid, pick, count[CCNT_W-1:0]};
-      end
-    end
-  endfunction
-
   // --------------------------------------------------------------------------
   // Transmit counters
   // --------------------------------------------------------------------------
@@ -151,6 +118,40 @@ module dsl_crd (
   // --------------------------------------------------------------------------
   // Receive slots and pending returns
   // --------------------------------------------------------------------------
+
+  // Round robin pick of a VC with pending returns, starting at turn, and
+  // its count saturated to the flit field
+  function automatic [CCNT_W+2:0] offer_of;
+    input [1:0] turn;
+    input [VCS-1:0] has;
+    input [VCS*ADV_W-1:0] pending;
+    reg [2:0] candidate;
+    reg [1:0] pick;
+    reg pick_valid;
+    reg [ADV_W-1:0] count;
+    integer n;
+    begin
+      pick_valid = 1'b0;
+      pick       = 2'd0;
+      for (n = 2; n >= 0; n = n - 1) begin
+        candidate = {1'b0, turn} + n[2:0];
+        if (candidate >= 3'd3) begin
+          candidate = candidate - 3'd3;
+        end
+        if (has[candidate[1:0]]) begin
+          pick_valid = 1'b1;
+          pick       = candidate[1:0];
+        end
+      end
+      count = pending[pick*ADV_W+:ADV_W];
+      if (count > {{(ADV_W - CCNT_W) {1'b0}}, CCNT_MAX}) begin
+        offer_of = {pick_valid, pick, CCNT_MAX};
+      end else begin
+        offer_of = {pick_valid, pick, count[CCNT_W-1:0]};
+      end
+    end
+  endfunction
+
   reg  [ ADV_W-1:0] occupied_q   [0:VCS-1];
   reg  [ ADV_W-1:0] adv_q        [0:VCS-1];
   reg  [ ADV_W-1:0] pending_q    [0:VCS-1];
