@@ -155,6 +155,7 @@ module dsl_mgt (
   // --------------------------------------------------------------------------
   wire ntf_valid;
   wire ntf_take;
+  wire ntf_grant;
   wire ntf_resend;
   wire [MGT_MSG_W-1:0] ntf_msg;
   wire ntf_tmo;
@@ -173,7 +174,7 @@ module dsl_mgt (
       .ack_tid           (unpk_mgt_msg[MG_TID_LSB+:TID_W]),
       .ack_mgr           (unpk_mgt_msg[MG_MGR_LSB+:MG_MGR_W]),
       .ntf_valid         (ntf_valid),
-      .ntf_take          (ntf_take),
+      .ntf_grant         (ntf_grant),
       .ntf_resend        (ntf_resend),
       .ntf_msg           (ntf_msg),
       .ntf_tmo           (ntf_tmo)
@@ -206,7 +207,8 @@ module dsl_mgt (
   wire ntf_want = ntf_valid && !lnk_loss;
   wire pick_ntf = ntf_want && (!rsp_want || turn_ntf_q);
   wire retire_send = rsp_want && !pick_ntf && out_free;
-  assign ntf_take = pick_ntf && out_free;
+  assign ntf_grant = !lnk_loss && (!rsp_want || turn_ntf_q) && out_free;
+  assign ntf_take  = ntf_valid && ntf_grant;
 
   // A drop frees its credit, so it waits for a cycle in which no response
   // is taken and mgt_crd_free stays a single pulse

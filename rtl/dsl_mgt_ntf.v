@@ -16,7 +16,7 @@ module dsl_mgt_ntf (
     input  wire [ 15:0] ack_tid,
     input  wire [ 31:0] ack_mgr,
     output wire         ntf_valid,
-    input  wire         ntf_take,
+    input  wire         ntf_grant,
     output wire         ntf_resend,
     output wire [319:0] ntf_msg,
     output wire         ntf_tmo
@@ -172,9 +172,17 @@ module dsl_mgt_ntf (
     end
   endgenerate
 
+  // The grant takes the lowest live slot. It does not wait for ntf_valid,
+  // so the slot pick does not run through the output arbitration of dsl_mgt.
+  integer q;
   always @* begin
-    take_mask       = {SLOTS{1'b0}};
-    take_mask[pick] = ntf_take;
+    take_mask = {SLOTS{1'b0}};
+    for (q = SLOTS - 1; q >= 0; q = q - 1) begin
+      if (due_live[q]) begin
+        take_mask = {SLOTS{1'b0}};
+        take_mask[q] = ntf_grant;
+      end
+    end
   end
 
   // Lowest due slot first, never one of a dropped entry

@@ -17,6 +17,7 @@ module dsl_mgt_ntf_chk (
     input logic         held,
     input logic [127:0] registrant,
     input logic [  2:0] pick,
+    input logic [  7:0] take_mask,
     // Acknowledgement and deregistration
     input logic         ack_detach,
     input logic         ack_attach,
@@ -44,6 +45,13 @@ module dsl_mgt_ntf_chk (
   a_take_valid :
   assert property (@(posedge clk) disable iff (!armed) ntf_take |-> ntf_valid)
   else $error("dsl_mgt_ntf_chk: notification taken while none was due");
+
+  // The grant reaches the slots without ntf_valid, so the slot it takes
+  // must still be the picked one and only while a slot is live
+  a_take_picked :
+  assert property (@(posedge clk) disable iff (!armed)
+                   take_mask == (ntf_take ? 8'd1 << pick : 8'd0))
+  else $error("dsl_mgt_ntf_chk: slot taken is not the picked slot");
 
   a_round_only :
   assert property (@(posedge clk) disable iff (!armed) !round |-> active == '0)
@@ -152,7 +160,7 @@ bind dsl_mgt_ntf dsl_mgt_ntf_chk u_dsl_mgt_ntf_chk (
     .lnk_attach(lnk_attach),
     .lnk_detach(lnk_detach),
     .ntf_valid (ntf_valid),
-    .ntf_take  (ntf_take),
+    .ntf_take  (ntf_valid && ntf_grant),
     .ntf_tmo   (ntf_tmo),
     .active    (active_q),
     .due       (due_q),
@@ -161,6 +169,7 @@ bind dsl_mgt_ntf dsl_mgt_ntf_chk u_dsl_mgt_ntf_chk (
     .held      (held_q),
     .registrant(cfg_ntf_registrant),
     .pick      (pick),
+    .take_mask (take_mask),
     .ack_detach(ack_detach),
     .ack_attach(ack_attach),
     .mgr_match (mgr_match),
