@@ -1273,3 +1273,36 @@ A path between two partitions leaves the driver within 2/5 of the cycle and reac
 within the remaining 3/5, so the budgets of two neighbours add up to one cycle and each side is
 closed alone. A partition output therefore leaves a flop through little logic, and no path runs
 from a partition input to a partition output without a flop.
+
+Units laid out whole
+====================
+
+dsl_ob_axi, dsl_mgt, dsl_lnk and dsl_crd are each laid out as one partition, and dsl_lnk and
+dsl_crd are separate partitions with partition ports between them. The ports of dsl_ob_axi
+towards the host are chip ports, and its ports towards dsl_ob_trk and dsl_tx_pack are partition
+ports. The following table gives each unit synthesized alone with the budgets above (make
+synth-units), with the worst setup slack at the slow corner before placement. Flops and cells
+are counted after the changes described below.
+
+==========  ========  ========  ===========  ===========  =============================================
+Unit        Flops     Cells     Before (ps)  After (ps)   Worst path after
+==========  ========  ========  ===========  ===========  =============================================
+dsl_ob_axi  8,884     46,543    693.7        693.7        axi_trk_wr_valid flop to its port
+dsl_lnk     187       1,975     626.4        626.4        A flop to an output port
+dsl_crd     130       1,693     512.7        529.6        unpk_crd_ret_cnt to tx_count_q
+dsl_mgt     1,838     9,690     491.3        518.8        NTF_REG through the pick into due_q
+==========  ========  ========  ===========  ===========  =============================================
+
+Two paths missed the rule. In dsl_crd, pack_crd_ret_taken ran through the pending count update,
+the round robin pick and the saturation of the next credit return into ret_cnt_q. The next offer
+is now formed for both values of pack_crd_ret_taken, which only selects between them at the
+registers, and the cells grow by 263. In dsl_mgt, NTF_REG ran through the drop of a changed
+entry, the slot pick, the route multiplexer, the reduction of the selected route length and the
+output arbitration of dsl_mgt into the message register and back into the due flags. The path
+flag of every route is now formed before the pick, which gives the figure in the table, where
+the worst path runs from NTF_REG through the pick and the output arbitration of dsl_mgt back
+into the due flags. The output grant therefore now reaches the slots without waiting for
+ntf_valid, and the grant takes the lowest live slot directly. The unit has not been synthesized
+again since that change. NTF_REG is still used in the cycle in which it changes, as the interface
+specification requires. Neither change adds a register or a cycle, and the idle latency stays at
+12 cycles both ways (target_idle_latency).
