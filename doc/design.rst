@@ -1288,7 +1288,7 @@ are counted after the changes described below.
 Unit        Flops     Cells     Before (ps)  After (ps)   Worst path after
 ==========  ========  ========  ===========  ===========  =============================================
 dsl_ob_axi  8,884     46,543    693.7        693.7        axi_trk_wr_valid flop to its port
-dsl_lnk     187       1,975     626.4        626.4        A flop to an output port
+dsl_lnk     187       1,975     626.4        626.4        lnk_state flop to its port
 dsl_crd     130       1,693     512.7        529.6        unpk_crd_ret_cnt to tx_count_q
 dsl_mgt     1,838     9,690     491.3        518.8        NTF_REG through the pick into due_q
 ==========  ========  ========  ===========  ===========  =============================================
