@@ -16,7 +16,7 @@ module dsl_mgt_ntf (
     input  wire [ 15:0] ack_tid,
     input  wire [ 31:0] ack_mgr,
     output wire         ntf_valid,
-    input  wire         ntf_take,
+    input  wire         ntf_grant,
     output wire         ntf_resend,
     output wire [319:0] ntf_msg,
     output wire         ntf_tmo
@@ -172,9 +172,17 @@ module dsl_mgt_ntf (
     end
   endgenerate
 
+  // The grant takes the lowest live slot. It does not wait for ntf_valid,
+  // so the slot pick does not run through the output arbitration of dsl_mgt.
+  integer q;
   always @* begin
-    take_mask       = {SLOTS{1'b0}};
-    take_mask[pick] = ntf_take;
+    take_mask = {SLOTS{1'b0}};
+    for (q = SLOTS - 1; q >= 0; q = q - 1) begin
+      if (due_live[q]) begin
+        take_mask = {SLOTS{1'b0}};
+        take_mask[q] = ntf_grant;
+      end
+    end
   end
 
   // Lowest due slot first, never one of a dropped entry
@@ -241,9 +249,18 @@ module dsl_mgt_ntf (
   wire [    IDX_W-1:0] pick_entry = pick[SLOT_W-1:1];
   wire                 pick_attach = pick[0];
   wire [  ROUTE_W-1:0] pick_route = cfg_ntf_route[pick_entry*ROUTE_W+:ROUTE_W];
-  wire                 pick_path = (pick_route[NTF_ROUTE_LEN_LSB+:NTF_ROUTE_LEN_W] != 0);
+  wire [  ENTRIES-1:0] route_path;
+  wire                 pick_path = route_path[pick_entry];
   wire [  VALUE_W-1:0] pick_value;
   wire [MGT_MSG_W-1:0] message;
+
+  // The path flag of every entry is formed ahead of the pick, so the pick
+  // selects one bit instead of reducing the selected length field.
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_route_path
+      assign route_path[e] = (cfg_ntf_route[e*ROUTE_W+NTF_ROUTE_LEN_LSB+:NTF_ROUTE_LEN_W] != 0);
+    end
+  endgenerate
 
   assign pick_value = {
     {(VALUE_W - NTF_VALUE_EVENT - 1) {1'b0}}, pick_attach, pick_attach ? tid_attach : tid_detach
