@@ -9,17 +9,20 @@ module dsl_rx_unpk_line #(
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     lnk_loss,
-    input  wire [            959:0] start_body,
-    input  wire                     cont_here,
+    input  wire [            959:0] cont_body,
+    input  wire                     cont_valid,
     input  wire                     cont_done,
     input  wire                     cont_err,
-    input  wire [           2047:0] cont_line,
-    input  wire [             31:0] cont_enable,
+    input  wire [              3:0] cont_lim,
+    input  wire [              5:0] cont_k0,
+    input  wire [              5:0] cont_dend,
+    input  wire [              4:0] cont_shift,
+    input  wire [            959:0] start_body,
     input  wire                     start_here,
     input  wire                     start_done,
     input  wire                     start_err,
     input  wire [              3:0] start_pos,
-    input  wire [           2047:0] start_line,
+    input  wire [              4:0] start_shift,
     output wire                     out_valid,
     output wire                     out_err,
     output wire [HDR_QUANTA*64-1:0] out_hdr,
@@ -59,13 +62,42 @@ module dsl_rx_unpk_line #(
   endfunction
 
   // --------------------------------------------------------------------------
+  // Line rotation
+  // --------------------------------------------------------------------------
+  // The start body fills window quanta 0 to 14 and the continuation body
+  // quanta 15 to 29. A continuation is shifted by the start shift of its
+  // message plus 15 for every flit taken since, so a start and its own
+  // continuation meeting at one edge share one rotation. Body quanta past the
+  // data of a continuation are left out by the window mask.
+  wire [     LINE_W-1:0] window = {{(LINE_W - 2 * BODY_W) {1'b0}}, cont_body, start_body};
+  wire [BODY_QUANTA-1:0] cont_bmask;
+  wire [LINE_QUANTA-1:0] line_enable;
+  wire [     LINE_W-1:0] line;
+
+  genvar b;
+  generate
+    for (b = 0; b < BODY_QUANTA; b = b + 1) begin : g_cont_bmask
+      localparam [6:0] B7 = b;
+      assign cont_bmask[b] = (B7[3:0] < cont_lim) && ((B7 + {1'b0, cont_k0}) < {1'b0, cont_dend});
+    end
+  endgenerate
+
+  dsl_rx_unpk_rot u_rot (
+      .rot_window(window),
+      .rot_wmask ({{(LINE_QUANTA - 2 * BODY_QUANTA) {1'b0}}, cont_bmask, {BODY_QUANTA{1'b0}}}),
+      .rot_shift (start_here ? start_shift : cont_shift),
+      .rot_line  (line),
+      .rot_enable(line_enable)
+  );
+
+  // --------------------------------------------------------------------------
   // Line register
   // --------------------------------------------------------------------------
   // One register assembles the line and is the output. A continuation is
   // merged one stage ahead of a start, so the start of the next message
-  // lands in the cycle after the previous one was delivered. A start and the
-  // continuation of the same message can meet at one edge, and their quanta
-  // never overlap.
+  // lands in the cycle after the previous one was delivered. A start writes
+  // every quantum.
+  wire                 cont_here = cont_valid && !lnk_loss;
   wire                 deliver_cont = cont_here && cont_done;
   wire                 deliver_start = start_here && start_done;
   wire                 deliver = deliver_cont || deliver_start;
@@ -95,10 +127,8 @@ module dsl_rx_unpk_line #(
   generate
     for (q = 0; q < LINE_QUANTA; q = q + 1) begin : g_quantum
       always @(posedge clk) begin
-        if (cont_here && cont_enable[q]) begin
-          line_q[q*QUANT_W+:QUANT_W] <= cont_line[q*QUANT_W+:QUANT_W];
-        end else if (start_here) begin
-          line_q[q*QUANT_W+:QUANT_W] <= start_line[q*QUANT_W+:QUANT_W];
+        if (start_here || (cont_here && line_enable[q])) begin
+          line_q[q*QUANT_W+:QUANT_W] <= line[q*QUANT_W+:QUANT_W];
         end
       end
     end

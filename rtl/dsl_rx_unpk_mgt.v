@@ -8,11 +8,11 @@ module dsl_rx_unpk_mgt (
     input  wire         lnk_loss,
     input  wire [959:0] cont_body,
     input  wire [959:0] start_body,
-    input  wire         cont_here,
+    input  wire         cont_valid,
     input  wire         cont_done,
     input  wire         cont_err,
-    input  wire [ 19:0] cont_kidx,
-    input  wire [  4:0] cont_kval,
+    input  wire [  3:0] cont_lim,
+    input  wire [  5:0] cont_k0,
     input  wire         start_here,
     input  wire         start_done,
     input  wire         start_err,
@@ -25,6 +25,7 @@ module dsl_rx_unpk_mgt (
   `include "dsl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  wire                 cont_here = cont_valid && !lnk_loss;
   wire                 deliver_cont = cont_here && cont_done;
   wire                 deliver_start = start_here && start_done;
   wire                 deliver = deliver_cont || deliver_start;
@@ -41,15 +42,18 @@ module dsl_rx_unpk_mgt (
   genvar k;
   generate
     for (k = 0; k < MGT_MSG_QUANTA; k = k + 1) begin : g_quantum
+      localparam [6:0] K7 = k;
       wire [4:0] start_index = {1'b0, start_pos} + k[4:0];
-      wire [3:0] cont_index = cont_kidx[k*4+:4];
+      wire [6:0] body_index = K7 - {1'b0, cont_k0};
+      wire [3:0] cont_index = body_index[3:0];
+      wire cont_valid_quantum = (K7 >= {1'b0, cont_k0}) && (body_index < {3'd0, cont_lim});
       wire [QUANT_W-1:0] start_word;
       wire [QUANT_W-1:0] cont_word;
       assign start_word = (start_index < 5'd15) ?
           start_body[start_index[3:0]*QUANT_W+:QUANT_W] : {QUANT_W{1'b0}};
       assign cont_word = (cont_index != 4'd15) ?
           cont_body[cont_index*QUANT_W+:QUANT_W] : {QUANT_W{1'b0}};
-      assign message[k*QUANT_W+:QUANT_W] = (cont_here && cont_kval[k]) ? cont_word :
+      assign message[k*QUANT_W+:QUANT_W] = (cont_here && cont_valid_quantum) ? cont_word :
           start_here ? start_word : msg_q[k*QUANT_W+:QUANT_W];
     end
   endgenerate

@@ -10,15 +10,12 @@ module dsl_rx_unpk_pos #(
     output wire [ 1:0] pos_vc,
     output wire        pos_err,
     output wire [ 4:0] pos_shift,
-    output wire [14:0] pos_bmask,
     output wire [ 7:0] pos_lo,
     output wire [ 7:0] pos_hi,
     output wire        pos_rd,
     output wire        pos_wrp,
-    output wire [15:0] pos_midx,
-    output wire [ 3:0] pos_mval,
-    output wire [ 5:0] pos_dend,
-    output wire [ 4:0] pos_lpos
+    output wire [ 3:0] pos_mbase,
+    output wire [ 5:0] pos_dend
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -26,7 +23,6 @@ module dsl_rx_unpk_pos #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [6:0] POS7 = POS[6:0];
-  localparam [6:0] BODY_END = BODY_QUANTA[6:0];
 
   // --------------------------------------------------------------------------
   // Common fields
@@ -75,32 +71,11 @@ module dsl_rx_unpk_pos #(
   // --------------------------------------------------------------------------
   // Placement in the body and the line
   // --------------------------------------------------------------------------
-  wire [6:0] hdr_quanta = is_req ? 7'd2 : (is_rsp ? 7'd1 : 7'd0);
+  wire [5:0] hdr_quanta = is_req ? 6'd2 : (is_rsp ? 6'd1 : 6'd0);
   wire [5:0] data_quanta = is_req ? req_dq : (is_rsp ? rsp_dq : 6'd0);
-  wire [5:0] data_end = hdr_quanta[5:0] + data_quanta;
+  wire [5:0] data_end = hdr_quanta + data_quanta;
   wire [4:0] line_pos0 = is_req ? (range_lo[7:3] - 5'd2) : (offset[7:3] - 5'd1);
-  wire [6:0] msg_end = POS7 + {1'b0, len};
-  wire [6:0] data_lo = POS7 + hdr_quanta;
-  wire [6:0] data_hi = POS7 + {1'b0, data_end};
-  wire [6:0] mask_lo = data_hi;
-
-  genvar b;
-  generate
-    for (b = 0; b < BODY_QUANTA; b = b + 1) begin : g_bmask
-      localparam [6:0] B7 = b;
-      assign pos_bmask[b] = (B7 >= data_lo) && (B7 < data_hi) && (B7 < msg_end);
-    end
-  endgenerate
-
-  genvar j;
-  generate
-    for (j = 0; j < REQ_MASK_QUANTA; j = j + 1) begin : g_mask
-      localparam [6:0] J7 = j;
-      wire [6:0] index = mask_lo + J7;
-      assign pos_midx[j*4+:4] = index[3:0];
-      assign pos_mval[j] = is_req && is_wrp && (index < BODY_END) && (index < msg_end);
-    end
-  endgenerate
+  wire [3:0] mask_base = POS7[3:0] + data_end[3:0];
 
   // --------------------------------------------------------------------------
   // Outputs
@@ -112,8 +87,8 @@ module dsl_rx_unpk_pos #(
   assign pos_hi    = range_hi[8] ? 8'hFF : range_hi[7:0];
   assign pos_rd    = is_rd;
   assign pos_wrp   = is_wrp;
+  assign pos_mbase = mask_base;
   assign pos_dend  = data_end;
-  assign pos_lpos  = line_pos0;
 
   // Only the fields above are decoded here
   wire unused_fields = &{1'b0, head_q0[RQ_PROT_LSB+:3], head_q0[RQ_ATOP_LSB+:6],

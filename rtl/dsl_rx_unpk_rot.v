@@ -1,10 +1,10 @@
 // ============================================================================
-// dsl_rx_unpk_rot.v : body to line quantum rotator
+// dsl_rx_unpk_rot.v : window to line quantum rotator
 // ============================================================================
 
 module dsl_rx_unpk_rot (
-    input  wire [ 959:0] rot_body,
-    input  wire [  14:0] rot_bmask,
+    input  wire [2047:0] rot_window,
+    input  wire [  31:0] rot_wmask,
     input  wire [   4:0] rot_shift,
     output wire [2047:0] rot_line,
     output wire [  31:0] rot_enable
@@ -14,11 +14,8 @@ module dsl_rx_unpk_rot (
   `include "dsl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  wire [LINE_W-1:0] line_in = {{(LINE_W - BODY_W) {1'b0}}, rot_body};
-  wire [      31:0] enable_in = {{(LINE_QUANTA - BODY_QUANTA) {1'b0}}, rot_bmask};
-
-  // Rotate left by rot_shift quanta, body quantum b lands on line quantum
-  // (b + rot_shift) mod 32
+  // Rotate left by rot_shift quanta, window quantum w lands on line quantum
+  // (w + rot_shift) mod 32
   function automatic [LINE_W-1:0] rotate_line;
     input [LINE_W-1:0] line;
     input integer quanta;
@@ -27,22 +24,22 @@ module dsl_rx_unpk_rot (
     end
   endfunction
 
-  function automatic [31:0] rotate_enable;
-    input [31:0] enable;
+  function automatic [LINE_QUANTA-1:0] rotate_enable;
+    input [LINE_QUANTA-1:0] enable;
     input integer quanta;
     begin
       rotate_enable = (enable << quanta) | (enable >> (LINE_QUANTA - quanta));
     end
   endfunction
 
-  wire [LINE_W-1:0] line_1 = rot_shift[0] ? rotate_line(line_in, 1) : line_in;
-  wire [LINE_W-1:0] line_2 = rot_shift[1] ? rotate_line(line_1, 2) : line_1;
-  wire [LINE_W-1:0] line_4 = rot_shift[2] ? rotate_line(line_2, 4) : line_2;
-  wire [LINE_W-1:0] line_8 = rot_shift[3] ? rotate_line(line_4, 8) : line_4;
-  wire [      31:0] enable_1 = rot_shift[0] ? rotate_enable(enable_in, 1) : enable_in;
-  wire [      31:0] enable_2 = rot_shift[1] ? rotate_enable(enable_1, 2) : enable_1;
-  wire [      31:0] enable_4 = rot_shift[2] ? rotate_enable(enable_2, 4) : enable_2;
-  wire [      31:0] enable_8 = rot_shift[3] ? rotate_enable(enable_4, 8) : enable_4;
+  wire [     LINE_W-1:0] line_1 = rot_shift[0] ? rotate_line(rot_window, 1) : rot_window;
+  wire [     LINE_W-1:0] line_2 = rot_shift[1] ? rotate_line(line_1, 2) : line_1;
+  wire [     LINE_W-1:0] line_4 = rot_shift[2] ? rotate_line(line_2, 4) : line_2;
+  wire [     LINE_W-1:0] line_8 = rot_shift[3] ? rotate_line(line_4, 8) : line_4;
+  wire [LINE_QUANTA-1:0] enable_1 = rot_shift[0] ? rotate_enable(rot_wmask, 1) : rot_wmask;
+  wire [LINE_QUANTA-1:0] enable_2 = rot_shift[1] ? rotate_enable(enable_1, 2) : enable_1;
+  wire [LINE_QUANTA-1:0] enable_4 = rot_shift[2] ? rotate_enable(enable_2, 4) : enable_2;
+  wire [LINE_QUANTA-1:0] enable_8 = rot_shift[3] ? rotate_enable(enable_4, 8) : enable_4;
 
   assign rot_line   = rot_shift[4] ? rotate_line(line_8, 16) : line_8;
   assign rot_enable = rot_shift[4] ? rotate_enable(enable_8, 16) : enable_8;

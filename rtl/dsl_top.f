@@ -37,6 +37,7 @@ rtl/dsl_tx_pack_fill.v
 rtl/dsl_tx_pack_rot.v
 rtl/dsl_tx_pack_place.v
 rtl/dsl_rx_unpk.v
+rtl/dsl_rx_unpk_parse.v
 rtl/dsl_rx_unpk_pos.v
 rtl/dsl_rx_unpk_rot.v
 rtl/dsl_rx_unpk_line.v

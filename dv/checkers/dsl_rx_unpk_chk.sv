@@ -19,7 +19,16 @@ module dsl_rx_unpk_chk (
     input logic         unpk_mgt_valid,
     // Deliveries from a continuation and from a new message, per VC
     input logic [  2:0] deliver_cont,
-    input logic [  2:0] deliver_start
+    input logic [  2:0] deliver_start,
+    // Line writes per line VC (REQ, RSP) and their window shifts
+    input logic [  1:0] line_start,
+    input logic [  1:0] line_cont,
+    input logic [  9:0] line_start_shift,
+    input logic [  4:0] line_cont_shift,
+    // Request continuation completing before the loss gate, and a request
+    // start completing
+    input logic         mask_cont_last,
+    input logic         mask_start_last
 );
 
   localparam int BODY_QUANTA = 15;
@@ -225,6 +234,23 @@ module dsl_rx_unpk_chk (
   assert property (@(posedge clk) disable iff (!armed) (deliver_cont & deliver_start) == 3'b000)
   else $error("dsl_rx_unpk_chk: two deliveries of one VC at one edge");
 
+  // A start and a continuation that meet in one line register share one
+  // rotation, so they must be the same message and carry the same shift
+  a_meet_same_shift_req :
+  assert property (@(posedge clk) disable iff (!armed)
+                   line_start[0] && line_cont[0] |-> line_start_shift[4:0] == line_cont_shift)
+  else $error("dsl_rx_unpk_chk: request start and continuation differ in their shift");
+
+  a_meet_same_shift_rsp :
+  assert property (@(posedge clk) disable iff (!armed)
+                   line_start[1] && line_cont[1] |-> line_start_shift[9:5] == line_cont_shift)
+  else $error("dsl_rx_unpk_chk: response start and continuation differ in their shift");
+
+  // The mask range is chosen before the loss gate
+  a_mask_one_range :
+  assert property (@(posedge clk) disable iff (!armed) !(mask_cont_last && mask_start_last))
+  else $error("dsl_rx_unpk_chk: request continuation and start complete together");
+
   a_request_opcode :
   assert property (@(posedge clk) disable iff (!armed) unpk_exe_valid |-> exe_opcode[5:4] == 2'd1)
   else $error("dsl_rx_unpk_chk: a message of another VC reached ib_exe");
@@ -240,6 +266,10 @@ module dsl_rx_unpk_chk (
   cover property (@(posedge clk) flit_in && last_start_pos[3] == 11);
   c_four_segments :
   cover property (@(posedge clk) flit_in && segments == 4);
+  c_req_start_meets_cont :
+  cover property (@(posedge clk) armed && line_start[0] && line_cont[0]);
+  c_rsp_start_meets_cont :
+  cover property (@(posedge clk) armed && line_start[1] && line_cont[1]);
   c_loss_mid_message :
   cover property (@(posedge clk) lnk_loss && rem_q > 0);
 
@@ -308,5 +338,11 @@ bind dsl_rx_unpk dsl_rx_unpk_chk u_dsl_rx_unpk_chk (
     .unpk_exe_mask     (unpk_exe_mask),
     .unpk_mgt_valid    (unpk_mgt_valid),
     .deliver_cont      ({u_mgt.deliver_cont, u_line_rsp.deliver_cont, u_line_req.deliver_cont}),
-    .deliver_start     ({u_mgt.deliver_start, u_line_rsp.deliver_start, u_line_req.deliver_start})
+    .deliver_start     ({u_mgt.deliver_start, u_line_rsp.deliver_start, u_line_req.deliver_start}),
+    .line_start        ({u_line_rsp.start_here, u_line_req.start_here}),
+    .line_cont         ({u_line_rsp.cont_here, u_line_req.cont_here}),
+    .line_start_shift  ({u_line_rsp.start_shift, u_line_req.start_shift}),
+    .line_cont_shift   (u_line_req.cont_shift),
+    .mask_cont_last    (u_mask.cont_last),
+    .mask_start_last   (u_mask.deliver_start)
 );

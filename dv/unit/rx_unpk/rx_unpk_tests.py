@@ -111,6 +111,20 @@ def message_of_length(vc, length, rng):
     return make_management(rng)
 
 
+def spilling_message(vc, length, rng):
+    """A conforming message of exactly `length` quanta at a random line offset."""
+    if vc == VC_REQ:
+        data = length - 2
+        offset = 8 * rng.randint(0, 32 - data)
+        return make_request(rng, opcode=OPC_WR, nbytes=8 * data, offset=offset)
+    if vc == VC_RSP:
+        data = length - 1
+        offset = 8 * rng.randint(0, 32 - data)
+        return make_response(rng, opcode=OPC_RD_RSP, status=0, nbytes=8 * data, offset=offset)
+    assert length == 5
+    return make_management(rng)
+
+
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
@@ -409,3 +423,60 @@ async def reset_mid_traffic(dut):
         expected[vc] += tail[vc]
     bench.check(expected, malformed=0, credits=credits + tail_credits)
     check_latency(bench, expected)
+
+
+@watchdog(100000)
+async def start_meets_continuation(dut):
+    """Chains of messages of one VC that each run into the next flit, from
+    every start position and at random line offsets. Sent back to back, the
+    start of each message is written at the edge at which its own
+    continuation arrives; sent with gaps, the two are written apart."""
+    bench = UnpkBench(dut)
+    await bench.start()
+    rng = new_rng(cocotb.RANDOM_SEED, "meet")
+    expected = {vc: [] for vc in VCS}
+    all_flits = []
+    meetings = 0
+    longest = {VC_REQ: 34, VC_RSP: 33, VC_MGT: 5}
+    for vc in (VC_REQ, VC_RSP, VC_MGT):
+        spill_spots = sorted(pos for spot_vc, pos, completes in all_start_spots()
+                             if spot_vc == vc and not completes)
+        for pos in spill_spots:
+            for gaps in (False, True):
+                sequence = []
+                if pos:
+                    lead_vc = VC_RSP if vc != VC_RSP else VC_REQ
+                    sequence.append(message_of_length(lead_vc, BODY_QUANTA + pos, rng))
+                spot = pos
+                for _ in range(3):
+                    room = BODY_QUANTA - spot
+                    if room < HEADER_QUANTA[vc] or room + 1 > longest[vc]:
+                        break
+                    length = 5 if vc == VC_MGT else rng.randint(room + 1, longest[vc])
+                    sequence.append(spilling_message(vc, length, rng))
+                    spot = (spot + length) % BODY_QUANTA
+                    if vc == VC_MGT:
+                        break
+                flits = pack_sequence(sequence, rng)
+                arrivals = []
+                for flit in flits:
+                    arrival = await bench.send(flit)
+                    mark_done(arrival, flit)
+                    arrivals.append(arrival)
+                    if gaps:
+                        await bench.idle(rng.randint(1, 2))
+                for index, flit in enumerate(flits[:-1]):
+                    runs_on = [message for message, _ in flit.starts if message not in flit.completes]
+                    if runs_on and runs_on[0].vc == vc and arrivals[index + 1] == arrivals[index] + 1:
+                        meetings += 1
+                for message in sequence:
+                    expected[message.vc].append(message)
+                all_flits += flits
+                await bench.idle(4)
+    await bench.drain()
+    _, _, credits = expected_deliveries(all_flits)
+    bench.check(expected, malformed=0, credits=credits)
+    check_latency(bench, expected)
+    if meetings < 30:
+        raise BenchError(f"only {meetings} starts met their continuation")
+    dut._log.info(f"{len(all_flits)} flits, {meetings} starts met their continuation")

@@ -11,6 +11,7 @@ from sim import build_and_test
 HERE = Path(__file__).resolve().parent
 SOURCES = [
     "rtl/dsl_rx_unpk.v",
+    "rtl/dsl_rx_unpk_parse.v",
     "rtl/dsl_rx_unpk_pos.v",
     "rtl/dsl_rx_unpk_rot.v",
     "rtl/dsl_rx_unpk_line.v",
@@ -22,7 +23,14 @@ RULES_OFF = "+dsl_rx_unpk_chk_rules_off"
 
 @pytest.mark.parametrize(
     "testcase",
-    ["header_positions", "random_stream", "malformed_messages", "link_loss", "reset_mid_traffic"],
+    [
+        "header_positions",
+        "random_stream",
+        "malformed_messages",
+        "link_loss",
+        "reset_mid_traffic",
+        "start_meets_continuation",
+    ],
 )
 def test_rx_unpk(testcase):
     build_and_test(
