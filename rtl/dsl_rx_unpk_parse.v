@@ -151,11 +151,12 @@ module dsl_rx_unpk_parse (
   // Header bits other than the credit field belong to rx_chk
   wire                         unused_header = &{1'b0, chk_unpk_flit[FH_CVC_LSB-1:0]};
 
-  // Pad, ok and remaining length per position
+  // Pad, ok, spill and remaining length per position
   // Only the next start feeds the chained selects ahead of the others, so
   // these are decoded from the body register beside the chain, not stored.
   wire [      BODY_QUANTA-1:0] pad_a;
   wire [      BODY_QUANTA-1:0] ok_a;
+  wire [      BODY_QUANTA-1:0] spill_a;
   wire [BODY_QUANTA*REM_W-1:0] rem_a;
 
   generate
@@ -166,8 +167,8 @@ module dsl_rx_unpk_parse (
       wire [        6:0] msg_end = P7 + {1'b0, len};
       assign pad_a[p] = ~|quantum;
       assign ok_a[p] = start_ok(quantum[MQ_OPC_LSB+:MQ_OPC_W], len, P7);
-      assign rem_a[p*REM_W+:REM_W] = (ok_a[p] && (msg_end > 7'd15)) ?
-          (msg_end[5:0] - BODY_REM) : {REM_W{1'b0}};
+      assign spill_a[p] = ok_a[p] && (msg_end > 7'd15);
+      assign rem_a[p*REM_W+:REM_W] = spill_a[p] ? (msg_end[5:0] - BODY_REM) : {REM_W{1'b0}};
     end
   endgenerate
 
@@ -253,6 +254,7 @@ module dsl_rx_unpk_parse (
   wire [16*REM_W-1:0] rem_ext = {{REM_W{1'b0}}, rem_a};
   wire [        15:0] pad_ext = {1'b1, pad_a};
   wire [        15:0] ok_ext = {1'b0, ok_a};
+  wire [        15:0] spill_ext = {1'b0, spill_a};
 
   wire                cont_on = (rem_q != {REM_W{1'b0}});
   wire                cont_full = (rem_q >= BODY_REM);
@@ -299,7 +301,7 @@ module dsl_rx_unpk_parse (
     for (i = 0; i < SLOTS; i = i + 1) begin : g_slot
       assign slot_cand[i] = !pad_ext[slot[i]];
       assign slot_ok[i] = ok_ext[slot[i]];
-      assign slot_spill[i] = (rem_ext[slot[i]*REM_W+:REM_W] != {REM_W{1'b0}});
+      assign slot_spill[i] = spill_ext[slot[i]];
       assign slot_vc[i] = rec_vc[slot[i]*VC_W+:VC_W];
       assign slot_rec[i] = rec_all[slot[i]*REC_W+:REC_W];
       assign slot_rule3[i] = slot_ok[i] && !slot_spill[i] && cont_live && cont_last &&
