@@ -44,7 +44,6 @@ module dsl_rx_unpk (
   wire [       3:0] cont_lim;
   wire [       5:0] cont_k0;
   wire [       5:0] cont_dend;
-  wire [       4:0] cont_shift;
   wire [       7:0] cont_lo;
   wire [       7:0] cont_hi;
   wire              cont_rd;
@@ -54,7 +53,7 @@ module dsl_rx_unpk (
   wire [       2:0] start_done;
   wire [       2:0] start_err;
   wire [      11:0] start_pos;
-  wire [       9:0] start_shift;
+  wire [       9:0] line_shift;
   wire [       3:0] start_mbase;
   wire [       7:0] start_lo;
   wire [       7:0] start_hi;
@@ -78,7 +77,6 @@ module dsl_rx_unpk (
       .cont_lim      (cont_lim),
       .cont_k0       (cont_k0),
       .cont_dend     (cont_dend),
-      .cont_shift    (cont_shift),
       .cont_lo       (cont_lo),
       .cont_hi       (cont_hi),
       .cont_rd       (cont_rd),
@@ -88,7 +86,7 @@ module dsl_rx_unpk (
       .start_done    (start_done),
       .start_err     (start_err),
       .start_pos     (start_pos),
-      .start_shift   (start_shift),
+      .line_shift    (line_shift),
       .start_mbase   (start_mbase),
       .start_lo      (start_lo),
       .start_hi      (start_hi),
@@ -103,27 +101,26 @@ module dsl_rx_unpk (
       .HDR_QUANTA  (REQ_HDR_QUANTA),
       .FORCE_STATUS(0)
   ) u_line_req (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lnk_loss   (lnk_loss),
-      .cont_body  (cont_body),
-      .cont_valid (cont_valid[REQ_I]),
-      .cont_done  (cont_done),
-      .cont_err   (cont_err),
-      .cont_lim   (cont_lim),
-      .cont_k0    (cont_k0),
-      .cont_dend  (cont_dend),
-      .cont_shift (cont_shift),
-      .start_body (start_body),
-      .start_here (start_here[REQ_I]),
-      .start_done (start_done[REQ_I]),
-      .start_err  (start_err[REQ_I]),
-      .start_pos  (start_pos[REQ_I*POS_W+:POS_W]),
-      .start_shift(start_shift[0+:5]),
-      .out_valid  (unpk_exe_valid),
-      .out_err    (unpk_exe_err),
-      .out_hdr    (unpk_exe_hdr),
-      .out_data   (unpk_exe_data)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lnk_loss  (lnk_loss),
+      .cont_body (cont_body),
+      .cont_valid(cont_valid[REQ_I]),
+      .cont_done (cont_done),
+      .cont_err  (cont_err),
+      .cont_lim  (cont_lim),
+      .cont_k0   (cont_k0),
+      .cont_dend (cont_dend),
+      .start_body(start_body),
+      .start_here(start_here[REQ_I]),
+      .start_done(start_done[REQ_I]),
+      .start_err (start_err[REQ_I]),
+      .start_pos (start_pos[REQ_I*POS_W+:POS_W]),
+      .line_shift(line_shift[0+:5]),
+      .out_valid (unpk_exe_valid),
+      .out_err   (unpk_exe_err),
+      .out_hdr   (unpk_exe_hdr),
+      .out_data  (unpk_exe_data)
   );
 
   dsl_rx_unpk_mask u_mask (
@@ -159,27 +156,26 @@ module dsl_rx_unpk (
       .HDR_QUANTA  (1),
       .FORCE_STATUS(1)
   ) u_line_rsp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lnk_loss   (lnk_loss),
-      .cont_body  (cont_body),
-      .cont_valid (cont_valid[RSP_I]),
-      .cont_done  (cont_done),
-      .cont_err   (cont_err),
-      .cont_lim   (cont_lim),
-      .cont_k0    (cont_k0),
-      .cont_dend  (cont_dend),
-      .cont_shift (cont_shift),
-      .start_body (start_body),
-      .start_here (start_here[RSP_I]),
-      .start_done (start_done[RSP_I]),
-      .start_err  (start_err[RSP_I]),
-      .start_pos  (start_pos[RSP_I*POS_W+:POS_W]),
-      .start_shift(start_shift[5+:5]),
-      .out_valid  (unpk_trk_valid),
-      .out_err    (rsp_err_unused),
-      .out_hdr    (unpk_trk_hdr),
-      .out_data   (unpk_trk_data)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lnk_loss  (lnk_loss),
+      .cont_body (cont_body),
+      .cont_valid(cont_valid[RSP_I]),
+      .cont_done (cont_done),
+      .cont_err  (cont_err),
+      .cont_lim  (cont_lim),
+      .cont_k0   (cont_k0),
+      .cont_dend (cont_dend),
+      .start_body(start_body),
+      .start_here(start_here[RSP_I]),
+      .start_done(start_done[RSP_I]),
+      .start_err (start_err[RSP_I]),
+      .start_pos (start_pos[RSP_I*POS_W+:POS_W]),
+      .line_shift(line_shift[5+:5]),
+      .out_valid (unpk_trk_valid),
+      .out_err   (rsp_err_unused),
+      .out_hdr   (unpk_trk_hdr),
+      .out_data  (unpk_trk_data)
   );
 
   dsl_rx_unpk_mgt u_mgt (

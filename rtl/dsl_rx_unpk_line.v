@@ -16,13 +16,12 @@ module dsl_rx_unpk_line #(
     input  wire [              3:0] cont_lim,
     input  wire [              5:0] cont_k0,
     input  wire [              5:0] cont_dend,
-    input  wire [              4:0] cont_shift,
     input  wire [            959:0] start_body,
     input  wire                     start_here,
     input  wire                     start_done,
     input  wire                     start_err,
     input  wire [              3:0] start_pos,
-    input  wire [              4:0] start_shift,
+    input  wire [              4:0] line_shift,
     output wire                     out_valid,
     output wire                     out_err,
     output wire [HDR_QUANTA*64-1:0] out_hdr,
@@ -65,10 +64,11 @@ module dsl_rx_unpk_line #(
   // Line rotation
   // --------------------------------------------------------------------------
   // The start body fills window quanta 0 to 14 and the continuation body
-  // quanta 15 to 29. A continuation is shifted by the start shift of its
-  // message plus 15 for every flit taken since, so a start and its own
-  // continuation meeting at one edge share one rotation. Body quanta past the
-  // data of a continuation are left out by the window mask.
+  // quanta 15 to 29. The shift is the start shift when a message starts and
+  // otherwise the start shift of the continuing message plus 15 for every
+  // flit taken since, so a start and its own continuation meeting at one
+  // edge share one rotation. Body quanta past the data of a continuation are
+  // left out by the window mask.
   wire [     LINE_W-1:0] window = {{(LINE_W - 2 * BODY_W) {1'b0}}, cont_body, start_body};
   wire [BODY_QUANTA-1:0] cont_bmask;
   wire [LINE_QUANTA-1:0] line_enable;
@@ -85,7 +85,7 @@ module dsl_rx_unpk_line #(
   dsl_rx_unpk_rot u_rot (
       .rot_window(window),
       .rot_wmask ({{(LINE_QUANTA - 2 * BODY_QUANTA) {1'b0}}, cont_bmask, {BODY_QUANTA{1'b0}}}),
-      .rot_shift (start_here ? start_shift : cont_shift),
+      .rot_shift (line_shift),
       .rot_line  (line),
       .rot_enable(line_enable)
   );

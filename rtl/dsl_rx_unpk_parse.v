@@ -19,7 +19,6 @@ module dsl_rx_unpk_parse (
     output wire [  3:0] cont_lim,
     output wire [  5:0] cont_k0,
     output wire [  5:0] cont_dend,
-    output wire [  4:0] cont_shift,
     output wire [  7:0] cont_lo,
     output wire [  7:0] cont_hi,
     output wire         cont_rd,
@@ -29,7 +28,7 @@ module dsl_rx_unpk_parse (
     output wire [  2:0] start_done,
     output wire [  2:0] start_err,
     output wire [ 11:0] start_pos,
-    output wire [  9:0] start_shift,
+    output wire [  9:0] line_shift,
     output wire [  3:0] start_mbase,
     output wire [  7:0] start_lo,
     output wire [  7:0] start_hi,
@@ -366,6 +365,12 @@ module dsl_rx_unpk_parse (
   // in one 32-quantum window, so a message that starts in one flit and runs
   // on in the next is rotated by its start shift as a whole.
   wire parse = valid_a_q && !lnk_loss;
+  wire spill_now = parse && spill_any;
+  wire [REM_W-1:0] rem_d = lnk_loss ? {REM_W{1'b0}} : (valid_a_q ? rem_next : rem_q);
+  wire [VC_W-1:0] vc_d = lnk_loss ? VC_NONE : (spill_now ? spill_vc : cs_vc_q);
+  wire drop_d = !lnk_loss && (spill_now ? !spill_keep : cs_drop_q);
+  wire [SHIFT_W-1:0] shift_d = spill_now ? spill_rec[RF_SHIFT+:SHIFT_W] :
+      ((parse && cont_full) ? (cs_shift_q + BODY_REM[SHIFT_W-1:0]) : cs_shift_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,45 +385,80 @@ module dsl_rx_unpk_parse (
       cs_wrp_q   <= 1'b0;
       cs_dend_q  <= 6'd0;
       cs_shift_q <= {SHIFT_W{1'b0}};
-    end else if (lnk_loss) begin
-      rem_q     <= {REM_W{1'b0}};
-      cs_vc_q   <= VC_NONE;
-      cs_drop_q <= 1'b0;
-    end else if (valid_a_q) begin
-      rem_q <= rem_next;
-      if (spill_any) begin
-        cs_vc_q    <= spill_vc;
-        cs_k0_q    <= BODY_REM - {2'd0, spill_pos};
-        cs_drop_q  <= !spill_keep;
-        cs_err_q   <= spill_rec[RF_ERR];
-        cs_lo_q    <= spill_rec[RF_LO+:8];
-        cs_hi_q    <= spill_rec[RF_HI+:8];
-        cs_rd_q    <= spill_rec[RF_RD];
-        cs_wrp_q   <= spill_rec[RF_WRP];
-        cs_dend_q  <= spill_rec[RF_DEND+:6];
-        cs_shift_q <= spill_rec[RF_SHIFT+:SHIFT_W];
-      end else if (cont_full) begin
-        cs_k0_q    <= cs_k0_q + BODY_REM;
-        cs_shift_q <= cs_shift_q + BODY_REM[SHIFT_W-1:0];
+    end else begin
+      rem_q      <= rem_d;
+      cs_vc_q    <= vc_d;
+      cs_drop_q  <= drop_d;
+      cs_shift_q <= shift_d;
+      if (spill_now) begin
+        cs_k0_q   <= BODY_REM - {2'd0, spill_pos};
+        cs_err_q  <= spill_rec[RF_ERR];
+        cs_lo_q   <= spill_rec[RF_LO+:8];
+        cs_hi_q   <= spill_rec[RF_HI+:8];
+        cs_rd_q   <= spill_rec[RF_RD];
+        cs_wrp_q  <= spill_rec[RF_WRP];
+        cs_dend_q <= spill_rec[RF_DEND+:6];
+      end else if (parse && cont_full) begin
+        cs_k0_q <= cs_k0_q + BODY_REM;
       end
     end
   end
 
   // ==========================================================================
+  // Continuation outputs
+  // ==========================================================================
+  // The flags, the limit and the line shifts are registered copies taken
+  // from the next parse state, because the parse state itself fans out
+  // across the whole loop and would leave the partition too late.
+  reg  [         MSG_VCS-1:0] cont_valid_q;
+  reg                         cont_done_q;
+  reg  [           POS_W-1:0] cont_lim_q;
+  reg  [LINE_VCS*SHIFT_W-1:0] line_shift_q;
+  wire [         MSG_VCS-1:0] cont_valid_d;
+
+  generate
+    for (v = 0; v < MSG_VCS; v = v + 1) begin : g_cont_vc
+      localparam [VC_W-1:0] VC = v + 1;
+      assign cont_valid_d[v] = chk_unpk_valid && !lnk_loss && (rem_d != {REM_W{1'b0}}) &&
+          !drop_d && (vc_d == VC);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cont_valid_q <= {MSG_VCS{1'b0}};
+      cont_done_q  <= 1'b0;
+      cont_lim_q   <= {POS_W{1'b0}};
+    end else begin
+      cont_valid_q <= cont_valid_d;
+      cont_done_q  <= (rem_d != {REM_W{1'b0}}) && (rem_d <= BODY_REM);
+      cont_lim_q   <= (rem_d >= BODY_REM) ? BODY_END : rem_d[POS_W-1:0];
+    end
+  end
+
+  // A line rotates by the start shift when a new message is written and by
+  // the continuation shift otherwise
+  always @(posedge clk) begin
+    line_shift_q <= {
+      (parse && st_here[RSP_I]) ? st_rec[RSP_I][RF_SHIFT+:SHIFT_W] : shift_d,
+      (parse && st_here[REQ_I]) ? st_rec[REQ_I][RF_SHIFT+:SHIFT_W] : shift_d
+    };
+  end
+
+  // ==========================================================================
   // Stage B: start records
   // ==========================================================================
-  reg [          BODY_W-1:0] body_b_q;
-  reg [         MSG_VCS-1:0] st_b_q;
-  reg [         MSG_VCS-1:0] sdone_b_q;
-  reg [         MSG_VCS-1:0] serr_b_q;
-  reg [   MSG_VCS*POS_W-1:0] spos_b_q;
-  reg [LINE_VCS*SHIFT_W-1:0] sshift_b_q;
-  reg [           POS_W-1:0] smbase_b_q;
-  reg [                 7:0] slo_b_q;
-  reg [                 7:0] shi_b_q;
-  reg                        srd_b_q;
-  reg                        swrp_b_q;
-  reg [           MAL_W-1:0] mal_b_q;
+  reg [       BODY_W-1:0] body_b_q;
+  reg [      MSG_VCS-1:0] st_b_q;
+  reg [      MSG_VCS-1:0] sdone_b_q;
+  reg [      MSG_VCS-1:0] serr_b_q;
+  reg [MSG_VCS*POS_W-1:0] spos_b_q;
+  reg [        POS_W-1:0] smbase_b_q;
+  reg [              7:0] slo_b_q;
+  reg [              7:0] shi_b_q;
+  reg                     srd_b_q;
+  reg                     swrp_b_q;
+  reg [        MAL_W-1:0] mal_b_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,7 +477,6 @@ module dsl_rx_unpk_parse (
       body_b_q   <= body_a_q;
       serr_b_q   <= st_err;
       spos_b_q   <= {st_pos[MGT_I], st_pos[RSP_I], st_pos[REQ_I]};
-      sshift_b_q <= {st_rec[RSP_I][RF_SHIFT+:SHIFT_W], st_rec[REQ_I][RF_SHIFT+:SHIFT_W]};
       smbase_b_q <= st_rec[REQ_I][RF_MBASE+:POS_W];
       slo_b_q    <= st_rec[REQ_I][RF_LO+:8];
       shi_b_q    <= st_rec[REQ_I][RF_HI+:8];
@@ -470,27 +509,18 @@ module dsl_rx_unpk_parse (
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  // Every output leaves a register, the continuation flags and limit through
-  // a few gates. The link loss is applied by each assembler.
-  generate
-    for (v = 0; v < MSG_VCS; v = v + 1) begin : g_cont_vc
-      localparam [VC_W-1:0] VC = v + 1;
-      assign cont_valid[v] = valid_a_q && cont_live && (cs_vc_q == VC);
-    end
-  endgenerate
-
   assign crd_valid     = crd_valid_q;
   assign crd_vc        = crd_vc_q;
   assign crd_cnt       = crd_cnt_q;
   assign evt_malformed = mal_evt_q;
 
   assign cont_body     = body_a_q;
-  assign cont_done     = cont_last;
+  assign cont_valid    = cont_valid_q;
+  assign cont_done     = cont_done_q;
   assign cont_err      = cs_err_q;
-  assign cont_lim      = cont_full ? BODY_END : rem_q[POS_W-1:0];
+  assign cont_lim      = cont_lim_q;
   assign cont_k0       = cs_k0_q;
   assign cont_dend     = cs_dend_q;
-  assign cont_shift    = cs_shift_q;
   assign cont_lo       = cs_lo_q;
   assign cont_hi       = cs_hi_q;
   assign cont_rd       = cs_rd_q;
@@ -501,7 +531,7 @@ module dsl_rx_unpk_parse (
   assign start_done    = sdone_b_q;
   assign start_err     = serr_b_q;
   assign start_pos     = spos_b_q;
-  assign start_shift   = sshift_b_q;
+  assign line_shift    = line_shift_q;
   assign start_mbase   = smbase_b_q;
   assign start_lo      = slo_b_q;
   assign start_hi      = shi_b_q;

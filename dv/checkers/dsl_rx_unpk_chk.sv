@@ -23,8 +23,8 @@ module dsl_rx_unpk_chk (
     // Line writes per line VC (REQ, RSP) and their window shifts
     input logic [  1:0] line_start,
     input logic [  1:0] line_cont,
-    input logic [  9:0] line_start_shift,
-    input logic [  4:0] line_cont_shift,
+    input logic [  9:0] line_shift,
+    input logic [  4:0] cont_shift,
     // Request continuation completing before the loss gate, and a request
     // start completing
     input logic         mask_cont_last,
@@ -238,12 +238,12 @@ module dsl_rx_unpk_chk (
   // rotation, so they must be the same message and carry the same shift
   a_meet_same_shift_req :
   assert property (@(posedge clk) disable iff (!armed)
-                   line_start[0] && line_cont[0] |-> line_start_shift[4:0] == line_cont_shift)
+                   line_start[0] && line_cont[0] |-> line_shift[4:0] == cont_shift)
   else $error("dsl_rx_unpk_chk: request start and continuation differ in their shift");
 
   a_meet_same_shift_rsp :
   assert property (@(posedge clk) disable iff (!armed)
-                   line_start[1] && line_cont[1] |-> line_start_shift[9:5] == line_cont_shift)
+                   line_start[1] && line_cont[1] |-> line_shift[9:5] == cont_shift)
   else $error("dsl_rx_unpk_chk: response start and continuation differ in their shift");
 
   // The mask range is chosen before the loss gate
@@ -341,8 +341,8 @@ bind dsl_rx_unpk dsl_rx_unpk_chk u_dsl_rx_unpk_chk (
     .deliver_start     ({u_mgt.deliver_start, u_line_rsp.deliver_start, u_line_req.deliver_start}),
     .line_start        ({u_line_rsp.start_here, u_line_req.start_here}),
     .line_cont         ({u_line_rsp.cont_here, u_line_req.cont_here}),
-    .line_start_shift  ({u_line_rsp.start_shift, u_line_req.start_shift}),
-    .line_cont_shift   (u_line_req.cont_shift),
+    .line_shift        ({u_line_rsp.line_shift, u_line_req.line_shift}),
+    .cont_shift        (u_parse.cs_shift_q),
     .mask_cont_last    (u_mask.cont_last),
     .mask_start_last   (u_mask.deliver_start)
 );
