@@ -857,40 +857,90 @@ low past the loss. ready_from_flops checks that both readies change only at a ri
 offer_to_pcs_latency checks the 4-cycle share on an idle link.
 
 ===========================================================================
+Receive check timing
+===========================================================================
+
+dsl_rx_chk is laid out whole and needs no change for the partition port budgets. Every output
+leaves a flop directly, and every input reaches a flop through the CRC, the sequence check or the
+input register. The flow's synthesis of the unit alone (make synth-units, slow corner, before
+placement, with the port budgets of syn/constraints.sdc) gives the figures in the following
+table.
+
+====================================================  ==========
+Measure                                               Value
+====================================================  ==========
+Flops (budget 4,500)                                  4,388
+Cells                                                 23,280
+Worst path, chk_unpk_flit flop to its port (ps)       684.0
+Worst path from an input, lnk_state to expect_q (ps)  887.1
+====================================================  ==========
+
+The output flops of the flit also feed chk_lnk_ctrl_body and chk_rply_ack_seq, and the load of
+all three ports sets the worst path.
+
+===========================================================================
 Receive unpacker storage
 ===========================================================================
 
 Design
 ======
 
-dsl_rx_unpk keeps its three stages. Stage A registers the verified flit body with the per-position
-predecode (pad, ok, next start, remaining length). Stage B runs the parse loop (three chained 16:1
-selects of 5-bit values, unchanged) and the slot checks. Stage C rotates the data of new messages
-into their lines. The rework removes the second 2048-bit register of each line VC and the second
-register of the byte mask and of the management message. Each VC then has exactly one assembly
-register, and that register is also the output register seen by the consumer.
+dsl_rx_unpk has three stages. Stage A registers the verified flit body with the next start of
+every position. Stage B runs the parse loop (three chained 16:1 selects of 4-bit values) and the
+slot checks. Stage C rotates the data of new messages into their lines. Each line VC has exactly
+one assembly register, which is also the output register seen by the consumer, and so have the
+byte mask and the management message.
 
-The continuation segment, which is always at the front of the body, is now merged in stage B.
-Its placement (remaining length, line position and quanta already taken) is held in the parse
-state registers at the start of the cycle, so the continuation rotator works from stage A's body
-register and flops only, and nothing in it depends on the parse loop. New messages are still
-written in stage C, because their positions are known only at the end of the loop.
+Stages A and B form the module dsl_rx_unpk_parse. The assemblers (dsl_rx_unpk_line for requests
+and for responses, dsl_rx_unpk_mask and dsl_rx_unpk_mgt) take both bodies, the start fields and
+the continuation state straight from registers of the parse module and do their own selects and
+rotation. No rotated line crosses from one layout partition to another. The continuation flags,
+the remaining-length limit and the line shifts are registered copies, loaded from the next parse
+state, because the parse state registers fan out across the whole parse loop. The link loss is
+applied by each assembler.
+
+The pad flag, the start check, the spill flag and the remaining length of every position are
+decoded from the stage A body register in the parse cycle, next to the chained selects, and are
+not registered. Only the next start is decoded from the input flit and registered, because the
+first select needs it at the start of the cycle.
+
+Line rotation
+=============
+
+Each line assembler rotates one window of 32 quanta into its line. The stage B body fills window
+quanta 0 to 14 and the stage A body fills quanta 15 to 29. A new message is rotated by its start
+shift and written into every quantum of the line. A continuation is rotated by the start shift of
+its message plus 15 for every flit taken since, and is written only in the quanta of a window
+mask built from the remaining length, the quanta taken and the data end of the message. The
+parse module registers the shift of each line, the start shift when a new message of the line
+is written at the next edge and the continuation shift otherwise.
+
+When a message starts in flit n and flit n+1 follows in the next cycle, the start of the message
+(stage C) and its continuation (stage B) are written into one line register at the same edge.
+Both are then placed by the start shift, so one rotation serves both. The packing rules make this
+the only case in which a start and a continuation of one VC meet. A continuation that meets a
+start of its VC belongs to a message that started in flit n, and a second message of that VC in
+flit n breaks the rule of one start per VC, so the later of the two is dropped together with its
+continuation. The checker asserts that a meeting start and continuation carry the same shift
+(a_meet_same_shift_req, a_meet_same_shift_rsp).
 
 Registers
 =========
 
-The registers after the rework are given in the following table.
+The registers are given in the following table.
 
 =========================  =======  =============================================================
 Register                   Bits     Content
 =========================  =======  =============================================================
 Stage A body               960      Flit body, loaded for every flit
-Stage A predecode          180      Pad, ok, next start and remaining length per position
+Stage A next start         60       Next start per position
 Credit field               11       Credit VC and count of the flit header
 Parse state                45       Remaining length, VC, quanta taken, drop and error flags,
-                                    byte range and line position of the continuing message
+                                    byte range, data end and shift of the continuing message
 Stage B body               960      Flit body for the stage C rotators and header selects
-Stage B start fields       ~65      Per VC start flag, position, shift, mask index, byte range
+Stage B start fields       ~43      Per VC start flag and position, mask base and byte range
+Continuation outputs       18       Per VC continuation flag, last flag, limit, and the shift of
+                                    each line
 REQ line (unpk_exe_data)   2048     Assembly and output register
 REQ header                 128      Loaded at the start of a request
 REQ byte mask              256      Mask quanta during assembly, final mask at completion
@@ -899,25 +949,15 @@ RSP header                 64       Loaded at the start of a response, status fo
                                     SLVERR there when the response is malformed
 MGT message                320      Assembly and output register
 Valid, error, event        ~10      Delivery flags and the malformed event backlog
-Total                      ~7,100
+Total                      ~6,975
 =========================  =======  =============================================================
 
-The figure is about 100 bits over the budget of 7,000. Both body registers are needed because
-the body is used in two different cycles (stage B for the continuation and the start records,
-stage C for new messages), and the two line registers are needed because a request and a
-response can both complete in one flit. The remaining candidates are listed in section 6.
+Both body registers are needed because the body is used in two cycles (stage B for the
+continuation and the start records, stage C for new messages), and the two line registers are
+needed because a request and a response can both complete in one flit.
 
-Write rules of the line registers
-=================================
-
-Each line register takes at most two writes at one clock edge:
-
-* a continuation segment in stage B (quanta enabled by the continuation rotator), and
-* a new message in stage C (every quantum, as before).
-
-Where both hit the same register at one edge, the continuation wins in its enabled quanta. This
-case is the new message of flit n (stage C) meeting its own continuation in flit n+1 (stage B)
-when the flits arrive back to back, so the two sets of quanta are disjoint.
+Delivery rules
+==============
 
 A message that completes in a continuation is delivered at the stage B edge, and a message that
 starts and completes in one flit is delivered at the stage C edge. The packing rules guarantee
@@ -925,7 +965,9 @@ that one VC never has both in one edge. A continuation that completes in flit n+
 message that started in flit n or earlier. If it started in flit n, any other message of the
 same VC in flit n breaks the rule of one start per VC, and the later of the two (the one that
 runs on) is dropped together with its continuation. If it started earlier, it filled flit n.
-The checker asserts that one VC never delivers twice at one edge (a_one_delivery_per_vc).
+The checker asserts that one VC never delivers twice at one edge (a_one_delivery_per_vc). The
+byte range of the mask is chosen by the continuation before the link loss gate, which relies on
+the same rule (a_mask_one_range).
 
 Output hold and the consumers
 =============================
@@ -933,52 +975,93 @@ Output hold and the consumers
 The internal interface contract is that unpk_exe_data, unpk_exe_mask, unpk_exe_hdr, unpk_trk_data,
 unpk_trk_hdr and unpk_mgt_msg are valid in the cycle in which their valid is high, and only in that
 cycle. A consumer that needs a value later must write it into its memory or capture it in that
-cycle. This is the same guarantee as before in every case that can be relied on, because two
-deliveries of one VC can already follow each other in consecutive cycles (one short message per
-flit). With the single register, the value can also change in the cycle after a delivery without a
-new delivery, when the next message of the VC starts in the flit that completed the previous one.
-dsl_ib_exe, which drops its copy of the request line and mask, must therefore write its SRAM in the
-valid cycle, not one cycle later, and dsl_ob_trk captures the response line into its line write
-register in the valid cycle. dsl_mgt is bound by the same rule for unpk_mgt_msg, which it already
-meets by writing the message into its entry table when unpk_mgt_valid is high.
+cycle. Two deliveries of one VC can follow each other in consecutive cycles (one short message per
+flit), and the value can also change in the cycle after a delivery without a new delivery, when
+the next message of the VC starts in the flit that completed the previous one. Line quanta outside
+the data of the delivered message hold other quanta of the window and carry no meaning.
+dsl_ib_exe therefore writes its SRAM in the valid cycle, dsl_ob_trk captures the response line
+into its line write register in the valid cycle, and dsl_mgt writes the message into its entry
+table when unpk_mgt_valid is high.
 
 Sinking and latency
 ===================
 
 Nothing waits in dsl_rx_unpk. Every register is written in a fixed cycle of the flit that carries
 its data, and every line VC has at most one message in assembly (messages never interleave) and
-one completed message in its valid cycle, which the write rules above keep apart.
+one completed message in its valid cycle, which the delivery rules above keep apart.
 
-A message that starts and completes in one flit keeps its latency of two edges after the arrival
-edge of the flit (the idle read request path stays at rx_unpk 3). A message whose last flit is a
-continuation is delivered one edge earlier than before, one edge after the arrival of its last
-flit. The unit test checks both latencies. The inbound flit to AR idle latency (12 today) is
-unchanged, because a read request is always a single-flit message.
+A message that starts and completes in one flit is delivered two edges after the arrival edge of
+the flit, and a message whose last flit is a continuation one edge after the arrival of its last
+flit. The unit tests check both latencies. A read request is always a single-flit message, so
+the inbound idle path through dsl_rx_unpk is unchanged. The top-level test target_idle_latency
+measures 12 cycles from AXI AR to the first flit and 12 from the last inbound flit to the local
+AR, against the limit of 14.
 
-Flop estimate
-=============
+Flops and cells
+===============
 
-The estimate per block is given in the following table. The unit budget is 7,000.
+The flop and cell counts are given in the following table. The unit budget is 7,000 flops. The
+figure before the change is the flow's synthesis of the unit alone (make synth-units). The figures
+after it come from the syntheses of the modules alone described under Timing (step 1), with the
+response line counted from its registers (2,048 line bits, 64 header bits and the valid flag),
+plus the 8 registers that step 2 adds. The synthesis of the whole unit after the change has not
+been run yet.
 
-=========================  ==========  ==========
-Block                      Before      After
-=========================  ==========  ==========
-Stage A and parse state    1,196       1,196
-Stage B                    1,145       1,028
-REQ line, header, mask     4,866       2,434
-RSP line, header           4,226       2,113
-MGT message                641         321
-Total (table)              12,074      ~7,092
-Measured (tool estimate)   12,050      7,098
-=========================  ==========  ==========
+=================================  ==========  ==========
+Block                              Before      After
+=================================  ==========  ==========
+Parse (stages A and B)             -           2,106
+Request line and header            -           2,178
+Request byte mask                  -           256
+Response line and header           -           2,113
+Management message                 -           321
+Unit                               7,099       6,974
+=================================  ==========  ==========
 
-The measured figure is 98 bits over the budget (99 in the flow's synthesis). Two further savings were
-considered and not applied. The start fields of stage B (shift, mask index, byte range, about
-45 bits) could be recomputed in stage C from the selected header quanta, and the byte range and
-line position of the continuing message (29 bits) from the header register of its VC. Both
-lengthen the paths into the 2048-bit rotators or the mask compare, and together they still
-leave the unit about 25 bits over. The unit is therefore 99 flops over its budget, which the
-architecture allows because the sum of the units stays under 75,000.
+The saving comes from the stage A predecode (120 bits of pad, ok and remaining length, now
+decoded from the body register) and from the mask index of a new request, which is held as its
+first body position (4 bits in place of 16). The 8 registered continuation outputs take back part
+of it, and the shift register of each line replaces the start shift of stage B.
+
+The cells of the modules alone are 15,599 (parse, step 1), 33,807 (request line, step 1),
+15,598 (mask) and 13,704 (management message). The unit had 108,643 cells before the change.
+
+Timing
+======
+
+Before the change, the continuation line (2,048 bits) left the parse partition through the
+continuation rotator, and lnk_loss crossed the parse partition through the continuation gates
+into the mask, line and message registers. Neither meets the port budgets of a partition. After
+the change every output of the parse module leaves a register, and lnk_loss enters each
+assembler directly.
+
+Each partition was timed by synthesizing its modules alone (make synth-units with a copy of the
+unit configuration naming the module), at the slow corner before placement, with the partition
+port budgets of syn/constraints.sdc. The results are given in the following table. The request
+line module stands for both lines, because the response line differs only in its 64-bit header.
+
+================================  ============================================  ==========  ==========
+Partition                         Worst path                                    Step 1      Step 2
+================================  ============================================  ==========  ==========
+Parse (dsl_rx_unpk_parse)         rem_q through the continuation gates to       304.8       not run
+                                  cont_valid (port)
+Parse (dsl_rx_unpk_parse)         rem_q through the parse loop to mal_b_q       807.9       not run
+Requests (dsl_rx_unpk_line)       start_here (port) through the shift select    404.9       not run
+                                  and the rotator into the line register
+Requests (dsl_rx_unpk_mask)       cont_dend (port) through the mask index into  601.7       601.7
+                                  the mask register
+Responses (dsl_rx_unpk_mgt)       Message register to out_msg (port)            707.2       707.2
+================================  ============================================  ==========  ==========
+
+Step 1 is the module split with the rotation moved into the assemblers, and its parse outputs
+and line shift select missed the rule. Step 2 registers the continuation flags, the limit and
+the line shifts in the parse module, as described above. The mask and message modules are the
+same in both steps. The syntheses of step 2 have not been run yet, so the parse and line rows
+are open.
+
+The unit alone with the port budgets on its own ports left 551.7 ps before the change, on
+lnk_loss through the continuation gates into the mask register. The unit alone after the change
+has not been synthesized yet.
 
 ===========================================================================
 Inbound executor storage
@@ -1201,9 +1284,9 @@ dsl_ib_exe    Write data            u_wr, g_data_row[0..1].u_data_ram           
 dsl_csr       Outbound windows      u_win.u_ob                                                 32,829
 dsl_csr       Registers             dsl_csr own logic, u_win, u_win.u_ib, u_cnt, u_rd_apb,     38,014
                                     u_rd_mgt
-dsl_rx_unpk   Parse                 dsl_rx_unpk own logic, g_record[0..14].u_pos, u_rot_cont   31,167
-dsl_rx_unpk   Requests              u_rot_req, u_line_req, u_mask                              39,447
-dsl_rx_unpk   Responses, messages   u_rot_rsp, u_line_rsp, u_mgt                               38,029
+dsl_rx_unpk   Parse                 u_parse (with g_record[0..14].u_pos)                       15,599
+dsl_rx_unpk   Requests              u_line_req (with u_rot), u_mask                            49,405
+dsl_rx_unpk   Responses, messages   u_line_rsp (with u_rot), u_mgt                             ~47,000
 ============  ====================  =========================================================  ========
 
 The inbound data SRAMs sit with the W staging lines, so the 2,304-bit line runs from the unit's
@@ -1211,8 +1294,11 @@ input port through the write data partition to the W channel. The response line 
 inside u_ctx, so 2,048 bits leave the contexts partition, straight to the output port. The
 window registers of dsl_csr are split into the outbound group (dsl_csr_win_ob) and the inbound
 group (dsl_csr_win_ib). Each decodes its own address region for writes and reads zero outside
-it, so dsl_csr_win only ORs the two read results. In dsl_rx_unpk the stage-B body (960 bits) and
-the continuation line (2,048 bits) leave the parse partition toward both others.
+it, so dsl_csr_win only ORs the two read results. In dsl_rx_unpk both bodies (960 bits each), the
+start fields and the continuation state leave the parse partition from registers toward both
+others. The dsl_rx_unpk cell counts come from the syntheses of its modules alone (step 1 of
+its timing), and the response figure is estimated from the request line and the management
+module, because the response line has not been synthesized alone.
 
 The port budgets of the partitions and the timing of each partition alone with them have not
 been run. The slack figures above are those of each unit alone with 20% of the cycle on its
