@@ -1002,10 +1002,9 @@ Flops and cells
 
 The flop and cell counts are given in the following table. The unit budget is 7,000 flops. The
 figure before the change is the flow's synthesis of the unit alone (make synth-units). The figures
-after it come from the syntheses of the modules alone described under Timing (step 1), with the
-response line counted from its registers (2,048 line bits, 64 header bits and the valid flag),
-plus the 8 registers that step 2 adds. The synthesis of the whole unit after the change has not
-been run yet.
+per block after it come from the syntheses of the modules alone described under Timing, with
+the response line counted from its registers (2,048 line bits, 64 header bits and the valid
+flag). The unit total after it is the flow's synthesis of the unit alone.
 
 =================================  ==========  ==========
 Block                              Before      After
@@ -1015,7 +1014,7 @@ Request line and header            -           2,178
 Request byte mask                  -           256
 Response line and header           -           2,113
 Management message                 -           321
-Unit                               7,099       6,974
+Unit                               7,099       6,975
 =================================  ==========  ==========
 
 The saving comes from the stage A predecode (120 bits of pad, ok and remaining length, now
@@ -1023,8 +1022,8 @@ decoded from the body register) and from the mask index of a new request, which 
 first body position (4 bits in place of 16). The 8 registered continuation outputs take back part
 of it, and the shift register of each line replaces the start shift of stage B.
 
-The cells of the modules alone are 15,599 (parse, step 1), 33,807 (request line, step 1),
-15,598 (mask) and 13,704 (management message). The unit had 108,643 cells before the change.
+The cells of the modules alone are 15,860 (parse), 33,807 (request line, step 1), 15,598 (mask)
+and 13,704 (management message). The unit has 110,642 cells, against 108,643 before the change.
 
 Timing
 ======
@@ -1043,9 +1042,10 @@ line module stands for both lines, because the response line differs only in its
 ================================  ============================================  ==========  ==========
 Partition                         Worst path                                    Step 1      Step 2
 ================================  ============================================  ==========  ==========
-Parse (dsl_rx_unpk_parse)         rem_q through the continuation gates to       304.8       not run
+Parse (dsl_rx_unpk_parse)         rem_q through the continuation gates to       304.8       none
                                   cont_valid (port)
-Parse (dsl_rx_unpk_parse)         rem_q through the parse loop to mal_b_q       807.9       not run
+Parse (dsl_rx_unpk_parse)         Stage A body flop to cont_body (port)         671.1       671.2
+Parse (dsl_rx_unpk_parse)         rem_q through the parse loop to mal_b_q       807.9       825.8
 Requests (dsl_rx_unpk_line)       start_here (port) through the shift select    404.9       not run
                                   and the rotator into the line register
 Requests (dsl_rx_unpk_mask)       cont_dend (port) through the mask index into  601.7       601.7
@@ -1056,12 +1056,12 @@ Responses (dsl_rx_unpk_mgt)       Message register to out_msg (port)            
 Step 1 is the module split with the rotation moved into the assemblers, and its parse outputs
 and line shift select missed the rule. Step 2 registers the continuation flags, the limit and
 the line shifts in the parse module, as described above. The mask and message modules are the
-same in both steps. The syntheses of step 2 have not been run yet, so the parse and line rows
-are open.
+same in both steps. The line module of step 2 has not been synthesized alone yet, so its row
+is open.
 
 The unit alone with the port budgets on its own ports left 551.7 ps before the change, on
-lnk_loss through the continuation gates into the mask register. The unit alone after the change
-has not been synthesized yet.
+lnk_loss through the continuation gates into the mask register. After step 2 it leaves 690.5 ps,
+on lnk_loss into the mask register, with 6,975 flops and 110,642 cells.
 
 ===========================================================================
 Inbound executor storage
@@ -1284,7 +1284,7 @@ dsl_ib_exe    Write data            u_wr, g_data_row[0..1].u_data_ram           
 dsl_csr       Outbound windows      u_win.u_ob                                                 32,829
 dsl_csr       Registers             dsl_csr own logic, u_win, u_win.u_ib, u_cnt, u_rd_apb,     38,014
                                     u_rd_mgt
-dsl_rx_unpk   Parse                 u_parse (with g_record[0..14].u_pos)                       15,599
+dsl_rx_unpk   Parse                 u_parse (with g_record[0..14].u_pos)                       15,860
 dsl_rx_unpk   Requests              u_line_req (with u_rot), u_mask                            49,405
 dsl_rx_unpk   Responses, messages   u_line_rsp (with u_rot), u_mgt                             ~47,000
 ============  ====================  =========================================================  ========
