@@ -1046,8 +1046,10 @@ Parse (dsl_rx_unpk_parse)         rem_q through the continuation gates to       
                                   cont_valid (port)
 Parse (dsl_rx_unpk_parse)         Stage A body flop to cont_body (port)         671.1       671.2
 Parse (dsl_rx_unpk_parse)         rem_q through the parse loop to mal_b_q       807.9       825.8
-Requests (dsl_rx_unpk_line)       start_here (port) through the shift select    404.9       not run
+Requests (dsl_rx_unpk_line)       start_here (port) through the shift select    404.9       none
                                   and the rotator into the line register
+Requests (dsl_rx_unpk_line)       cont_dend (port) through the window mask and  -           424.3
+                                  the enable rotation into the line register
 Requests (dsl_rx_unpk_mask)       cont_dend (port) through the mask index into  601.7       601.7
                                   the mask register
 Responses (dsl_rx_unpk_mgt)       Message register to out_msg (port)            707.2       707.2
@@ -1056,8 +1058,8 @@ Responses (dsl_rx_unpk_mgt)       Message register to out_msg (port)            
 Step 1 is the module split with the rotation moved into the assemblers, and its parse outputs
 and line shift select missed the rule. Step 2 registers the continuation flags, the limit and
 the line shifts in the parse module, as described above. The mask and message modules are the
-same in both steps. The line module of step 2 has not been synthesized alone yet, so its row
-is open.
+same in both steps. After step 2 the line module still misses the rule by 95.7 ps on its window
+mask, which is decoded from the continuation state inside the module.
 
 The unit alone with the port budgets on its own ports left 551.7 ps before the change, on
 lnk_loss through the continuation gates into the mask register. After step 2 it leaves 690.5 ps,
