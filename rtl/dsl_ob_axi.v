@@ -139,25 +139,83 @@ module dsl_ob_axi (
   localparam integer AR_W = AXI_SID_W + ADDR_W + AXI_LEN_W + 3 + 2 + 4 + 3 + 4;
   localparam integer R_W = AXI_SID_W + AXI_DATA_W + 2 + 1;
   localparam integer B_W = AXI_SID_W + 2;
+  localparam integer WIN_IDX_W = 5;
+  localparam integer HIT_W = 1 + WIN_IDX_W;
+  localparam integer TREE_NODES = 2 * NUM_OB_WIN - 1;
+  localparam integer TREE_LEAF0 = NUM_OB_WIN - 1;
+
+  // ==========================================================================
+  // Window hit at the handshake
+  // ==========================================================================
+  // The hit is decided from the port address in the handshake cycle and
+  // travels through the input slice with the burst, so a burst that waits in
+  // the slice keeps the decision of the configuration it was accepted under.
+  wire [HIT_W-1:0] aw_hit_in;
+  wire [HIT_W-1:0] ar_hit_in;
+
+  genvar channel;
+  genvar window;
+  genvar node;
+
+  generate
+    for (channel = 0; channel < 2; channel = channel + 1) begin : g_hit
+      wire [     WIN_W-1:0] page;
+      wire [NUM_OB_WIN-1:0] match;
+      wire [     HIT_W-1:0] pick;
+
+      assign page = (channel == 0) ? s_axi_awaddr[ADDR_W-1:PAGE_LSB] :
+                                     s_axi_araddr[ADDR_W-1:PAGE_LSB];
+
+      for (window = 0; window < NUM_OB_WIN; window = window + 1) begin : g_match
+        assign match[window] = cfg_obw_en[window] &
+            ~|((page ^ cfg_obw_base[window*WIN_W+:WIN_W]) &
+               cfg_obw_mask[window*WIN_W+:WIN_W]);
+      end
+
+      // Lowest hitting window, a tree of 2:1 selects
+      for (node = 0; node < TREE_NODES; node = node + 1) begin : g_tree
+        wire [WIN_IDX_W-1:0] tree_index;
+        wire                 tree_any;
+
+        if (node >= TREE_LEAF0) begin : g_leaf
+          localparam integer LEAF = node - TREE_LEAF0;
+          localparam [WIN_IDX_W-1:0] LEAF_INDEX = LEAF[WIN_IDX_W-1:0];
+          assign tree_any   = match[LEAF];
+          assign tree_index = LEAF_INDEX;
+        end else begin : g_join
+          assign tree_any = g_tree[2*node+1].tree_any | g_tree[2*node+2].tree_any;
+          assign tree_index = g_tree[2*node+1].tree_any ? g_tree[2*node+1].tree_index :
+                                                          g_tree[2*node+2].tree_index;
+        end
+      end
+
+      assign pick = {g_tree[0].tree_any, g_tree[0].tree_index};
+    end
+  endgenerate
+
+  assign aw_hit_in = g_hit[0].pick;
+  assign ar_hit_in = g_hit[1].pick;
 
   // ==========================================================================
   // Input register slices
   // ==========================================================================
   // The AXI inputs are refused during reset and in the cycle after it, so a
   // manager outside this reset never sees a transfer that was not taken.
-  reg             live_q;
-  wire            aw_in_ready;
-  wire            ar_in_ready;
-  wire            aw_valid;
-  wire            aw_ready;
-  wire [AW_W-1:0] aw_data;
-  wire            ar_valid;
-  wire            ar_ready;
-  wire [AR_W-1:0] ar_data;
-  wire            w_ready;
+  reg              live_q;
+  wire             aw_in_ready;
+  wire             ar_in_ready;
+  wire             aw_valid;
+  wire             aw_ready;
+  wire [ AW_W-1:0] aw_data;
+  wire [HIT_W-1:0] aw_hit;
+  wire             ar_valid;
+  wire             ar_ready;
+  wire [ AR_W-1:0] ar_data;
+  wire [HIT_W-1:0] ar_hit;
+  wire             w_ready;
 
   dsl_reg_slice #(
-      .WIDTH(AW_W)
+      .WIDTH(AW_W + HIT_W)
   ) u_aw_slice (
       .clk(clk),
       .rst_n(rst_n),
@@ -172,15 +230,16 @@ module dsl_ob_axi (
         s_axi_awcache,
         s_axi_awprot,
         s_axi_awqos,
-        s_axi_awatop
+        s_axi_awatop,
+        aw_hit_in
       }),
       .out_valid(aw_valid),
       .out_ready(aw_ready),
-      .out_data(aw_data)
+      .out_data({aw_data, aw_hit})
   );
 
   dsl_reg_slice #(
-      .WIDTH(AR_W)
+      .WIDTH(AR_W + HIT_W)
   ) u_ar_slice (
       .clk(clk),
       .rst_n(rst_n),
@@ -194,11 +253,12 @@ module dsl_ob_axi (
         s_axi_arburst,
         s_axi_arcache,
         s_axi_arprot,
-        s_axi_arqos
+        s_axi_arqos,
+        ar_hit_in
       }),
       .out_valid(ar_valid),
       .out_ready(ar_ready),
-      .out_data(ar_data)
+      .out_data({ar_data, ar_hit})
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -235,13 +295,13 @@ module dsl_ob_axi (
   ) u_aw_dec (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg_obw_en   (cfg_obw_en),
-      .cfg_obw_base (cfg_obw_base),
       .cfg_obw_mask (cfg_obw_mask),
       .cfg_obw_dst  (cfg_obw_dst),
       .cfg_obw_rbase(cfg_obw_rbase),
       .in_valid     (aw_valid),
       .in_ready     (aw_ready),
+      .in_hit       (aw_hit[WIN_IDX_W]),
+      .in_win       (aw_hit[WIN_IDX_W-1:0]),
       .in_id        (aw_data[AW_W-1-:AXI_SID_W]),
       .in_addr      (aw_data[AW_W-AXI_SID_W-1-:ADDR_W]),
       .in_len       (aw_data[AXI_ATOP_W+16+:AXI_LEN_W]),
@@ -262,13 +322,13 @@ module dsl_ob_axi (
   ) u_ar_dec (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg_obw_en   (cfg_obw_en),
-      .cfg_obw_base (cfg_obw_base),
       .cfg_obw_mask (cfg_obw_mask),
       .cfg_obw_dst  (cfg_obw_dst),
       .cfg_obw_rbase(cfg_obw_rbase),
       .in_valid     (ar_valid),
       .in_ready     (ar_ready),
+      .in_hit       (ar_hit[WIN_IDX_W]),
+      .in_win       (ar_hit[WIN_IDX_W-1:0]),
       .in_id        (ar_data[AR_W-1-:AXI_SID_W]),
       .in_addr      (ar_data[AR_W-AXI_SID_W-1-:ADDR_W]),
       .in_len       (ar_data[16+:AXI_LEN_W]),

@@ -9,9 +9,7 @@ module dsl_ob_axi_dec #(
 ) (
     input  wire               clk,
     input  wire               rst_n,
-    // Outbound windows
-    input  wire [       31:0] cfg_obw_en,
-    input  wire [     1151:0] cfg_obw_base,
+    // Outbound window translation
     input  wire [     1151:0] cfg_obw_mask,
     input  wire [      319:0] cfg_obw_dst,
     input  wire [     1151:0] cfg_obw_rbase,
@@ -27,6 +25,8 @@ module dsl_ob_axi_dec #(
     input  wire [        2:0] in_prot,
     input  wire [        3:0] in_qos,
     input  wire [        5:0] in_atop,
+    input  wire               in_hit,
+    input  wire [        4:0] in_win,
     // Pieces in burst order
     output wire               out_valid,
     input  wire               out_ready,
@@ -39,10 +39,9 @@ module dsl_ob_axi_dec #(
   `include "dsl_ob_axi.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer TREE_W = 2 * WIN_W + NODE_W;
-  localparam integer TREE_NODES = 2 * NUM_OB_WIN - 1;
-  localparam integer TREE_LEAF0 = NUM_OB_WIN - 1;
+  localparam integer ENTRY_W = 2 * WIN_W + NODE_W;
   localparam integer BLK_W = 4;
+  localparam integer WIN_IDX_W = 5;
 
   // Byte mask of one beat of 2^size bytes
   function automatic [7:0] size_mask;
@@ -73,19 +72,8 @@ module dsl_ob_axi_dec #(
   endfunction
 
   // ==========================================================================
-  // Stage 1: window compare and burst geometry
+  // Stage 1: burst geometry
   // ==========================================================================
-  reg     [NUM_OB_WIN-1:0] hit_s1;
-  integer                  win;
-
-  always @(*) begin
-    for (win = 0; win < NUM_OB_WIN; win = win + 1) begin
-      hit_s1[win] = cfg_obw_en[win] &
-          ~|((in_addr[ADDR_W-1:PAGE_LSB] ^ cfg_obw_base[win*WIN_W+:WIN_W]) &
-             cfg_obw_mask[win*WIN_W+:WIN_W]);
-    end
-  end
-
   // Shifted length and sums
   wire [7:0] beat_mask_s1 = size_mask(in_size);
   wire [14:0] len_shift_s1 = {7'd0, in_len} << in_size;
@@ -160,32 +148,33 @@ module dsl_ob_axi_dec #(
   // ==========================================================================
   // Stage 2: burst register and piece walk
   // ==========================================================================
-  reg                   valid_s2_q;
-  reg                   first_s2_q;
-  reg  [           3:0] left_s2_q;
-  reg  [     BLK_W-1:0] blk_s2_q;
-  reg  [NUM_OB_WIN-1:0] hit_s2_q;
-  reg                   slverr_s2_q;
-  reg  [           7:0] id_s2_q;
-  reg  [    ADDR_W-1:0] addr_s2_q;
-  reg  [           7:0] len_s2_q;
-  reg  [           2:0] size_s2_q;
-  reg  [           3:0] cache_s2_q;
-  reg  [           2:0] prot_s2_q;
-  reg  [           3:0] qos_s2_q;
-  reg  [           5:0] atop_s2_q;
-  reg  [          11:0] first_lo_s2_q;
-  reg  [           7:0] first_nbm1_s2_q;
-  reg  [           7:0] first_beats_s2_q;
-  reg  [           7:0] first_wmask_s2_q;
-  reg  [           7:0] last_nbm1_s2_q;
-  reg  [     BLK_W-1:0] blk_wrap_s2_q;
+  reg                  valid_s2_q;
+  reg                  first_s2_q;
+  reg  [          3:0] left_s2_q;
+  reg  [    BLK_W-1:0] blk_s2_q;
+  reg                  hit_s2_q;
+  reg  [WIN_IDX_W-1:0] win_s2_q;
+  reg                  slverr_s2_q;
+  reg  [          7:0] id_s2_q;
+  reg  [   ADDR_W-1:0] addr_s2_q;
+  reg  [          7:0] len_s2_q;
+  reg  [          2:0] size_s2_q;
+  reg  [          3:0] cache_s2_q;
+  reg  [          2:0] prot_s2_q;
+  reg  [          3:0] qos_s2_q;
+  reg  [          5:0] atop_s2_q;
+  reg  [         11:0] first_lo_s2_q;
+  reg  [          7:0] first_nbm1_s2_q;
+  reg  [          7:0] first_beats_s2_q;
+  reg  [          7:0] first_wmask_s2_q;
+  reg  [          7:0] last_nbm1_s2_q;
+  reg  [    BLK_W-1:0] blk_wrap_s2_q;
 
-  wire                  emit_s2;
-  wire                  done_s2;
-  wire                  load_s2;
-  wire                  error_s2;
-  wire                  last_s2;
+  wire                 emit_s2;
+  wire                 done_s2;
+  wire                 load_s2;
+  wire                 error_s2;
+  wire                 last_s2;
 
   assign emit_s2  = valid_s2_q & out_ready;
   assign done_s2  = emit_s2 & last_s2;
@@ -218,7 +207,8 @@ module dsl_ob_axi_dec #(
   // Burst fields
   always @(posedge clk) begin
     if (load_s2) begin
-      hit_s2_q         <= hit_s1;
+      hit_s2_q         <= in_hit;
+      win_s2_q         <= in_win;
       slverr_s2_q      <= slverr_s1;
       id_s2_q          <= in_id;
       addr_s2_q        <= in_addr;
@@ -238,42 +228,59 @@ module dsl_ob_axi_dec #(
   end
 
   // ==========================================================================
-  // Stage 2: translation read, lowest hitting window first
+  // Stage 2: translation read of the window hit at the handshake
   // ==========================================================================
-  // A binary tree of 2:1 selects keeps the priority pick at five mux levels.
-  genvar node;
+  // The window registers are read for each piece, so a burst being split
+  // while its window is rewritten can use old and new translations.
+  wire [NUM_OB_WIN*ENTRY_W-1:0] entries;
+  wire [           ENTRY_W-1:0] entry_s2;
+
+  genvar window;
+  genvar level;
+  genvar pair;
 
   generate
-    for (node = 0; node < TREE_NODES; node = node + 1) begin : g_tree
-      wire [TREE_W-1:0] tree_val;
-      wire              tree_any;
+    for (window = 0; window < NUM_OB_WIN; window = window + 1) begin : g_entry
+      assign entries[window*ENTRY_W+:ENTRY_W] = {
+        cfg_obw_dst[window*NODE_W+:NODE_W],
+        cfg_obw_mask[window*WIN_W+:WIN_W],
+        cfg_obw_rbase[window*WIN_W+:WIN_W]
+      };
+    end
+  endgenerate
 
-      if (node >= TREE_LEAF0) begin : g_leaf
-        localparam integer LEAF = node - TREE_LEAF0;
-        assign tree_any = hit_s2_q[LEAF];
-        assign tree_val = {
-          cfg_obw_dst[LEAF*NODE_W+:NODE_W],
-          cfg_obw_mask[LEAF*WIN_W+:WIN_W],
-          cfg_obw_rbase[LEAF*WIN_W+:WIN_W]
-        };
-      end else begin : g_join
-        assign tree_any = g_tree[2*node+1].tree_any | g_tree[2*node+2].tree_any;
-        assign tree_val = g_tree[2*node+1].tree_any ? g_tree[2*node+1].tree_val :
-                                                      g_tree[2*node+2].tree_val;
+  // One level of 2:1 selects per index bit, steered straight from the flops
+  generate
+    for (level = 0; level < WIN_IDX_W; level = level + 1) begin : g_level
+      localparam integer PAIRS = NUM_OB_WIN >> (level + 1);
+      wire [2*PAIRS*ENTRY_W-1:0] level_in;
+      wire [  PAIRS*ENTRY_W-1:0] level_out;
+
+      if (level == 0) begin : g_first
+        assign level_in = entries;
+      end else begin : g_next
+        assign level_in = g_level[level-1].level_out;
+      end
+
+      for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+        assign level_out[pair*ENTRY_W+:ENTRY_W] = win_s2_q[level] ?
+            level_in[(2*pair+1)*ENTRY_W+:ENTRY_W] : level_in[2*pair*ENTRY_W+:ENTRY_W];
       end
     end
   endgenerate
 
-  wire [NODE_W-1:0] win_dst_s2 = g_tree[0].tree_val[2*WIN_W+:NODE_W];
-  wire [WIN_W-1:0] win_mask_s2 = g_tree[0].tree_val[WIN_W+:WIN_W];
-  wire [WIN_W-1:0] win_rbase_s2 = g_tree[0].tree_val[0+:WIN_W];
+  assign entry_s2 = g_level[WIN_IDX_W-1].level_out;
+
+  wire [NODE_W-1:0] win_dst_s2 = entry_s2[2*WIN_W+:NODE_W];
+  wire [WIN_W-1:0] win_mask_s2 = entry_s2[WIN_W+:WIN_W];
+  wire [WIN_W-1:0] win_rbase_s2 = entry_s2[0+:WIN_W];
   wire [  WIN_W-1:0] remote_s2 = (win_rbase_s2 & win_mask_s2) |
                                  (addr_s2_q[ADDR_W-1:PAGE_LSB] & ~win_mask_s2);
 
   // ==========================================================================
   // Stage 2: piece fields
   // ==========================================================================
-  wire miss_s2 = ~g_tree[0].tree_any;
+  wire miss_s2 = ~hit_s2_q;
   wire tail_s2 = (left_s2_q == 4'd0);
   reg [1:0] err_s2;
   reg [11:0] lo_s2;
