@@ -4,7 +4,7 @@
 
 from ob_axi_bench import Bench, watchdog
 from ob_axi_model import (
-    DECERR, FIXED, INCR, SLVERR, WIN_ALL, Burst, Window, atop_returns_data, window_mask,
+    DECERR, FIXED, INCR, SLVERR, WIN_ALL, Burst, Window, atop_returns_data, split, window_mask,
 )
 
 REGION = 0x1234500  # page number of the test region, 1 MB aligned
@@ -138,6 +138,77 @@ async def windows(dut):
         await mixed_traffic(bench, 40, kinds=("incr", "wrap"))
         await bench.drain()
     assert bench.errors_expected[DECERR] > 10, "too few misses"
+
+
+async def fill_until_refused(bench, write, limit=64):
+    """Offer bursts on AW or AR until the port refuses one. Nothing leaves
+    the unit meanwhile, so a refusal lasts, and the last burst taken was
+    accepted at the rising edge just before the return."""
+    channel = bench.aw if write else bench.ar
+    ready = bench.dut.s_axi_awready if write else bench.dut.s_axi_arready
+    taken = []
+    for _ in range(limit):
+        await bench.step()
+        if not int(ready.value):
+            return taken
+        burst = bench.random_incr(write, REGION, 256, max_len=8)
+        bench.queue_burst(burst)
+        taken.append(burst)
+        # Offered and taken in the next cycle, accepted at the edge after it
+        await bench.step()
+        assert not channel.busy(), "burst refused with the ready seen high"
+    raise AssertionError(f"{'AW' if write else 'AR'} never refused a burst")
+
+
+@watchdog(100000)
+async def window_change_held(dut):
+    """Bursts accepted while a window is enabled, disabled or overtaken by a
+    lower window, and still held in the input slice when the change takes
+    effect, keep the hit decided at their handshake. The change lands on the
+    edge right after the last handshake of one channel."""
+    bench = Bench(dut, "window_held")
+    await bench.start()
+    for name in ("p_aw", "p_w", "p_ar", "p_b", "p_r", "p_trk_r", "p_trk_b", "p_rd"):
+        setattr(bench, name, 1.0)
+    wins = bench.windows
+    wins[0] = Window(enable=False, base=REGION, mask=window_mask(20), dst=0x100,
+                     rbase=0x5550000)
+    wins[1] = Window(enable=True, base=REGION, mask=window_mask(20), dst=0x101,
+                     rbase=0x7770000)
+    bench.apply_windows()
+    # Window 0 overtakes window 1, both go off, window 0 comes back alone,
+    # then window 1 takes over from it. Every step changes a held outcome.
+    states = [(True, True), (False, False), (True, False), (False, True)]
+    for step_index, (enable0, enable1) in enumerate(states * 2):
+        bench.p_pc = 0.0
+        bench.w_gate = lambda: False
+        last_write = step_index % 2 == 0
+        first = await fill_until_refused(bench, not last_write)
+        last = await fill_until_refused(bench, last_write)
+        held = first + last
+        assert len(first) >= 3 and len(last) >= 3, "too few bursts held"
+        log(bench, f"change {step_index}: {len(first)} {'reads' if last_write else 'writes'} "
+                   f"and {len(last)} {'writes' if last_write else 'reads'} held")
+
+        # The change takes effect at the next rising edge
+        before = [split(burst, wins, 0)[0] for burst in held]
+        wins[0].enable, wins[1].enable = enable0, enable1
+        bench.apply_windows()
+        after = [split(burst, wins, 0)[0] for burst in held]
+        changed = sum(old.err != new.err or old.dst != new.dst
+                      for old, new in zip(before, after))
+        assert changed == len(held), "a held burst has the same outcome either way"
+
+        # Bursts accepted after the change
+        for write in (False, True):
+            for _ in range(3):
+                bench.queue_burst(bench.random_incr(write, REGION, 256, max_len=8))
+        for _ in range(20):
+            await bench.step()
+        bench.p_pc = 1.0
+        bench.w_gate = None
+        await bench.drain()
+    assert bench.errors_expected[DECERR] > 0
 
 
 # ----------------------------------------------------------------------------

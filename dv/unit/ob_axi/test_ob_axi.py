@@ -22,6 +22,7 @@ CASES = [
     "wrap_all",
     "narrow_partial",
     "windows",
+    "window_change_held",
     "errors_and_exclusive",
     "atomics",
     "line_exhaustion",
