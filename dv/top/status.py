@@ -6,5 +6,4 @@
 
 EXPECTED_FAIL = {
     "quarantine_ring_full": "ob_trk request to tx_pack dropped or changed while stalled",
-    "window_change_reads": "a read accepted one cycle before an OBW_CTRL write gets the new window decision",
 }
