@@ -74,8 +74,35 @@ dsl_ob_axi decodes AW and AR in two decoder stages each, queues write piece desc
 W data into a two-beat line register and writes each complete piece once into the outbound write
 SRAM (64 lines x 2304 bits). Read pieces and write pieces leave on separate channels to
 dsl_ob_trk (axi_trk_rd and axi_trk_wr). The rework removes full-width registers that only
-repeat data another register already holds. The windows, the decoders, the assembly register and
-the SRAM port are unchanged.
+repeat data another register already holds. The assembly register and the SRAM port are
+unchanged.
+
+Window decision
+===============
+
+The window hit of a burst is decided in the cycle of its AW or AR handshake. Each address channel
+compares the page number of AxADDR (bits 47:12) with the base and mask of all 32 windows, and a
+tree of 2:1 selects picks the lowest enabled window that matches. The hit flag and the window
+index are written into the input slice with the burst and travel with it to decoder stage 2, so a
+burst that waits in the slice keeps the decision it was accepted under. Decoder stage 2 reads the
+destination, mask and remote base of that window for every piece, through five levels of 2:1
+selects steered by the index flops. A window register that is written while a burst is being
+split can therefore give its pieces the old and the new translation, as the interface
+specification allows.
+
+The fields added to each AW and AR slice entry are given in the following table.
+
+=========  ====  ================================================================
+Field      Bits  Meaning
+=========  ====  ================================================================
+Hit        1     An enabled window matches AxADDR at the handshake
+Window     5     Lowest matching window, whose translation is read for each piece
+=========  ====  ================================================================
+
+The compare and the select tree lie between the AXI port inputs and the slice registers. A chip
+input arrives 417 ps into the cycle, which leaves about 1,100 ps of logic under the rule of
+520 ps setup slack before placement. The window registers come from dsl_csr flops with the
+833 ps budget of an internal port.
 
 What goes
 =========
@@ -114,8 +141,9 @@ SRAM read output register      2,304    The one register of the line between dsl
 R slice (two entries)          2,070    RREADY is a port input and cannot be registered one
                                         stage earlier without stalling dsl_ob_trk's 2048-bit
                                         output register from the port. The skid entry stays.
-AW and AR input slices         332      AWREADY and ARREADY are driven from flops.
-Decoder stages (x2)            ~340     Window match, burst geometry, piece walk.
+AW and AR input slices         356      AWREADY and ARREADY are driven from flops. Each
+                                        entry holds the window hit of its burst.
+Decoder stages (x2)            ~290     Burst geometry, window hit and index, piece walk.
 Descriptor queue (4 entries)   488      A flop FIFO with one write and one read port.
 Write queue (4 entries)        516      A flop FIFO with one write and one read port.
 Piece context                  ~160     The piece whose W beats are being assembled.
@@ -127,7 +155,8 @@ Throughput and latency
 ======================
 
 The AR to read piece path stays at three stages (AR slice, decoder stage 2, piece register), so
-the idle latency budget of 3 cycles and the measured 12 cycles of the top-level path hold.
+the idle latency budget of 3 cycles and the measured 12 cycles of the top-level path hold. The
+window compare adds no stage, because it works in the handshake cycle ahead of the slice.
 Writes keep one W beat per cycle and one 256-byte piece every two cycles, because the go flag
 stays set across piece boundaries while the next descriptor and a free line are ready. W beats
 are no longer taken ahead of their descriptor. A beat that arrives before its AW waits at the
@@ -146,15 +175,15 @@ The estimate per block is given in the following table. The unit budget is 9,000
 =============================  ==========  ==========
 Block                          Before      After
 =============================  ==========  ==========
-AXI input slices and W slice   2,636       332
+AXI input slices and W slice   2,636       356
 R and B slices                 2,090       2,090
-Decoders                       ~340        ~340
+Decoders                       ~340        ~290
 Descriptor and write queues    1,040       1,004
 Assembly, context, completion  ~2,600      ~2,470
 SRAM read output register      2,304       2,304
 Piece output                   488         244
 Line map and control           ~100        ~100
-Total (table)                  ~11,600     ~8,880
+Total (table)                  ~11,600     ~8,850
 Measured (tool estimate)       11,554      8,879
 =============================  ==========  ==========
 
