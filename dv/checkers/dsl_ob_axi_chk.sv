@@ -14,6 +14,14 @@ module dsl_ob_axi_chk (
     input logic          wlast,
     input logic          arvalid,
     input logic          arready,
+    input logic [  47:0] awaddr,
+    input logic [  47:0] araddr,
+    // Window hit entering the input slices
+    input logic [  31:0] obw_en,
+    input logic [1151:0] obw_base,
+    input logic [1151:0] obw_mask,
+    input logic [   5:0] aw_hit,
+    input logic [   5:0] ar_hit,
     input logic          rvalid,
     input logic          rready,
     input logic [1034:0] r_payload,
@@ -138,6 +146,32 @@ module dsl_ob_axi_chk (
   end
 
   // --------------------------------------------------------------------------
+  // Window hit at the handshake
+  // --------------------------------------------------------------------------
+  // Lowest matching window, computed by a plain search. The index of a miss
+  // is not used.
+  function automatic logic [5:0] lowest_hit(input logic [47:0] addr);
+    for (int window = 0; window < 32; window++) begin
+      if (obw_en[window] &&
+          ((addr[47:12] ^ obw_base[window*36+:36]) & obw_mask[window*36+:36]) == 36'd0) begin
+        return {1'b1, 5'(window)};
+      end
+    end
+    return 6'd0;
+  endfunction
+
+  function automatic logic hit_agrees(input logic [5:0] hit, input logic [47:0] addr);
+    logic [5:0] expected = lowest_hit(addr);
+    return hit[5] == expected[5] && (!hit[5] || hit[4:0] == expected[4:0]);
+  endfunction
+
+  assert property (@(posedge clk) awvalid && awready |-> hit_agrees(aw_hit, awaddr))
+  else $error("dsl_ob_axi: AW window hit %0h, expected %0h", aw_hit, lowest_hit(awaddr));
+
+  assert property (@(posedge clk) arvalid && arready |-> hit_agrees(ar_hit, araddr))
+  else $error("dsl_ob_axi: AR window hit %0h, expected %0h", ar_hit, lowest_hit(araddr));
+
+  // --------------------------------------------------------------------------
   // Outbound write SRAM port
   // --------------------------------------------------------------------------
   assert property (@(posedge clk) ram_write |-> !rd_ready)
@@ -231,6 +265,13 @@ bind dsl_ob_axi dsl_ob_axi_chk u_dsl_ob_axi_chk (
     .wlast          (s_axi_wlast),
     .arvalid        (s_axi_arvalid),
     .arready        (s_axi_arready),
+    .awaddr         (s_axi_awaddr),
+    .araddr         (s_axi_araddr),
+    .obw_en         (cfg_obw_en),
+    .obw_base       (cfg_obw_base),
+    .obw_mask       (cfg_obw_mask),
+    .aw_hit         (aw_hit_in),
+    .ar_hit         (ar_hit_in),
     .rvalid         (s_axi_rvalid),
     .rready         (s_axi_rready),
     .r_payload      ({s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}),
