@@ -102,7 +102,9 @@ Window     5     Lowest matching window, whose translation is read for each piec
 The compare and the select tree lie between the AXI port inputs and the slice registers. A chip
 input arrives 417 ps into the cycle, which leaves about 1,100 ps of logic under the rule of
 520 ps setup slack before placement. The window registers come from dsl_csr flops with the
-833 ps budget of an internal port.
+833 ps budget of an internal port. In make synth-units the unit's worst setup slack is 586.2 ps
+at the slow corner, on the path from axi_trk_rd_ready through the decoder's ready to the AR
+slice enables, so the compare paths have at least that much.
 
 What goes
 =========
@@ -184,11 +186,12 @@ SRAM read output register      2,304       2,304
 Piece output                   488         244
 Line map and control           ~100        ~100
 Total (table)                  ~11,600     ~8,850
-Measured (tool estimate)       11,554      8,879
+Measured (tool estimate)       11,554      8,856
 =============================  ==========  ==========
 
 The before figure includes the split piece channels (11,324 with the single channel). The
-measured figure is the quick Yosys count of the committed RTL. Moving the descriptor queue into
+measured before figure is the quick Yosys count, and the after figure is the flop count of make
+synth-units for the unit alone. Moving the descriptor queue into
 a register file with a prefetched head would save about 360 more bits, but it needs a second
 head register to keep one descriptor per cycle for single-beat pieces. It is left out while the
 unit is under its budget.
