@@ -5,5 +5,4 @@
 # passes is reported as XPASS and fails the run, so the list stays current.
 
 EXPECTED_FAIL = {
-    "window_change_reads": "a read accepted one cycle before an OBW_CTRL write gets the new window decision",
 }
