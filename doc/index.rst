@@ -8,15 +8,17 @@ Dardanelles-SUL
 
 Dardanelles-SUL is a 400 Gb/s memory-semantic scale-up link controller with 1024-bit AXI5
 ports, a CRC-protected 128-byte flit link with go-back-N replay, and an in-band management agent.
-Its documents are listed in the following table. The register map is included in the
-interface specification.
+Its documents are listed in the following table. The register map (registers.rst) is included
+in the interface specification.
 
 ===========================================  =================================================
 Document                                     Contents
 ===========================================  =================================================
 `Interface Specification <interface.html>`_  Ports, formats, link and transaction behaviour,
                                              ordering, budgets, reset, management, registers
-`Design Description <design.html>`_          Storage of every unit, macros, flops and cells
+`Design Description <design.html>`_          Storage and pipelines of every unit, macros,
+                                             flops, cells, timing before placement, layout
+                                             partitions and port budgets
 `Design Review <design_review.html>`_        Review findings, fixes and covering tests
 `Protocol Models <models.html>`_             Model-checking results and the rules they decided
 `Verification <verification.html>`_          Test plan, results and what was not run

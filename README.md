@@ -66,9 +66,9 @@ every table over 4 Kbit.
 |----------|----------|
 | `rtl/`   | RTL, include files, common primitives, file list `dsl_top.f` (simulation, and synthesis with `SYNTHESIS` defined) |
 | `dv/`    | Unit tests, top-level two-instance bench, Python models, bound checkers, mutants |
-| `doc/`   | Interface specification, register map, design review, protocol models, test plan |
+| `doc/`   | Interface specification with the register map, design description, design review, protocol models, test plan (`doc/index.rst` lists them) |
 | `model/` | rumur models of the replay protocol, the handshake, the tx_rply pipeline and ownership |
-| `syn/`   | OpenROAD flow configuration for ASAP7, constraints, Yosys elaboration script |
+| `syn/`   | OpenROAD flow configuration for ASAP7, constraints, unit (`syn/units`) and partition (`syn/parts`) configurations, Yosys elaboration script |
 | `sw/`    | C register header |
 
 ## Build and test
@@ -88,7 +88,11 @@ and user coverage, in place of the plain `test` run), `xreset` (the RTL started 
 Icarus), `formal` and `mutants`, about 40 minutes on 8 cores. `.ci/run` installs the packages and runs
 the same command. Other targets are `test` (the same tests without coverage), `model` (rumur,
 outside CI), `synth` (full design, flop count and timing before placement, about 50 minutes),
-`synth-units` (each unit alone) and `pnr` (unit by unit layout).
+`synth-units` (one unit or partition alone, `UNITS=`), `synth-parts` (every layout partition
+alone), `pnr` (layout of every partition in `PARTITIONS`, judged by `scripts/pnr_check.py`),
+`netlist-xreset` and `netlist-test` (the synthesized netlist of `make synth` from X in Icarus,
+and in the two-instance bench) and `equiv` (the netlist of each unit laid out whole against its
+RTL).
 
 ## Results
 
