@@ -358,6 +358,8 @@ module dsl_ob_trk (
   // Stage 2: tag allocation
   // --------------------------------------------------------------------------
   reg                   s2_valid_q;
+  reg                   s2_land_q;
+  reg                   s2_held_q;
   reg  [HDR_KEEP_W-1:0] s2_hdr_q;
   reg  [ OWL_IDX_W-1:0] s2_line_q;
   reg                   s2_write_q;
@@ -371,7 +373,8 @@ module dsl_ob_trk (
   reg  [           7:0] s2_beats_m1_q;
   reg  [           7:0] s2_wrap_mask_q;
   reg                   s2_last_q;
-  reg                   s2_presented_q;
+  reg  [     TAG_W-1:0] s2_tag_q;
+  reg  [     GEN_W-1:0] s2_gen_q;
   reg                   lnk_up_q;
   reg                   id_set_q;
 
@@ -383,39 +386,54 @@ module dsl_ob_trk (
   wire [     TAG_W-1:0] w_alloc_tag;
   wire [     GEN_W-1:0] w_alloc_gen;
 
+  wire                  s2_want;
   wire                  s2_tags_ok;
+  wire                  s2_take;
   wire                  s2_local;
-  wire                  s2_req_valid;
   wire                  s2_local_fire;
+  wire                  s2_req_move;
   wire                  s2_fire;
   wire                  local_ready;
   wire [           1:0] s2_local_status;
 
-  // A piece that has been offered to the packer stays a request, so valid is
-  // held. Until then the link state is taken each cycle, and the piece fails
-  // locally if the link is down when its tags are taken.
-  assign s2_tags_ok = (~s2_needs_r_q | (r_alloc_valid & r_info_ready)) &
-      (~s2_needs_w_q | w_alloc_valid);
-  assign s2_local = ~s2_presented_q & ((s2_err_q != 2'd0) | ~lnk_up_q | ~id_set_q);
-  assign s2_req_valid = s2_valid_q & s2_tags_ok & ~s2_local;
-  assign s2_local_fire = s2_valid_q & s2_tags_ok & s2_local & local_ready;
-  assign s2_fire = (s2_req_valid & trk_pack_req_ready) | s2_local_fire;
+  reg                   req_valid_q;
+  reg  [ REQ_HDR_W-1:0] req_hdr_q;
+  reg  [ OWL_IDX_W-1:0] req_line_q;
+  wire                  req_load;
+
+  // The tags are taken as soon as the piece may take them, decided from
+  // registers of this partition only. The tag tables decide the same take
+  // from the same signals. A piece whose request register is still occupied
+  // keeps its tags here until the register loads.
+  // The link state is taken each cycle until the tags are taken, and the
+  // piece fails locally if the link is down then.
+  assign s2_local = ~s2_held_q & ((s2_err_q != 2'd0) | ~lnk_up_q | ~id_set_q);
+  assign s2_want = s2_valid_q & ~s2_held_q & (~s2_local | local_ready) &
+      (~s2_needs_r_q | r_info_ready);
+  assign s2_tags_ok = (~s2_needs_r_q | r_alloc_valid) & (~s2_needs_w_q | w_alloc_valid);
+  assign s2_take = s2_want & s2_tags_ok;
+  assign s2_local_fire = s2_take & s2_local;
+  assign req_load = ~req_valid_q | trk_pack_req_ready;
+  assign s2_req_move = s2_valid_q & ~s2_local & (s2_take | s2_held_q) & req_load;
+  assign s2_fire = s2_local_fire | s2_req_move;
   assign s2_local_status = (s2_err_q != 2'd0) ? s2_err_q : AXI_RESP_SLVERR;
   assign s1_ready = ~s2_valid_q | s2_fire;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q     <= 1'b0;
-      s2_presented_q <= 1'b0;
-      lnk_up_q       <= 1'b0;
-      id_set_q       <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s2_land_q  <= 1'b0;
+      s2_held_q  <= 1'b0;
+      lnk_up_q   <= 1'b0;
+      id_set_q   <= 1'b0;
     end else begin
       lnk_up_q <= lnk_up;
       id_set_q <= cfg_id_set;
       if (s1_ready) begin
         s2_valid_q <= s1_valid;
       end
-      s2_presented_q <= s2_req_valid & ~trk_pack_req_ready;
+      s2_land_q <= s1_valid & s1_ready;
+      s2_held_q <= s2_valid_q & ~s2_fire & (s2_held_q | s2_take);
     end
   end
 
@@ -437,15 +455,40 @@ module dsl_ob_trk (
     end
   end
 
-  // Request output. Data atomics carry the read tag, AtomicStore the write tag.
-  wire [TAG_W-1:0] req_tag = s2_needs_r_q ? r_alloc_tag : w_alloc_tag;
-  wire [GEN_W-1:0] req_gen = s2_needs_r_q ? r_alloc_gen : w_alloc_gen;
+  // Request tag. Data atomics carry the read tag, AtomicStore the write tag.
+  wire [TAG_W-1:0] take_tag = s2_needs_r_q ? r_alloc_tag : w_alloc_tag;
+  wire [GEN_W-1:0] take_gen = s2_needs_r_q ? r_alloc_gen : w_alloc_gen;
+  wire [TAG_W-1:0] req_tag = s2_held_q ? s2_tag_q : take_tag;
+  wire [GEN_W-1:0] req_gen = s2_held_q ? s2_gen_q : take_gen;
 
-  assign trk_pack_req_valid = s2_req_valid;
-  assign trk_pack_req_hdr = {
-    s2_hdr_q[HDR_KEEP_W-1:RQ_TAG_LSB], req_gen, req_tag, s2_hdr_q[RQ_TAG_LSB-1:0]
-  };
-  assign trk_pack_req_line = s2_line_q;
+  always @(posedge clk) begin
+    if (s2_take) begin
+      s2_tag_q <= take_tag;
+      s2_gen_q <= take_gen;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 3: request register
+  // --------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (req_load) begin
+      req_valid_q <= s2_req_move;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_req_move) begin
+      req_hdr_q  <= {s2_hdr_q[HDR_KEEP_W-1:RQ_TAG_LSB], req_gen, req_tag, s2_hdr_q[RQ_TAG_LSB-1:0]};
+      req_line_q <= s2_line_q;
+    end
+  end
+
+  assign trk_pack_req_valid = req_valid_q;
+  assign trk_pack_req_hdr   = req_hdr_q;
+  assign trk_pack_req_line  = req_line_q;
 
   // Line release of a write that fails locally with the link down
   reg                 line_free_q;
@@ -542,8 +585,8 @@ module dsl_ob_trk (
   // --------------------------------------------------------------------------
   // Tag tables
   // --------------------------------------------------------------------------
-  wire                 r_alloc_fire = s2_fire & s2_needs_r_q;
-  wire                 w_alloc_fire = s2_fire & s2_needs_w_q;
+  wire                 r_alloc_fire = s2_take & s2_needs_r_q;
+  wire                 w_alloc_fire = s2_take & s2_needs_w_q;
 
   wire                 rlook_valid;
   wire [    TAG_W-1:0] rlook_tag;
@@ -560,7 +603,6 @@ module dsl_ob_trk (
   wire [          8:0] wlook_extra;
   wire                 w_quar_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                 pre_valid = s1_valid & s1_ready;
   wire [AXI_SID_W-1:0] pre_id = s1[PC_ID_LSB+:AXI_SID_W];
   wire                 rcmp_valid;
   wire [    TAG_W-1:0] rcmp_tag;
@@ -601,105 +643,111 @@ module dsl_ob_trk (
   wire [    TAG_W-1:0] line_wr_tag;
 
   dsl_ob_trk_tags u_rtags (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc_valid(r_alloc_valid),
-      .alloc_tag  (r_alloc_tag),
-      .alloc_gen  (r_alloc_gen),
-      .alloc_quar (r_quar_ready),
-      .alloc_wait (s2_valid_q & s2_needs_r_q),
-      .alloc_fire (r_alloc_fire),
-      .alloc_src  (s2_dst_q),
-      .alloc_extra({s2_needs_w_q, w_alloc_tag}),
-      .pre_valid  (pre_valid),
-      .pre_id     (pre_id),
-      .look_valid (rlook_valid),
-      .look_tag   (rlook_tag),
-      .look_gen   (rlook_gen),
-      .look_src   (rlook_src),
-      .look_extra ({rlook_atomic, rlook_pair}),
-      .cmp_valid  (rcmp_valid),
-      .cmp_tag    (rcmp_tag),
-      .cmp_status (cmp_status),
-      .cmp_quar   (cmp_quar),
-      .dlv_valid  (rdlv_valid),
-      .dlv_tag    (rdlv_tag),
-      .dlv_status (rdlv_status),
-      .dlv_ready  (rdlv_ready),
-      .ret_valid  (rret_valid),
-      .ret_tag    (rret_tag),
-      .ret_id     (rret_id),
-      .free_valid (rfree_valid),
-      .free_tag   (rfree_tag),
-      .avail_free (r_avail_free),
-      .avail_quar (r_avail_quar),
-      .start_valid(pack_trk_start),
-      .start_write(pack_trk_start_write),
-      .start_tag  (pack_trk_start_tag),
-      .tmo_enable (tmo_enable_q),
-      .tmo_tick   (tick_q),
-      .tmo_valid  (rtmo_valid),
-      .tmo_tag    (rtmo_tag),
-      .tmo_abort  (rtmo_abort),
-      .tmo_grant  (rtmo_grant),
-      .quar_enable(quar_enable_q),
-      .quar_tick  (quar_tick_q),
-      .mark_valid (abort_mark_valid),
-      .mark_epoch (abort_mark_epoch),
-      .flush      (abort_flush),
-      .marked     (rtags_marked)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (r_alloc_valid),
+      .alloc_tag       (r_alloc_tag),
+      .alloc_gen       (r_alloc_gen),
+      .alloc_quar      (r_quar_ready),
+      .alloc_wait      (s2_valid_q & ~s2_held_q & s2_needs_r_q),
+      .alloc_want      (s2_want & s2_needs_r_q),
+      .alloc_peer_need (s2_needs_w_q),
+      .alloc_peer_valid(w_alloc_valid),
+      .alloc_id        (s2_id_q),
+      .alloc_src       (s2_dst_q),
+      .alloc_extra     ({s2_needs_w_q, w_alloc_tag}),
+      .pre_land        (s2_land_q),
+      .pre_id          (pre_id),
+      .look_valid      (rlook_valid),
+      .look_tag        (rlook_tag),
+      .look_gen        (rlook_gen),
+      .look_src        (rlook_src),
+      .look_extra      ({rlook_atomic, rlook_pair}),
+      .cmp_valid       (rcmp_valid),
+      .cmp_tag         (rcmp_tag),
+      .cmp_status      (cmp_status),
+      .cmp_quar        (cmp_quar),
+      .dlv_valid       (rdlv_valid),
+      .dlv_tag         (rdlv_tag),
+      .dlv_status      (rdlv_status),
+      .dlv_ready       (rdlv_ready),
+      .ret_valid       (rret_valid),
+      .ret_tag         (rret_tag),
+      .ret_id          (rret_id),
+      .free_valid      (rfree_valid),
+      .free_tag        (rfree_tag),
+      .avail_free      (r_avail_free),
+      .avail_quar      (r_avail_quar),
+      .start_valid     (pack_trk_start),
+      .start_write     (pack_trk_start_write),
+      .start_tag       (pack_trk_start_tag),
+      .tmo_enable      (tmo_enable_q),
+      .tmo_tick        (tick_q),
+      .tmo_valid       (rtmo_valid),
+      .tmo_tag         (rtmo_tag),
+      .tmo_abort       (rtmo_abort),
+      .tmo_grant       (rtmo_grant),
+      .quar_enable     (quar_enable_q),
+      .quar_tick       (quar_tick_q),
+      .mark_valid      (abort_mark_valid),
+      .mark_epoch      (abort_mark_epoch),
+      .flush           (abort_flush),
+      .marked          (rtags_marked)
   );
 
   dsl_ob_trk_tags #(
       .WRITE_TAGS(1)
   ) u_wtags (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc_valid(w_alloc_valid),
-      .alloc_tag  (w_alloc_tag),
-      .alloc_gen  (w_alloc_gen),
-      .alloc_quar (w_quar_ready),
-      .alloc_wait (s2_valid_q & s2_needs_w_q),
-      .alloc_fire (w_alloc_fire),
-      .alloc_src  (s2_dst_q),
-      .alloc_extra(9'd0),
-      .pre_valid  (pre_valid),
-      .pre_id     (pre_id),
-      .look_valid (wlook_valid),
-      .look_tag   (wlook_tag),
-      .look_gen   (wlook_gen),
-      .look_src   (wlook_src),
-      .look_extra (wlook_extra),
-      .cmp_valid  (wcmp_valid),
-      .cmp_tag    (wcmp_tag),
-      .cmp_status (cmp_status),
-      .cmp_quar   (cmp_quar),
-      .dlv_valid  (wdlv_valid),
-      .dlv_tag    (wdlv_tag),
-      .dlv_status (wdlv_status),
-      .dlv_ready  (wdlv_ready),
-      .ret_valid  (wret_valid),
-      .ret_tag    (wret_tag),
-      .ret_id     (wret_id),
-      .free_valid (wfree_valid),
-      .free_tag   (wfree_tag),
-      .avail_free (w_avail_free),
-      .avail_quar (w_avail_quar),
-      .start_valid(pack_trk_start),
-      .start_write(pack_trk_start_write),
-      .start_tag  (pack_trk_start_tag),
-      .tmo_enable (tmo_enable_q),
-      .tmo_tick   (tick_q),
-      .tmo_valid  (wtmo_valid),
-      .tmo_tag    (wtmo_tag),
-      .tmo_abort  (wtmo_abort),
-      .tmo_grant  (wtmo_grant),
-      .quar_enable(quar_enable_q),
-      .quar_tick  (quar_tick_q),
-      .mark_valid (abort_mark_valid),
-      .mark_epoch (abort_mark_epoch),
-      .flush      (abort_flush),
-      .marked     (wtags_marked)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (w_alloc_valid),
+      .alloc_tag       (w_alloc_tag),
+      .alloc_gen       (w_alloc_gen),
+      .alloc_quar      (w_quar_ready),
+      .alloc_wait      (s2_valid_q & ~s2_held_q & s2_needs_w_q),
+      .alloc_want      (s2_want & s2_needs_w_q),
+      .alloc_peer_need (s2_needs_r_q),
+      .alloc_peer_valid(r_alloc_valid),
+      .alloc_id        (s2_id_q),
+      .alloc_src       (s2_dst_q),
+      .alloc_extra     (9'd0),
+      .pre_land        (s2_land_q),
+      .pre_id          (pre_id),
+      .look_valid      (wlook_valid),
+      .look_tag        (wlook_tag),
+      .look_gen        (wlook_gen),
+      .look_src        (wlook_src),
+      .look_extra      (wlook_extra),
+      .cmp_valid       (wcmp_valid),
+      .cmp_tag         (wcmp_tag),
+      .cmp_status      (cmp_status),
+      .cmp_quar        (cmp_quar),
+      .dlv_valid       (wdlv_valid),
+      .dlv_tag         (wdlv_tag),
+      .dlv_status      (wdlv_status),
+      .dlv_ready       (wdlv_ready),
+      .ret_valid       (wret_valid),
+      .ret_tag         (wret_tag),
+      .ret_id          (wret_id),
+      .free_valid      (wfree_valid),
+      .free_tag        (wfree_tag),
+      .avail_free      (w_avail_free),
+      .avail_quar      (w_avail_quar),
+      .start_valid     (pack_trk_start),
+      .start_write     (pack_trk_start_write),
+      .start_tag       (pack_trk_start_tag),
+      .tmo_enable      (tmo_enable_q),
+      .tmo_tick        (tick_q),
+      .tmo_valid       (wtmo_valid),
+      .tmo_tag         (wtmo_tag),
+      .tmo_abort       (wtmo_abort),
+      .tmo_grant       (wtmo_grant),
+      .quar_enable     (quar_enable_q),
+      .quar_tick       (quar_tick_q),
+      .mark_valid      (abort_mark_valid),
+      .mark_epoch      (abort_mark_epoch),
+      .flush           (abort_flush),
+      .marked          (wtags_marked)
   );
 
   // --------------------------------------------------------------------------
@@ -713,7 +761,7 @@ module dsl_ob_trk (
       .drop_valid   (pack_trk_drop),
       .drop_write   (pack_trk_drop_write),
       .drop_tag     (pack_trk_drop_tag),
-      .local_valid  (s2_valid_q & s2_tags_ok & s2_local),
+      .local_valid  (s2_local_fire),
       .local_ready  (local_ready),
       .local_rvalid (s2_needs_r_q),
       .local_rtag   (r_alloc_tag),

@@ -15,12 +15,15 @@ module dsl_ob_trk_tags #(
     output wire [        3:0] alloc_gen,
     output wire               alloc_quar,
     input  wire               alloc_wait,
-    input  wire               alloc_fire,
+    input  wire               alloc_want,
+    input  wire               alloc_peer_need,
+    input  wire               alloc_peer_valid,
+    input  wire [        7:0] alloc_id,
     input  wire [        9:0] alloc_src,
     input  wire [EXTRA_W-1:0] alloc_extra,
 
-    // Tail read for the piece entering the allocation stage
-    input wire       pre_valid,
+    // Tail read for the piece in front of the allocation stage
+    input wire       pre_land,
     input wire [7:0] pre_id,
 
     // Response match lookup, record and generation one cycle after the tag
@@ -130,90 +133,89 @@ module dsl_ob_trk_tags #(
   // Only the bits that several ports see in one cycle are flops. tail_live
   // marks the tail of a list that has not been popped, last the tag that the
   // per-ID tail points at. The generation travels with the tag instead.
-  reg     [     TS_W-1:0] state_q          [0:NUM_TAGS-1];
-  reg     [    AGE_W-1:0] age_q            [0:NUM_TAGS-1];
-  reg     [ NUM_TAGS-1:0] is_head_q;
-  reg     [ NUM_TAGS-1:0] tail_live_q;
-  reg     [ NUM_TAGS-1:0] last_q;
-  reg     [  NUM_IDS-1:0] tail_valid_q;
+  reg     [    TS_W-1:0] state_q          [0:NUM_TAGS-1];
+  reg     [   AGE_W-1:0] age_q            [0:NUM_TAGS-1];
+  reg     [NUM_TAGS-1:0] is_head_q;
+  reg     [NUM_TAGS-1:0] tail_live_q;
+  reg     [NUM_TAGS-1:0] last_q;
+  reg     [ NUM_IDS-1:0] tail_valid_q;
 
   // Fresh tags after reset
-  reg                     fresh_active_q;
-  reg     [    TAG_W-1:0] fresh_tag_q;
+  reg                    fresh_active_q;
+  reg     [   TAG_W-1:0] fresh_tag_q;
 
   // Tail read
-  reg                     pre_land_q;
-  reg     [AXI_SID_W-1:0] alloc_id_q;
-  reg                     pre_fwd_q;
-  reg     [    TAG_W-1:0] pre_fwd_tag_q;
-  reg     [    TAG_W-1:0] tail_hold_q;
-  wire    [    TAG_W-1:0] tail_rdata;
-  wire    [    TAG_W-1:0] app_tail;
-  wire                    app_link;
-  wire                    app_move;
+  wire                   alloc_fire;
+  reg                    pre_fwd_q;
+  reg     [   TAG_W-1:0] pre_fwd_tag_q;
+  reg     [   TAG_W-1:0] tail_hold_q;
+  wire    [   TAG_W-1:0] tail_rdata;
+  wire    [   TAG_W-1:0] app_tail;
+  wire                   app_link;
+  wire                   app_move;
 
   // Promotion stage
-  reg                     prom_valid_q;
-  reg     [    TAG_W-1:0] prom_tag_q;
-  reg                     prom_fwd_q;
-  reg     [    TAG_W-1:0] prom_fwd_tag_q;
-  wire    [    TAG_W-1:0] next_rdata;
-  wire                    prom_has_next;
-  wire    [    TAG_W-1:0] prom_next;
-  wire                    prom_push;
+  reg                    prom_valid_q;
+  reg     [   TAG_W-1:0] prom_tag_q;
+  reg                    prom_fwd_q;
+  reg     [   TAG_W-1:0] prom_fwd_tag_q;
+  wire    [   TAG_W-1:0] next_rdata;
+  wire                   prom_has_next;
+  wire    [   TAG_W-1:0] prom_next;
+  wire                   prom_push;
 
   // Free stage, one cycle for the generation read
-  reg                     rel_valid_q;
-  reg     [    TAG_W-1:0] rel_tag_q;
-  wire    [    GEN_W-1:0] rel_gen;
+  reg                    rel_valid_q;
+  reg     [   TAG_W-1:0] rel_tag_q;
+  wire    [   GEN_W-1:0] rel_gen;
 
   // Rings
-  wire                    free_head_valid;
-  wire    [    TAG_W-1:0] free_head;
-  wire    [    GEN_W-1:0] free_head_gen;
-  wire                    quar_head_valid;
-  wire    [    TAG_W-1:0] quar_head;
-  wire    [    GEN_W-1:0] quar_head_gen;
-  reg                     quar_ready_q;
-  reg                     rel_quar_q;
-  reg                     avail_quar_q;
-  wire                    start_hit;
-  wire                    quar_expired;
-  wire                    quar_arm;
-  wire                    offer_held;
-  wire                    free_to_quar;
-  wire                    take_fresh;
-  wire                    take_quar;
-  wire                    done_head_valid;
-  wire    [    TAG_W-1:0] done_head;
-  wire    [          1:0] done_head_status;
-  wire                    prom_head_valid;
-  wire    [    TAG_W-1:0] prom_head;
-  wire    [          1:0] prom_head_status;
+  wire                   free_head_valid;
+  wire    [   TAG_W-1:0] free_head;
+  wire    [   GEN_W-1:0] free_head_gen;
+  wire                   quar_head_valid;
+  wire    [   TAG_W-1:0] quar_head;
+  wire    [   GEN_W-1:0] quar_head_gen;
+  reg                    quar_ready_q;
+  reg                    rel_quar_q;
+  reg                    avail_quar_q;
+  wire                   start_hit;
+  wire                   quar_expired;
+  wire                   quar_arm;
+  wire                   offer_held;
+  wire                   free_to_quar;
+  wire                   take_fresh;
+  wire                   take_quar;
+  wire                   done_head_valid;
+  wire    [   TAG_W-1:0] done_head;
+  wire    [         1:0] done_head_status;
+  wire                   prom_head_valid;
+  wire    [   TAG_W-1:0] prom_head;
+  wire    [         1:0] prom_head_status;
 
   // Completion and delivery
-  wire                    cmp_push;
-  reg                     dlv_turn_q;
-  wire                    pick_prom;
-  wire                    dlv_fire;
+  wire                   cmp_push;
+  reg                    dlv_turn_q;
+  wire                   pick_prom;
+  wire                   dlv_fire;
 
   // Timeout sweep
-  reg     [    TAG_W-1:0] sweep_q;
-  wire                    sweep_abort;
-  wire                    sweep_timeout;
-  wire                    sweep_free;
-  wire                    sweep_gone;
-  wire                    held_gone;
-  reg                     tmo_valid_q;
-  reg     [    TAG_W-1:0] tmo_tag_q;
-  reg                     tmo_abort_q;
-  reg     [          1:0] marked_q;
-  reg     [          1:0] marked_any;
+  reg     [   TAG_W-1:0] sweep_q;
+  wire                   sweep_abort;
+  wire                   sweep_timeout;
+  wire                   sweep_free;
+  wire                   sweep_gone;
+  wire                   held_gone;
+  reg                    tmo_valid_q;
+  reg     [   TAG_W-1:0] tmo_tag_q;
+  reg                    tmo_abort_q;
+  reg     [         1:0] marked_q;
+  reg     [         1:0] marked_any;
 
-  wire    [    REC_W-1:0] rec_rdata;
+  wire    [   REC_W-1:0] rec_rdata;
 
-  integer                 i;
-  integer                 k;
+  integer                i;
+  integer                k;
 
   // --------------------------------------------------------------------------
   // Allocation
@@ -227,6 +229,10 @@ module dsl_ob_trk_tags #(
   assign alloc_tag   = take_quar ? quar_head : (take_fresh ? fresh_tag_q : free_head);
   assign alloc_gen   = take_quar ? quar_head_gen : (take_fresh ? {GEN_W{1'b0}} : free_head_gen);
   assign alloc_quar  = quar_ready_q;
+
+  // The allocation stage takes its tags by the same rule from the same
+  // signals, so neither side passes a port straight on to another port
+  assign alloc_fire  = alloc_want & alloc_valid & (~alloc_peer_need | alloc_peer_valid);
 
   // A tag offered to a waiting piece and refused by the packer must be
   // offered again, so a quarantined tag is not made ready behind it
@@ -245,32 +251,19 @@ module dsl_ob_trk_tags #(
   // --------------------------------------------------------------------------
   // Per-ID tail
   // --------------------------------------------------------------------------
-  // The tail is read when the piece enters the allocation stage. An
-  // allocation of the same ID in that cycle writes the file, so its tag is
-  // forwarded.
-  // The allocation stage keeps the ID of its piece from the tail read, so
-  // the ID reaches the per-ID state from a register of this partition
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pre_land_q <= 1'b0;
-      alloc_id_q <= {AXI_SID_W{1'b0}};
-    end else begin
-      pre_land_q <= pre_valid;
-      if (pre_valid) begin
-        alloc_id_q <= pre_id;
-      end
-    end
-  end
-
+  // The tail of the piece in front of the allocation stage is read every
+  // cycle. pre_land marks the cycle after that piece entered the stage, when
+  // the read data belongs to it. An allocation of the same ID in the read
+  // cycle writes the file, so its tag is forwarded.
   always @(posedge clk) begin
-    pre_fwd_q     <= alloc_fire & (alloc_id_q == pre_id);
+    pre_fwd_q     <= alloc_fire & (alloc_id == pre_id);
     pre_fwd_tag_q <= alloc_tag;
-    if (pre_land_q) begin
+    if (pre_land) begin
       tail_hold_q <= app_tail;
     end
   end
 
-  assign app_tail = !pre_land_q ? tail_hold_q : (pre_fwd_q ? pre_fwd_tag_q : tail_rdata);
+  assign app_tail = !pre_land ? tail_hold_q : (pre_fwd_q ? pre_fwd_tag_q : tail_rdata);
 
   dsl_rf_1r1w #(
       .WIDTH(TAG_W),
@@ -279,10 +272,10 @@ module dsl_ob_trk_tags #(
   ) u_tail_file (
       .clk  (clk),
       .we   (alloc_fire),
-      .waddr(alloc_id_q),
+      .waddr(alloc_id),
       .wmask({TAG_W{1'b1}}),
       .wdata(alloc_tag),
-      .re   (pre_valid),
+      .re   (1'b1),
       .raddr(pre_id),
       .rdata(tail_rdata)
   );
@@ -293,7 +286,7 @@ module dsl_ob_trk_tags #(
   // The tail links the new tag only while it is live, that is appended and not
   // yet popped for delivery. A tail popped in the cycle before (now in the
   // promotion stage) counts as gone, so the new tag becomes the head itself.
-  assign app_move = tail_valid_q[alloc_id_q];
+  assign app_move = tail_valid_q[alloc_id];
   assign app_link = app_move & tail_live_q[app_tail] & ~(prom_valid_q & (prom_tag_q == app_tail));
 
   // The successor is read in the pop cycle. An append to the popped tag in
@@ -584,7 +577,7 @@ module dsl_ob_trk_tags #(
         tail_valid_q[ret_id] <= 1'b0;
       end
       if (alloc_fire) begin
-        tail_valid_q[alloc_id_q] <= 1'b1;
+        tail_valid_q[alloc_id] <= 1'b1;
       end
     end
   end

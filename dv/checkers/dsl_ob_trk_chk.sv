@@ -47,6 +47,10 @@ module dsl_ob_trk_chk (
     input logic          local_push_ready,
     input logic          s2_fire,
     input logic          s2_local,
+    input logic          s2_held,
+    input logic          s2_take,
+    input logic          r_tags_fire,
+    input logic          w_tags_fire,
     input logic          boot_done,
     input logic          line_wr_q,
     input logic [   2:0] line_wr_state,
@@ -148,6 +152,20 @@ module dsl_ob_trk_chk (
   ))
   else $error("ob_trk: offered write tag changed before it was taken");
 
+  // The tag tables take a tag exactly when the allocation stage does
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r_tags_fire == r_alloc_fire && w_tags_fire == w_alloc_fire)
+  else $error("ob_trk: tag tables and allocation stage disagree on a take");
+
+  // A piece takes its tags once, and a held piece leaves only as a request
+  assert property (@(posedge clk) disable iff (!rst_n) s2_held |-> !s2_take && !s2_local)
+  else $error("ob_trk: piece holding its tags takes tags again or fails locally");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_held && !s2_fire |=> s2_held && $stable(
+      trk_pack_req_hdr
+  ) || !trk_pack_req_valid)
+  else $error("ob_trk: held tags lost before the request register loaded");
+
   // Every tag is quarantined until the reset quarantine ends
   assert property (@(posedge clk) disable iff (!rst_n) !boot_done |-> !s1_take && !s2_fire)
   else $error("ob_trk: tag handed out during the reset quarantine");
@@ -203,6 +221,10 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .local_push_ready    (u_cmp.local_ready),
     .s2_fire             (s2_fire),
     .s2_local            (s2_local),
+    .s2_held             (s2_held_q),
+    .s2_take             (s2_take),
+    .r_tags_fire         (u_rtags.alloc_fire),
+    .w_tags_fire         (u_wtags.alloc_fire),
     .boot_done           (boot_done_q),
     .line_wr_q           (u_rgen.lw_valid_q),
     .line_wr_state       (u_rtags.state_q[u_rgen.lw_tag_q]),
@@ -416,7 +438,7 @@ bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
     .quar_count     ({1'b0, u_quar_ring.file_count_q} + {9'd0, u_quar_ring.land_q} +
                      {8'd0, u_quar_ring.buf_count_q}),
     .alloc_tag      (alloc_tag),
-    .alloc_id       (alloc_id_q),
+    .alloc_id       (alloc_id),
     .dlv_tag        (dlv_tag)
 );
 

@@ -180,12 +180,19 @@ def reset_quarantine_end(quarantine_before):
     first edge at which registers leave their reset values, and
     quarantine_before(m) is QUARANTINE in the cycle before Em. The quarantine
     ends at the first Em with m - 2 >= QUARANTINE, and pieces are taken for
-    tag allocation from E(m + 1) on, so a waiting piece is offered to tx_pack
-    in the cycle that begins at E(m + 1)."""
+    tag allocation from E(m + 1) on."""
     m = 2
     while m - 2 < quarantine_before(m):
         m += 1
     return m
+
+
+def reset_first_request(quarantine_before):
+    """Index of the edge that begins the cycle in which a piece waiting at
+    the end of the reset quarantine is offered to tx_pack. It takes its tags
+    in the cycle that begins at E(m + 1), and the request register presents
+    it from E(m + 2)."""
+    return reset_quarantine_end(quarantine_before) + 1
 
 
 # ----------------------------------------------------------------------------

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from ob_trk_bench import NODE_ID, NUM_TAGS, Bench, watchdog
-from ob_trk_model import OKAY, SLVERR, decode_request, reset_quarantine_end
+from ob_trk_model import OKAY, SLVERR, decode_request, reset_first_request
 
 IDS_MANY = list(range(0, 256, 7))
 PLAIN_READ_TAGS = 252
@@ -261,7 +261,7 @@ async def timeout(dut):
 # ----------------------------------------------------------------------------
 @watchdog(2000)
 async def idle_latency(dut):
-    """A piece offered to an idle tracker appears at the request output two
+    """A piece offered to an idle tracker appears at the request output three
     cycles later."""
     bench = Bench(dut, "latency")
     bench.req_ready_prob = 0.0
@@ -282,7 +282,7 @@ async def idle_latency(dut):
     latency = bench.cycle - offered
     fields = decode_request(int(dut.trk_pack_req_hdr.value))
     assert fields["addr"] == piece.addr and fields["src"] == NODE_ID
-    assert latency == 2, f"idle latency {latency} cycles"
+    assert latency == 3, f"idle latency {latency} cycles"
     cocotb.log.info("idle latency %d cycles", latency)
     bench.req_ready_prob = 1.0
     await bench.drain()
@@ -660,8 +660,10 @@ async def stale_at_release(dut):
     tags kept for data atomics circulate, and a tag released by the R beat
     of an atomic is handed out again to the next waiting atomic within a few
     cycles. A repeat of its old response arrives in the release cycle or one
-    to three cycles later, so it meets the tag in release, free or
-    outstanding under the next generation. Every repeat is stale, and each
+    to four cycles later, so it meets the tag in release, free or
+    outstanding under the next generation. The next request leaves the
+    request register one cycle after its tag is taken, so the last offset is
+    the first at which this bench sees the tag reused. Every repeat is stale, and each
     atomic returns the data of its own response."""
     count = 500
     bench = Bench(dut, "release")
@@ -698,7 +700,7 @@ async def stale_at_release(dut):
     bench.model.r_beat = r_beat
     requests = {}
     plan = {}
-    offsets = [0, 0, 0, 0]
+    offsets = [0, 0, 0, 0, 0]
     reused = [0]
     seen = [len(held)]
 
@@ -709,7 +711,7 @@ async def stale_at_release(dut):
         seen[0] = len(bench.taken)
         for piece in released:
             request = requests.pop(id(piece), None)
-            offset = rng.randrange(4)
+            offset = rng.randrange(len(offsets))
             if request is not None and bench.cycle + offset not in plan:
                 plan[bench.cycle + offset] = request
                 offsets[offset] += 1
@@ -750,8 +752,8 @@ async def stale_at_release(dut):
 # ----------------------------------------------------------------------------
 # Bench cycle c is the falling edge after E(c + 1), the edge naming of the
 # specification. A piece offered in the first cycle after reset reaches the
-# request output two cycles later when no quarantine holds it.
-FIRST_PIECE_CYCLE = 3
+# request output three cycles later when no quarantine holds it.
+FIRST_PIECE_CYCLE = 4
 
 
 def offer_pieces(bench, count):
@@ -816,7 +818,7 @@ async def reset_quarantine(dut):
     bench.rsp_prob = 0.0
     await bench.start(quarantine=quarantine_cycles, clock=False)
     offer_pieces(bench, 12)
-    end = reset_quarantine_end(lambda m: quarantine_cycles)
+    end = reset_first_request(lambda m: quarantine_cycles)
     rng = bench.rng
     late = list(held)
     while bench.cycle < end - 1:
@@ -860,7 +862,7 @@ async def reset_quarantine_change(dut):
         bench.rsp_prob = 1.0
         bench.rsp_delay = (2, 20)
         first = await run_quarantine(bench, changes, 9, clock=index == 0)
-        end = reset_quarantine_end(quarantine_schedule(changes))
+        end = reset_first_request(quarantine_schedule(changes))
         expect = max(end, FIRST_PIECE_CYCLE)
         cocotb.log.info("%s: first request in cycle %d, expected %d", name, first, expect)
         assert first == expect, f"{name}: first request in cycle {first}, expected {expect}"
