@@ -588,14 +588,10 @@ module dsl_ob_trk (
   wire                 r_alloc_fire = s2_take & s2_needs_r_q;
   wire                 w_alloc_fire = s2_take & s2_needs_w_q;
 
-  wire                 rlook_valid;
-  wire [    TAG_W-1:0] rlook_tag;
   wire [    GEN_W-1:0] rlook_gen;
   wire [   NODE_W-1:0] rlook_src;
   wire                 rlook_atomic;
   wire [    TAG_W-1:0] rlook_pair;
-  wire                 wlook_valid;
-  wire [    TAG_W-1:0] wlook_tag;
   wire [    GEN_W-1:0] wlook_gen;
   wire [   NODE_W-1:0] wlook_src;
   // Only read tags hold lines, and the write class keeps no pairing
@@ -624,7 +620,6 @@ module dsl_ob_trk (
   wire [    TAG_W-1:0] rfree_tag;
   wire                 rtmo_valid;
   wire [    TAG_W-1:0] rtmo_tag;
-  wire                 rtmo_grant;
 
   wire                 wdlv_valid;
   wire [    TAG_W-1:0] wdlv_tag;
@@ -637,8 +632,9 @@ module dsl_ob_trk (
   wire [    TAG_W-1:0] wfree_tag;
   wire                 wtmo_valid;
   wire [    TAG_W-1:0] wtmo_tag;
-  wire                 wtmo_grant;
 
+  wire                 drop_head_valid;
+  wire [    TAG_W-1:0] drop_head_tag;
   wire                 line_wr_valid;
   wire [    TAG_W-1:0] line_wr_tag;
 
@@ -658,8 +654,10 @@ module dsl_ob_trk (
       .alloc_extra     ({s2_needs_w_q, w_alloc_tag}),
       .pre_land        (s2_land_q),
       .pre_id          (pre_id),
-      .look_valid      (rlook_valid),
-      .look_tag        (rlook_tag),
+      .rsp_valid       (unpk_trk_valid),
+      .rsp_tag         (unpk_trk_hdr[RS_TAG_LSB+:TAG_W]),
+      .drop_valid      (drop_head_valid),
+      .drop_tag        (drop_head_tag),
       .look_gen        (rlook_gen),
       .look_src        (rlook_src),
       .look_extra      ({rlook_atomic, rlook_pair}),
@@ -686,7 +684,7 @@ module dsl_ob_trk (
       .tmo_valid       (rtmo_valid),
       .tmo_tag         (rtmo_tag),
       .tmo_abort       (rtmo_abort),
-      .tmo_grant       (rtmo_grant),
+      .tmo_peer_valid  (1'b0),
       .quar_enable     (quar_enable_q),
       .quar_tick       (quar_tick_q),
       .mark_valid      (abort_mark_valid),
@@ -713,8 +711,10 @@ module dsl_ob_trk (
       .alloc_extra     (9'd0),
       .pre_land        (s2_land_q),
       .pre_id          (pre_id),
-      .look_valid      (wlook_valid),
-      .look_tag        (wlook_tag),
+      .rsp_valid       (unpk_trk_valid),
+      .rsp_tag         (unpk_trk_hdr[RS_TAG_LSB+:TAG_W]),
+      .drop_valid      (drop_head_valid),
+      .drop_tag        (drop_head_tag),
       .look_gen        (wlook_gen),
       .look_src        (wlook_src),
       .look_extra      (wlook_extra),
@@ -741,7 +741,7 @@ module dsl_ob_trk (
       .tmo_valid       (wtmo_valid),
       .tmo_tag         (wtmo_tag),
       .tmo_abort       (wtmo_abort),
-      .tmo_grant       (wtmo_grant),
+      .tmo_peer_valid  (rtmo_valid),
       .quar_enable     (quar_enable_q),
       .quar_tick       (quar_tick_q),
       .mark_valid      (abort_mark_valid),
@@ -754,54 +754,50 @@ module dsl_ob_trk (
   // Completion
   // --------------------------------------------------------------------------
   dsl_ob_trk_cmp u_cmp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rsp_valid    (unpk_trk_valid),
-      .rsp_hdr      (unpk_trk_hdr),
-      .drop_valid   (pack_trk_drop),
-      .drop_write   (pack_trk_drop_write),
-      .drop_tag     (pack_trk_drop_tag),
-      .local_valid  (s2_local_fire),
-      .local_ready  (local_ready),
-      .local_rvalid (s2_needs_r_q),
-      .local_rtag   (r_alloc_tag),
-      .local_wvalid (s2_needs_w_q),
-      .local_wtag   (w_alloc_tag),
-      .local_status (s2_local_status),
-      .rtmo_valid   (rtmo_valid),
-      .rtmo_tag     (rtmo_tag),
-      .rtmo_abort   (rtmo_abort),
-      .rtmo_grant   (rtmo_grant),
-      .wtmo_valid   (wtmo_valid),
-      .wtmo_tag     (wtmo_tag),
-      .wtmo_abort   (wtmo_abort),
-      .wtmo_grant   (wtmo_grant),
-      .ralloc_valid (r_alloc_fire),
-      .ralloc_tag   (r_alloc_tag),
-      .walloc_valid (w_alloc_fire),
-      .walloc_tag   (w_alloc_tag),
-      .rlook_valid  (rlook_valid),
-      .rlook_tag    (rlook_tag),
-      .rlook_gen    (rlook_gen),
-      .rlook_src    (rlook_src),
-      .rlook_atomic (rlook_atomic),
-      .rlook_pair   (rlook_pair),
-      .wlook_valid  (wlook_valid),
-      .wlook_tag    (wlook_tag),
-      .wlook_gen    (wlook_gen),
-      .wlook_src    (wlook_src),
-      .rcmp_valid   (rcmp_valid),
-      .rcmp_tag     (rcmp_tag),
-      .wcmp_valid   (wcmp_valid),
-      .wcmp_tag     (wcmp_tag),
-      .cmp_status   (cmp_status),
-      .cmp_quar     (cmp_quar),
-      .line_wr_valid(line_wr_valid),
-      .line_wr_tag  (line_wr_tag),
-      .crd_free     (trk_crd_free),
-      .evt_stale    (trk_evt_stale),
-      .evt_timeout  (trk_evt_timeout),
-      .evt_abort    (trk_evt_abort)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rsp_valid      (unpk_trk_valid),
+      .rsp_hdr        (unpk_trk_hdr),
+      .drop_valid     (pack_trk_drop),
+      .drop_write     (pack_trk_drop_write),
+      .drop_tag       (pack_trk_drop_tag),
+      .local_valid    (s2_local_fire),
+      .local_ready    (local_ready),
+      .local_rvalid   (s2_needs_r_q),
+      .local_rtag     (r_alloc_tag),
+      .local_wvalid   (s2_needs_w_q),
+      .local_wtag     (w_alloc_tag),
+      .local_status   (s2_local_status),
+      .rtmo_valid     (rtmo_valid),
+      .rtmo_tag       (rtmo_tag),
+      .rtmo_abort     (rtmo_abort),
+      .wtmo_valid     (wtmo_valid),
+      .wtmo_tag       (wtmo_tag),
+      .wtmo_abort     (wtmo_abort),
+      .ralloc_valid   (r_alloc_fire),
+      .ralloc_tag     (r_alloc_tag),
+      .walloc_valid   (w_alloc_fire),
+      .walloc_tag     (w_alloc_tag),
+      .drop_head_valid(drop_head_valid),
+      .drop_head_tag  (drop_head_tag),
+      .rlook_gen      (rlook_gen),
+      .rlook_src      (rlook_src),
+      .rlook_atomic   (rlook_atomic),
+      .rlook_pair     (rlook_pair),
+      .wlook_gen      (wlook_gen),
+      .wlook_src      (wlook_src),
+      .rcmp_valid     (rcmp_valid),
+      .rcmp_tag       (rcmp_tag),
+      .wcmp_valid     (wcmp_valid),
+      .wcmp_tag       (wcmp_tag),
+      .cmp_status     (cmp_status),
+      .cmp_quar       (cmp_quar),
+      .line_wr_valid  (line_wr_valid),
+      .line_wr_tag    (line_wr_tag),
+      .crd_free       (trk_crd_free),
+      .evt_stale      (trk_evt_stale),
+      .evt_timeout    (trk_evt_timeout),
+      .evt_abort      (trk_evt_abort)
   );
 
   // --------------------------------------------------------------------------

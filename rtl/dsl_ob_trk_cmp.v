@@ -27,14 +27,12 @@ module dsl_ob_trk_cmp (
     input  wire [1:0] local_status,
 
     // Timeouts
-    input  wire       rtmo_valid,
-    input  wire [7:0] rtmo_tag,
-    input  wire       rtmo_abort,
-    output wire       rtmo_grant,
-    input  wire       wtmo_valid,
-    input  wire [7:0] wtmo_tag,
-    input  wire       wtmo_abort,
-    output wire       wtmo_grant,
+    input wire       rtmo_valid,
+    input wire [7:0] rtmo_tag,
+    input wire       rtmo_abort,
+    input wire       wtmo_valid,
+    input wire [7:0] wtmo_tag,
+    input wire       wtmo_abort,
 
     // Allocations, for the outstanding tag maps
     input wire       ralloc_valid,
@@ -42,18 +40,18 @@ module dsl_ob_trk_cmp (
     input wire       walloc_valid,
     input wire [7:0] walloc_tag,
 
-    // Tag lookups. Generation, source and pairing come from the record files
-    // one cycle after the tag.
-    output wire       rlook_valid,
-    output wire [7:0] rlook_tag,
-    input  wire [3:0] rlook_gen,
-    input  wire [9:0] rlook_src,
-    input  wire       rlook_atomic,
-    input  wire [7:0] rlook_pair,
-    output wire       wlook_valid,
-    output wire [7:0] wlook_tag,
-    input  wire [3:0] wlook_gen,
-    input  wire [9:0] wlook_src,
+    // Drop queue head, also seen by the tag tables
+    output wire       drop_head_valid,
+    output wire [7:0] drop_head_tag,
+
+    // Tag lookups. The tag tables choose the record by the same priority.
+    // Generation, source and pairing come one cycle after the tag.
+    input wire [3:0] rlook_gen,
+    input wire [9:0] rlook_src,
+    input wire       rlook_atomic,
+    input wire [7:0] rlook_pair,
+    input wire [3:0] wlook_gen,
+    input wire [9:0] wlook_src,
 
     // Completions
     output wire       rcmp_valid,
@@ -89,9 +87,7 @@ module dsl_ob_trk_cmp (
   // --------------------------------------------------------------------------
   // The packer holds at most eight queued requests and one in flight, so the
   // drop queue cannot overflow. The checker asserts it.
-  wire                             drop_head_valid;
   wire                             drop_head_write;
-  wire [                TAG_W-1:0] drop_head_tag;
   wire                             drop_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   wire                             drop_push_ready;
@@ -153,10 +149,8 @@ module dsl_ob_trk_cmp (
   wire sel_wtmo = ~rsp_valid & ~drop_head_valid & ~rtmo_valid & wtmo_valid;
   wire sel_local = ~rsp_valid & ~drop_head_valid & ~rtmo_valid & ~wtmo_valid & local_head_valid;
 
-  assign drop_pop   = sel_drop;
-  assign local_pop  = sel_local;
-  assign rtmo_grant = sel_rtmo;
-  assign wtmo_grant = sel_wtmo;
+  assign drop_pop  = sel_drop;
+  assign local_pop = sel_local;
 
   // --------------------------------------------------------------------------
   // Outstanding tag maps
@@ -175,11 +169,11 @@ module dsl_ob_trk_cmp (
   // --------------------------------------------------------------------------
   wire [MQ_OPC_W-1:0] rsp_opc = rsp_hdr[MQ_OPC_LSB+:MQ_OPC_W];
   wire [   TAG_W-1:0] rsp_tag = rsp_hdr[RS_TAG_LSB+:TAG_W];
+  wire [   TAG_W-1:0] rlook_tag;
+  wire [   TAG_W-1:0] wlook_tag;
 
-  assign rlook_tag   = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : rtmo_tag);
-  assign wlook_tag   = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : wtmo_tag);
-  assign rlook_valid = sel_rsp | sel_drop | sel_rtmo;
-  assign wlook_valid = sel_rsp;
+  assign rlook_tag = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : rtmo_tag);
+  assign wlook_tag = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : wtmo_tag);
 
   // Completion tags. Where the write tag's own state matters (write response,
   // write drop, write timeout) the write tag is the looked-up one, otherwise

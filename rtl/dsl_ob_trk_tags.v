@@ -26,9 +26,12 @@ module dsl_ob_trk_tags #(
     input wire       pre_land,
     input wire [7:0] pre_id,
 
-    // Response match lookup, record and generation one cycle after the tag
-    input  wire               look_valid,
-    input  wire [        7:0] look_tag,
+    // Record lookup for a response, a drop or this class's sweep request.
+    // Record and generation follow one cycle after the tag.
+    input  wire               rsp_valid,
+    input  wire [        7:0] rsp_tag,
+    input  wire               drop_valid,
+    input  wire [        7:0] drop_tag,
     output wire [        3:0] look_gen,
     output wire [        9:0] look_src,
     output wire [EXTRA_W-1:0] look_extra,
@@ -63,7 +66,7 @@ module dsl_ob_trk_tags #(
     output wire       tmo_valid,
     output wire [7:0] tmo_tag,
     output wire       tmo_abort,
-    input  wire       tmo_grant,
+    input  wire       tmo_peer_valid,
 
     // Quarantine
     input wire quar_enable,
@@ -204,6 +207,9 @@ module dsl_ob_trk_tags #(
   wire                   sweep_abort;
   wire                   sweep_timeout;
   wire                   sweep_free;
+  wire                   tmo_grant;
+  wire                   look_valid;
+  wire    [   TAG_W-1:0] look_tag;
   wire                   sweep_gone;
   wire                   held_gone;
   reg                    tmo_valid_q;
@@ -332,6 +338,13 @@ module dsl_ob_trk_tags #(
   // --------------------------------------------------------------------------
   // Records
   // --------------------------------------------------------------------------
+  // The completion logic picks its source by the same priority from the same
+  // signals (response, drop, read sweep, write sweep), so the lookup address
+  // is chosen here and no port passes straight on to another port. Only
+  // responses look up write records.
+  assign look_valid = rsp_valid | ((WRITE_TAGS == 0) & (drop_valid | tmo_valid_q));
+  assign look_tag   = rsp_valid ? rsp_tag : (drop_valid ? drop_tag : tmo_tag_q);
+
   // The generation of a tag changes only at its completion, so the one it was
   // handed out with is the one a response must carry
   dsl_rf_1r1w #(
@@ -595,6 +608,7 @@ module dsl_ob_trk_tags #(
   // The request leaves the partition from registers, one cycle after its
   // tag was inspected. It is withdrawn when the tag completes or is marked
   // for an abort epoch meanwhile, as a direct inspection would have seen.
+  assign tmo_grant = tmo_valid_q & ~rsp_valid & ~drop_valid & ~tmo_peer_valid;
   assign sweep_free = ~tmo_valid_q | tmo_grant;
   assign sweep_gone = (cmp_valid & (cmp_tag == sweep_q)) | (mark_valid & ~sweep_abort);
   assign held_gone = (cmp_valid & (cmp_tag == tmo_tag_q)) | (mark_valid & ~tmo_abort_q);

@@ -51,6 +51,16 @@ module dsl_ob_trk_chk (
     input logic          s2_take,
     input logic          r_tags_fire,
     input logic          w_tags_fire,
+    input logic [   1:0] tags_grant,
+    input logic [   1:0] cmp_grant,
+    input logic          r_tags_look,
+    input logic [   7:0] r_tags_look_tag,
+    input logic          w_tags_look,
+    input logic [   7:0] w_tags_look_tag,
+    input logic          cmp_rlook,
+    input logic [   7:0] cmp_rlook_tag,
+    input logic          cmp_wlook,
+    input logic [   7:0] cmp_wlook_tag,
     input logic          boot_done,
     input logic          line_wr_q,
     input logic [   2:0] line_wr_state,
@@ -157,6 +167,15 @@ module dsl_ob_trk_chk (
                    r_tags_fire == r_alloc_fire && w_tags_fire == w_alloc_fire)
   else $error("ob_trk: tag tables and allocation stage disagree on a take");
 
+  // Sweep grants and record lookups are chosen alike on both sides
+  assert property (@(posedge clk) disable iff (!rst_n) tags_grant == cmp_grant)
+  else $error("ob_trk: tag tables and completion logic disagree on a sweep grant");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r_tags_look == cmp_rlook && w_tags_look == cmp_wlook &&
+                   (!cmp_rlook || r_tags_look_tag == cmp_rlook_tag) &&
+                   (!cmp_wlook || w_tags_look_tag == cmp_wlook_tag))
+  else $error("ob_trk: tag tables look up another record than the completion logic");
+
   // A piece takes its tags once, and a held piece leaves only as a request
   assert property (@(posedge clk) disable iff (!rst_n) s2_held |-> !s2_take && !s2_local)
   else $error("ob_trk: piece holding its tags takes tags again or fails locally");
@@ -225,6 +244,16 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .s2_take             (s2_take),
     .r_tags_fire         (u_rtags.alloc_fire),
     .w_tags_fire         (u_wtags.alloc_fire),
+    .tags_grant          ({u_wtags.tmo_grant, u_rtags.tmo_grant}),
+    .cmp_grant           ({u_cmp.sel_wtmo, u_cmp.sel_rtmo}),
+    .r_tags_look         (u_rtags.look_valid),
+    .r_tags_look_tag     (u_rtags.look_tag),
+    .w_tags_look         (u_wtags.look_valid),
+    .w_tags_look_tag     (u_wtags.look_tag),
+    .cmp_rlook           (u_cmp.sel_rsp | u_cmp.sel_drop | u_cmp.sel_rtmo),
+    .cmp_rlook_tag       (u_cmp.rlook_tag),
+    .cmp_wlook           (u_cmp.sel_rsp),
+    .cmp_wlook_tag       (u_cmp.wlook_tag),
     .boot_done           (boot_done_q),
     .line_wr_q           (u_rgen.lw_valid_q),
     .line_wr_state       (u_rtags.state_q[u_rgen.lw_tag_q]),
@@ -737,7 +766,7 @@ bind dsl_ob_trk dsl_ob_trk_drain_chk u_dsl_ob_trk_rdrain_chk (
     .flush          (abort_flush),
     .state          (u_rtags.state_q),
     .tmo_valid      (rtmo_valid),
-    .tmo_grant      (rtmo_grant),
+    .tmo_grant      (u_rtags.tmo_grant),
     .cmp_valid      (rcmp_valid),
     .cmp_tag        (rcmp_tag)
 );
@@ -749,7 +778,7 @@ bind dsl_ob_trk dsl_ob_trk_drain_chk u_dsl_ob_trk_wdrain_chk (
     .flush          (abort_flush),
     .state          (u_wtags.state_q),
     .tmo_valid      (wtmo_valid),
-    .tmo_grant      (wtmo_grant),
+    .tmo_grant      (u_wtags.tmo_grant),
     .cmp_valid      (wcmp_valid),
     .cmp_tag        (wcmp_tag)
 );
