@@ -63,7 +63,15 @@ module dsl_ob_trk_bgen (
   wire    [          1:0] w1_worst_old;
   wire    [          1:0] w1_worst;
   wire                    w1_fire;
+  wire                    w1_load;
   wire                    dlv_fire;
+  reg                     skid_valid_q;
+  reg     [    TAG_W-1:0] skid_tag_q;
+  reg     [          1:0] skid_status_q;
+  wire                    in_valid;
+  wire    [    TAG_W-1:0] in_tag;
+  wire    [          1:0] in_status;
+  wire                    in_take;
 
   integer                 i;
 
@@ -78,8 +86,8 @@ module dsl_ob_trk_bgen (
       .waddr(info_wr_tag),
       .wmask({INFO_W{1'b1}}),
       .wdata({info_wr_last, info_wr_id}),
-      .re   (dlv_fire),
-      .raddr(dlv_tag),
+      .re   (in_take),
+      .raddr(in_tag),
       .rdata(info_rdata)
   );
 
@@ -99,8 +107,33 @@ module dsl_ob_trk_bgen (
   assign w1_worst     = (w1_status_q > w1_worst_old) ? w1_status_q : w1_worst_old;
 
   assign w1_fire      = w1_valid_q & (~w1_last | ~b_valid_q | b_ready);
-  assign dlv_ready    = ~w1_valid_q | w1_fire;
+  assign w1_load      = ~w1_valid_q | w1_fire;
+
+  // Delivery skid. The tag tables see only its state as ready, so BREADY
+  // does not reach their delivery rings in the same cycle.
+  assign dlv_ready    = ~skid_valid_q;
   assign dlv_fire     = dlv_valid & dlv_ready;
+  assign in_valid     = skid_valid_q | dlv_valid;
+  assign in_tag       = skid_valid_q ? skid_tag_q : dlv_tag;
+  assign in_status    = skid_valid_q ? skid_status_q : dlv_status;
+  assign in_take      = in_valid & w1_load;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (w1_load) begin
+      skid_valid_q <= 1'b0;
+    end else if (dlv_fire) begin
+      skid_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dlv_fire && !w1_load) begin
+      skid_tag_q    <= dlv_tag;
+      skid_status_q <= dlv_status;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,11 +142,11 @@ module dsl_ob_trk_bgen (
       w1_status_q <= 2'd0;
       w1_land_q <= 1'b0;
     end else begin
-      w1_land_q <= dlv_fire;
-      if (dlv_ready) begin
-        w1_valid_q <= dlv_valid;
-        w1_tag_q <= dlv_tag;
-        w1_status_q <= dlv_status;
+      w1_land_q <= in_take;
+      if (w1_load) begin
+        w1_valid_q <= in_valid;
+        w1_tag_q <= in_tag;
+        w1_status_q <= in_status;
       end
     end
   end
@@ -145,14 +178,35 @@ module dsl_ob_trk_bgen (
     end
   end
 
-  assign b_valid    = b_valid_q;
-  assign b_id       = b_id_q;
-  assign b_resp     = b_resp_q;
+  assign b_valid = b_valid_q;
+  assign b_id    = b_id_q;
+  assign b_resp  = b_resp_q;
 
-  assign ret_valid  = w1_fire;
-  assign ret_tag    = w1_tag_q;
-  assign ret_id     = w1_id;
-  assign free_valid = w1_fire;
-  assign free_tag   = w1_tag_q;
+  // --------------------------------------------------------------------------
+  // Retire and free register
+  // --------------------------------------------------------------------------
+  // Both follow BREADY, so they leave toward the tag tables one cycle late
+  reg                 ret_valid_q;
+  reg [    TAG_W-1:0] ret_tag_q;
+  reg [AXI_SID_W-1:0] ret_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_valid_q <= 1'b0;
+    end else begin
+      ret_valid_q <= w1_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    ret_tag_q <= w1_tag_q;
+    ret_id_q  <= w1_id;
+  end
+
+  assign ret_valid  = ret_valid_q;
+  assign ret_tag    = ret_tag_q;
+  assign ret_id     = ret_id_q;
+  assign free_valid = ret_valid_q;
+  assign free_tag   = ret_tag_q;
 
 endmodule

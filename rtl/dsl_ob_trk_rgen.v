@@ -105,9 +105,9 @@ module dsl_ob_trk_rgen (
   wire                   wb_write;
 
   // Tag waiting for its information read
-  reg                    i1_valid_q;
-  reg  [      TAG_W-1:0] i1_tag_q;
-  reg  [            1:0] i1_status_q;
+  wire                   i1_valid;
+  wire [      TAG_W-1:0] i1_tag;
+  wire [            1:0] i1_status;
   reg                    iland_q;
   reg  [      TAG_W-1:0] iland_tag_q;
   reg  [            1:0] iland_status_q;
@@ -128,7 +128,8 @@ module dsl_ob_trk_rgen (
   reg                    spec_ok_q;
 
   reg                    out_valid_q;
-  reg  [     LINE_W-1:0] out_line_q;
+  reg  [     HALF_W-1:0] out_beat_q;
+  reg  [     HALF_W-1:0] out_other_q;
   reg  [      TAG_W-1:0] out_tag_q;
   reg  [  AXI_SID_W-1:0] out_id_q;
   reg  [            7:0] out_addr_q;
@@ -183,7 +184,7 @@ module dsl_ob_trk_rgen (
     info_wr_size,
     info_wr_beat_addr
   };
-  assign wb_hit = (wb_valid0_q & (wb_tag0_q == i1_tag_q)) | (wb_valid1_q & (wb_tag1_q == i1_tag_q));
+  assign wb_hit = (wb_valid0_q & (wb_tag0_q == i1_tag)) | (wb_valid1_q & (wb_tag1_q == i1_tag));
   assign wb_write = wb_valid0_q & ~info_issue;
   assign info_wr_ready = ~wb_valid1_q;
 
@@ -229,22 +230,28 @@ module dsl_ob_trk_rgen (
   // contended separately (allocation writes, receive-side writes). The read
   // lands in r0, which must be empty in the landing cycle.
   assign r0_move    = r0_valid_q & (~r1_valid_q | capture);
-  assign info_issue = i1_valid_q & ~iland_q & (~r0_valid_q | r0_move) & ~wb_hit;
-  assign dlv_ready  = ~i1_valid_q | info_issue;
+  assign info_issue = i1_valid & ~iland_q & (~r0_valid_q | r0_move) & ~wb_hit;
+
+  // The tag tables see only the skid register's state as ready, so RREADY
+  // does not reach their delivery rings in the same cycle
+  dsl_reg_slice #(
+      .WIDTH(TAG_W + 2)
+  ) u_dlv_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dlv_valid),
+      .in_ready (dlv_ready),
+      .in_data  ({dlv_status, dlv_tag}),
+      .out_valid(i1_valid),
+      .out_ready(info_issue),
+      .out_data ({i1_status, i1_tag})
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      i1_valid_q <= 1'b0;
-      i1_tag_q   <= {TAG_W{1'b0}};
-      i1_status_q <= 2'd0;
       iland_q    <= 1'b0;
       r0_valid_q <= 1'b0;
     end else begin
-      if (dlv_ready) begin
-        i1_valid_q <= dlv_valid;
-        i1_tag_q <= dlv_tag;
-        i1_status_q <= dlv_status;
-      end
       iland_q <= info_issue;
       if (iland_q) begin
         r0_valid_q <= 1'b1;
@@ -256,8 +263,8 @@ module dsl_ob_trk_rgen (
 
   always @(posedge clk) begin
     if (info_issue) begin
-      iland_tag_q    <= i1_tag_q;
-      iland_status_q <= i1_status_q;
+      iland_tag_q    <= i1_tag;
+      iland_status_q <= i1_status;
     end
     if (iland_q) begin
       r0_tag_q <= iland_tag_q;
@@ -353,7 +360,7 @@ module dsl_ob_trk_rgen (
       .clk   (clk),
       .en    (wb_write | info_issue),
       .we    (wb_write),
-      .addr  (wb_write ? wb_tag0_q : i1_tag_q),
+      .addr  (wb_write ? wb_tag0_q : i1_tag),
       .col_we(1'b1),
       .wdata (wb_data0_q),
       .rdata (info_rdata)
@@ -392,32 +399,65 @@ module dsl_ob_trk_rgen (
 
   always @(posedge clk) begin
     if (capture) begin
-      out_line_q <= line_rdata;
-      out_tag_q  <= r1_tag_q;
-      out_id_q   <= r1_id;
+      out_beat_q <= r1_addr[7] ? line_rdata[HALF_W+:HALF_W] : line_rdata[0+:HALF_W];
+      out_other_q <= r1_addr[7] ? line_rdata[0+:HALF_W] : line_rdata[HALF_W+:HALF_W];
+      out_tag_q <= r1_tag_q;
+      out_id_q <= r1_id;
       out_addr_q <= r1_addr;
       out_size_q <= r1_size;
-      out_cnt_q  <= r1_beats_m1;
+      out_cnt_q <= r1_beats_m1;
       out_mask_q <= wrap_mask(r1_wrap);
       out_last_q <= r1_last;
       out_resp_q <= land_status_q;
     end else if (beat_fire) begin
       out_cnt_q  <= out_cnt_q - 1'b1;
       out_addr_q <= beat_next;
+      if (beat_next[7] != out_addr_q[7]) begin
+        out_beat_q  <= out_other_q;
+        out_other_q <= out_beat_q;
+      end
     end
   end
 
-  // Byte lane = address mod 128, so bit 7 of the beat address picks the half
-  assign r_valid    = out_valid_q;
-  assign r_id       = out_id_q;
-  assign r_resp     = out_resp_q;
-  assign r_last     = out_last_q & (out_cnt_q == 8'd0);
-  assign r_data     = out_addr_q[7] ? out_line_q[HALF_W+:HALF_W] : out_line_q[0+:HALF_W];
+  // Byte lane = address mod 128, so bit 7 of the beat address picks the
+  // half. The halves are swapped as the beat address crosses, so R data
+  // leaves a register without the 1024-bit select.
+  assign r_valid = out_valid_q;
+  assign r_id    = out_id_q;
+  assign r_resp  = out_resp_q;
+  assign r_last  = out_last_q & (out_cnt_q == 8'd0);
+  assign r_data  = out_beat_q;
 
-  assign ret_valid  = capture;
-  assign ret_tag    = r1_tag_q;
-  assign ret_id     = r1_id;
-  assign free_valid = out_end;
-  assign free_tag   = out_tag_q;
+  // --------------------------------------------------------------------------
+  // Retire and free registers
+  // --------------------------------------------------------------------------
+  // Both follow RREADY, so they leave toward the tag tables one cycle late
+  reg                 ret_valid_q;
+  reg [    TAG_W-1:0] ret_tag_q;
+  reg [AXI_SID_W-1:0] ret_id_q;
+  reg                 free_valid_q;
+  reg [    TAG_W-1:0] free_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_valid_q  <= 1'b0;
+      free_valid_q <= 1'b0;
+    end else begin
+      ret_valid_q  <= capture;
+      free_valid_q <= out_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    ret_tag_q  <= r1_tag_q;
+    ret_id_q   <= r1_id;
+    free_tag_q <= out_tag_q;
+  end
+
+  assign ret_valid  = ret_valid_q;
+  assign ret_tag    = ret_tag_q;
+  assign ret_id     = ret_id_q;
+  assign free_valid = free_valid_q;
+  assign free_tag   = free_tag_q;
 
 endmodule

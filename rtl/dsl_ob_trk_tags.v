@@ -154,6 +154,7 @@ module dsl_ob_trk_tags #(
   reg     [   TAG_W-1:0] tail_hold_q;
   wire    [   TAG_W-1:0] tail_rdata;
   wire    [   TAG_W-1:0] app_tail;
+  wire                   app_live;
   wire                   app_link;
   wire                   app_move;
 
@@ -293,7 +294,23 @@ module dsl_ob_trk_tags #(
   // yet popped for delivery. A tail popped in the cycle before (now in the
   // promotion stage) counts as gone, so the new tag becomes the head itself.
   assign app_move = tail_valid_q[alloc_id];
-  assign app_link = app_move & tail_live_q[app_tail] & ~(prom_valid_q & (prom_tag_q == app_tail));
+  // The liveness of each tail candidate is looked up before pre_land, a port
+  // late in the cycle, picks one of them
+  function automatic tail_open;
+    input [TAG_W-1:0] tag;
+    begin
+      tail_open = tail_live_q[tag] & ~(prom_valid_q & (prom_tag_q == tag));
+    end
+  endfunction
+
+  assign app_live = !pre_land ? tail_open(
+      tail_hold_q
+  ) : (pre_fwd_q ? tail_open(
+      pre_fwd_tag_q
+  ) : tail_open(
+      tail_rdata
+  ));
+  assign app_link = app_move & app_live;
 
   // The successor is read in the pop cycle. An append to the popped tag in
   // that same cycle is forwarded, since the file returns unknown data then.

@@ -660,10 +660,11 @@ async def stale_at_release(dut):
     tags kept for data atomics circulate, and a tag released by the R beat
     of an atomic is handed out again to the next waiting atomic within a few
     cycles. A repeat of its old response arrives in the release cycle or one
-    to four cycles later, so it meets the tag in release, free or
-    outstanding under the next generation. The next request leaves the
-    request register one cycle after its tag is taken, so the last offset is
-    the first at which this bench sees the tag reused. Every repeat is stale, and each
+    to five cycles later, so it meets the tag in release, free or
+    outstanding under the next generation. The free leaves the R generator
+    from a register, and the next request leaves the request register one
+    cycle after its tag is taken, so the last offset is the first at which
+    this bench sees the tag reused. Every repeat is stale, and each
     atomic returns the data of its own response."""
     count = 500
     bench = Bench(dut, "release")
@@ -700,7 +701,7 @@ async def stale_at_release(dut):
     bench.model.r_beat = r_beat
     requests = {}
     plan = {}
-    offsets = [0, 0, 0, 0, 0]
+    offsets = [0, 0, 0, 0, 0, 0]
     reused = [0]
     seen = [len(held)]
 
