@@ -228,16 +228,19 @@ module dsl_ob_trk (
   wire            w_avail_free;
   wire            w_avail_quar;
   wire            r_quar_ready;
-  reg             r_quar_ready_q;
 
   // Nothing is admitted during the reset quarantine
   wire            rd_open = rd_valid & boot_done_q;
   wire            wr_open = wr_valid & boot_done_q;
   wire            wr_atomic = wr[WR_W-1];
   wire            wr_needs_r = wr_atomic & wr[PC_ATOP_LSB+5];
-  wire            rd_credit = (rcredit_q > ATOMIC_RTAGS) | (r_quar_ready_q & (rcredit_q != 0));
-  wire            rd_ok = rd_open & rd_credit;
-  wire            wr_ok = wr_open & (wcredit_q != 0) & (~wr_needs_r | (rcredit_q != 0));
+  reg             rd_credit_q;
+  reg             r_any_q;
+  reg             w_any_q;
+  wire [ TAG_W:0] rcredit_next;
+  wire [ TAG_W:0] wcredit_next;
+  wire            rd_ok = rd_open & rd_credit_q;
+  wire            wr_ok = wr_open & w_any_q & (~wr_needs_r | r_any_q);
   wire            pick_write = wr_ok & (~rd_ok | prefer_write_q);
   wire            s1_valid;
   wire            s1_ready;
@@ -260,18 +263,27 @@ module dsl_ob_trk (
     rd[RD_LOW_W-1:0]
   };
 
+  // The credit tests are registered with the counts, so the piece choice and
+  // the ID sent to the tag tables' tail read start at flops
+  assign rcredit_next = rcredit_q - {{TAG_W{1'b0}}, s1_take & (~pick_write | wr_needs_r)} +
+      {{TAG_W{1'b0}}, r_avail_free} + {{TAG_W{1'b0}}, r_avail_quar};
+  assign wcredit_next = wcredit_q - {{TAG_W{1'b0}}, s1_take & pick_write} +
+      {{TAG_W{1'b0}}, w_avail_free} + {{TAG_W{1'b0}}, w_avail_quar};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rcredit_q      <= ALL_TAGS;
       wcredit_q      <= ALL_TAGS;
+      rd_credit_q    <= 1'b1;
+      r_any_q        <= 1'b1;
+      w_any_q        <= 1'b1;
       prefer_write_q <= 1'b0;
-      r_quar_ready_q <= 1'b0;
     end else begin
-      r_quar_ready_q <= r_quar_ready;
-      rcredit_q <= rcredit_q - {{TAG_W{1'b0}}, s1_take & (~pick_write | wr_needs_r)} +
-          {{TAG_W{1'b0}}, r_avail_free} + {{TAG_W{1'b0}}, r_avail_quar};
-      wcredit_q <= wcredit_q - {{TAG_W{1'b0}}, s1_take & pick_write} +
-          {{TAG_W{1'b0}}, w_avail_free} + {{TAG_W{1'b0}}, w_avail_quar};
+      rcredit_q <= rcredit_next;
+      wcredit_q <= wcredit_next;
+      rd_credit_q <= (rcredit_next > ATOMIC_RTAGS) | (r_quar_ready & (rcredit_next != 0));
+      r_any_q <= (rcredit_next != 0);
+      w_any_q <= (wcredit_next != 0);
       if (s1_take) begin
         prefer_write_q <= ~pick_write;
       end

@@ -16,7 +16,10 @@ module dsl_ob_trk_chk (
     input logic [   7:0] axi_trk_wr_wrap_mask,
     input logic [   8:0] rcredit,
     input logic [   8:0] wcredit,
-    input logic          r_quar_ready,
+    input logic          r_quar_ready_now,
+    input logic          rd_credit,
+    input logic          r_any,
+    input logic          w_any,
     input logic          r_alloc_wait,
     input logic          r_alloc_valid,
     input logic          r_alloc_fire,
@@ -138,6 +141,19 @@ module dsl_ob_trk_chk (
                    ((axi_trk_wr_wrap_mask + 8'd1) & axi_trk_wr_wrap_mask) == 8'd0)
   else $error("ob_trk: write piece wrap mask is not one less than a power of two");
 
+  logic r_quar_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r_quar_ready <= 1'b0;
+    else r_quar_ready <= r_quar_ready_now;
+  end
+
+  // The registered credit tests follow the counts
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_credit == ((rcredit > 9'd4) || (r_quar_ready && rcredit != 9'd0)) &&
+                   r_any == (rcredit != 9'd0) && w_any == (wcredit != 9'd0))
+  else $error("ob_trk: registered credit test differs from the credit count");
+
   // Tag credits stay within the tag count, and a piece is admitted only
   // against a credit of each kind it needs
   assert property (@(posedge clk) disable iff (!rst_n) rcredit <= 9'd256 && wcredit <= 9'd256)
@@ -209,7 +225,10 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .axi_trk_wr_wrap_mask(axi_trk_wr_wrap_mask),
     .rcredit             (rcredit_q),
     .wcredit             (wcredit_q),
-    .r_quar_ready        (r_quar_ready_q),
+    .r_quar_ready_now    (r_quar_ready),
+    .rd_credit           (rd_credit_q),
+    .r_any               (r_any_q),
+    .w_any               (w_any_q),
     .r_alloc_wait        (u_rtags.alloc_wait),
     .r_alloc_valid       (r_alloc_valid),
     .r_alloc_fire        (r_alloc_fire),
