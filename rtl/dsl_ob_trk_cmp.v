@@ -88,6 +88,9 @@ module dsl_ob_trk_cmp (
   // The packer holds at most eight queued requests and one in flight, so the
   // drop queue cannot overflow. The checker asserts it.
   wire                             drop_head_write;
+  wire                             drop_fifo_valid;
+  wire                             drop_fifo_ready;
+  wire [               DROP_W-1:0] drop_fifo_data;
   wire                             drop_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   wire                             drop_push_ready;
@@ -113,10 +116,24 @@ module dsl_ob_trk_cmp (
       .push_valid(drop_valid),
       .push_ready(drop_push_ready),
       .push_data ({drop_write, drop_tag}),
-      .pop_valid (drop_head_valid),
-      .pop_ready (drop_pop),
-      .pop_data  ({drop_head_write, drop_head_tag}),
+      .pop_valid (drop_fifo_valid),
+      .pop_ready (drop_fifo_ready),
+      .pop_data  (drop_fifo_data),
       .count     (drop_count)
+  );
+
+  // The head leaves a register, because the tag tables look it up too
+  dsl_reg_slice #(
+      .WIDTH(DROP_W)
+  ) u_drop_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (drop_fifo_valid),
+      .in_ready (drop_fifo_ready),
+      .in_data  (drop_fifo_data),
+      .out_valid(drop_head_valid),
+      .out_ready(drop_pop),
+      .out_data ({drop_head_write, drop_head_tag})
   );
 
   dsl_fifo #(
