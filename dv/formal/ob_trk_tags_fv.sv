@@ -4,25 +4,27 @@
 
 module ob_trk_tags_fv (
     input logic       clk,
-    input logic       alloc_fire,
-    input logic [7:0] alloc_id,
+    input logic       alloc_want,
+    input logic       alloc_peer_need,
+    input logic       alloc_peer_valid,
     input logic       pre_valid,
     input logic [7:0] pre_id,
-    input logic       look_valid,
-    input logic [7:0] look_tag,
+    input logic       rsp_valid,
+    input logic [7:0] rsp_tag,
+    input logic       drop_valid,
+    input logic [7:0] drop_tag,
     input logic       cmp_valid,
     input logic [7:0] cmp_tag,
     input logic [1:0] cmp_status,
     input logic       cmp_quar,
     input logic       dlv_ready,
-    input logic [7:0] stat_tag,
     input logic       ret_go,
     input logic       free_go,
     input logic       start_valid,
     input logic [7:0] start_tag,
     input logic       tmo_enable,
     input logic       tmo_tick,
-    input logic       tmo_grant,
+    input logic       tmo_peer_valid,
     input logic       quar_enable,
     input logic       quar_tick,
     input logic       mark_valid,
@@ -57,6 +59,13 @@ module ob_trk_tags_fv (
   logic [7:0] ret_id;
   logic       free_valid;
   logic [7:0] free_tag;
+  logic       alloc_fire;
+  logic       piece_q;
+  logic [7:0] piece_id_q;
+  logic       pre_land_q;
+
+  // The allocation stage's own take, decided by the same rule
+  assign alloc_fire = dut.alloc_fire;
 
   dsl_ob_trk_tags #(
       .EXTRA_W(9)
@@ -66,15 +75,20 @@ module ob_trk_tags_fv (
       .alloc_valid     (alloc_valid),
       .alloc_tag       (alloc_tag),
       .alloc_gen       (),
-      .alloc_fire      (alloc_fire),
-      .alloc_id        (alloc_id),
+      .alloc_quar      (),
+      .alloc_wait      (piece_q),
+      .alloc_want      (alloc_want),
+      .alloc_peer_need (alloc_peer_need),
+      .alloc_peer_valid(alloc_peer_valid),
+      .alloc_id        (piece_id_q),
       .alloc_src       (10'd0),
       .alloc_extra     (9'd0),
-      .pre_valid       (pre_valid),
+      .pre_land        (pre_land_q),
       .pre_id          (pre_id),
-      .look_valid      (look_valid),
-      .look_tag        (look_tag),
-      .look_outstanding(),
+      .rsp_valid       (rsp_valid),
+      .rsp_tag         (rsp_tag),
+      .drop_valid      (drop_valid),
+      .drop_tag        (drop_tag),
       .look_gen        (),
       .look_src        (),
       .look_extra      (),
@@ -84,9 +98,8 @@ module ob_trk_tags_fv (
       .cmp_quar        (cmp_quar),
       .dlv_valid       (dlv_valid),
       .dlv_tag         (dlv_tag),
+      .dlv_status      (),
       .dlv_ready       (dlv_ready),
-      .stat_tag        (stat_tag),
-      .stat_status     (),
       .ret_valid       (ret_valid),
       .ret_tag         (ret_tag),
       .ret_id          (ret_id),
@@ -95,13 +108,14 @@ module ob_trk_tags_fv (
       .avail_free      (),
       .avail_quar      (),
       .start_valid     (start_valid),
+      .start_write     (1'b0),
       .start_tag       (start_tag),
       .tmo_enable      (tmo_enable),
       .tmo_tick        (tmo_tick),
       .tmo_valid       (),
       .tmo_tag         (),
       .tmo_abort       (),
-      .tmo_grant       (tmo_grant),
+      .tmo_peer_valid  (tmo_peer_valid),
       .quar_enable     (quar_enable),
       .quar_tick       (quar_tick),
       .mark_valid      (mark_valid),
@@ -148,7 +162,7 @@ module ob_trk_tags_fv (
         held_q[alloc_tag] <= 1'b1;
         done_q[alloc_tag] <= 1'b0;
         sent_q[alloc_tag] <= 1'b0;
-        id_q[alloc_tag]   <= alloc_id[ID_W-1:0];
+        id_q[alloc_tag]   <= piece_id_q[ID_W-1:0];
       end
       if (start_valid) begin
         sent_q[start_tag] <= 1'b1;
@@ -179,16 +193,16 @@ module ob_trk_tags_fv (
   // ==========================================================================
   // Environment of dsl_ob_trk
   // ==========================================================================
-  // A piece reads its list tail on entering the allocation stage and is
-  // allocated at least one cycle later. Four AXI IDs are used. Completions and starts name tags
-  // the unit holds. Delivery stalls while the queues after it are full.
-  logic       piece_q;
-  logic [7:0] piece_id_q;
-
+  // The tail is read in the cycle a piece enters the allocation stage, and
+  // pre_land marks the cycle after. The piece takes its tags at least one
+  // cycle after entering. Four AXI IDs are used. Completions and starts name
+  // tags the unit holds. Delivery stalls while the queues after it are full.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      piece_q <= 1'b0;
+      piece_q    <= 1'b0;
+      pre_land_q <= 1'b0;
     end else begin
+      pre_land_q <= pre_valid;
       if (pre_valid) begin
         piece_q    <= 1'b1;
         piece_id_q <= pre_id;
@@ -200,7 +214,7 @@ module ob_trk_tags_fv (
 
   always_comb begin
     if (rst_n) begin
-      assume (!alloc_fire || (alloc_valid && piece_q && alloc_id == piece_id_q));
+      assume (!alloc_want || piece_q);
       assume (!pre_valid || !piece_q || alloc_fire);
       assume (pre_id < 8'(1 << ID_W));
       assume (!cmp_valid || (held_q[cmp_tag] && !done_q[cmp_tag]));
@@ -226,7 +240,7 @@ module ob_trk_tags_fv (
   logic [7:0] order_q     [ORDER];
   logic [3:0] order_count_q;
 
-  wire order_push = alloc_fire && (alloc_id == id_y);
+  wire order_push = alloc_fire && (piece_id_q[ID_W-1:0] == id_y);
   wire order_pop  = dlv_fire && (id_q[dlv_tag] == id_y);
 
   always_ff @(posedge clk) begin
