@@ -78,15 +78,17 @@ module dsl_ob_trk_cmp (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer DROP_W = 1 + TAG_W;
-  localparam integer DROP_DEPTH = 16;
+  localparam integer DROP_DEPTH = 8;
   localparam integer LOCAL_W = 2 * (1 + TAG_W) + 2;
   localparam integer LOCAL_DEPTH = 2;
 
   // --------------------------------------------------------------------------
   // Drop and local queues
   // --------------------------------------------------------------------------
-  // The packer holds at most eight queued requests and one in flight, so the
-  // drop queue cannot overflow. The checker asserts it.
+  // The packer holds at most eight queued requests and one in flight, so at
+  // most nine drops wait. The head slice holds two of them once the queue
+  // backs up, which leaves at most seven in the queue of eight. The checker
+  // asserts that a drop is always taken.
   wire                             drop_head_write;
   wire                             drop_fifo_valid;
   wire                             drop_fifo_ready;
