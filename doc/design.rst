@@ -226,11 +226,11 @@ Read record          23      256    Read-tag allocation (src,     Match stage 1 
 Write record         14      256    Write-tag allocation (src,    Match stage 1
                                     generation)
 Generation (x2)      4       256    Allocation (next generation)  Free of the tag
-Write info           9       256    Write-tag allocation (AXI     B delivery (dlv pop)
+Write info           9       256    Write-tag allocation (AXI     B piece stage load
                                     ID, last piece)
 Order next (x2)      8       256    Append, at the old tail       Delivery pop of the tag
-Per-ID tail (x2)     8       256    Allocation, at the AXI ID     Intake, when the piece
-                                                                  enters stage 2
+Per-ID tail (x2)     8       256    Allocation, at the AXI ID     Every cycle, at the AXI ID
+                                                                  of the slice output
 Free ring (x2)       12      256    Release of a tag (index,      Ring prefetch
                                     generation)
 Quarantine ring      12      256    Release of a timed-out or     Ring prefetch
@@ -257,15 +257,17 @@ absorbs it as follows.
 * Match records are read in match stage 1 with the tag that the stage already selects, and the
   data is compared in stage 2, which used registered copies before. The paired write tag of a
   data atomic is needed only in stage 2.
-* The per-ID tail is read when a piece moves from the input slice into stage 2, with the AXI ID
-  of the slice output. It is valid in the first stage-2 cycle and kept in a register while the
-  stage holds. An allocation of the same ID in the read cycle writes the file, so its tag is
-  forwarded instead of the unknown read data.
+* The per-ID tail is read in every cycle with the AXI ID of the piece at the slice output. The
+  core marks the cycle after a piece has entered stage 2 (pre_land), when the read data belongs
+  to that piece, and the data is kept in a register while the stage holds. An allocation of the
+  same ID in the read cycle writes the file, so its tag is forwarded instead of the unknown read
+  data. The liveness of each tail candidate is looked up before pre_land picks one.
 * The order-next pointer of a popped tag is read in the pop cycle and used in the promotion
   stage of the next cycle, which is where the flop array was read before. An append to the
   popped tag in the pop cycle is forwarded.
-* The write info is read when a write tag is popped for delivery and used in the B piece stage,
-  with a holding register while B is stalled.
+* The write info is read when a write tag enters the B piece stage, from the delivery port or
+  from the skid register behind it, and used in the B piece stage, with a holding register
+  while B is stalled.
 * The generation of a freed tag is read in the free cycle. The tag moves to a release stage and
   is pushed with its generation into the free or quarantine ring in the next cycle, and its
   credit is given then. A tag is never freed in the cycle it is allocated, so the generation
@@ -397,11 +399,39 @@ reads. A read may also take the last credits while a quarantined read tag is rea
 quarantined tag is credited at a time, so with every read tag quarantined the reads would otherwise
 wait for an atomic that frees the head. A quarantined tag's credit reaches the counter one cycle
 after the tag is ready. The free ring's credit leaves the release stage register, because the ring
-is chosen by the tag's age in the free cycle. The two slices alternate when both are admissible, so
-the idle latency stays at 2. A data atomic's read tag joins the read per-ID list of its AWID, and
+is chosen by the tag's age in the free cycle. The credit tests (more than four read credits, any
+read credit, any write credit) are registered with the counters, so the choice between the slices
+starts at flops. The two slices alternate when both are admissible. A data atomic's read tag joins the read per-ID list of its AWID, and
 the order of its R beat against reads of the same ID is not specified, because AXI5 requires the ID
 to be unique. R and B delivery already use separate rings and generators, so a stalled R channel
 holds only read credits and a stalled B channel only write credits.
+
+Allocation stage and request register
+=====================================
+
+A piece in stage 2 takes its tags as soon as it may, whether or not the packer is ready. The
+decision uses only registers of the core (stage valid, tags not yet taken, local completion queue
+space for a piece that fails locally, room in the R generator's information buffer) and the
+tag-valid outputs of the two tag partitions. Each tag partition receives the core's want for its
+class, the need of the other class and the other class's tag valid, and decides the same take by
+the same rule. The checker asserts that both sides agree in every cycle. No partition output of
+the core therefore depends on a tag-valid input, and no output of a tag partition depends on the
+want.
+
+A piece whose request register is occupied keeps its tag and generation in stage 2 and is no
+longer a local failure candidate. The request register (valid, header with tag and generation,
+line) loads when it is empty or taken by the packer, so trk_pack_req_valid, trk_pack_req_hdr and
+trk_pack_req_line leave flops, and requests flow at one per cycle. The register adds one cycle,
+so a piece offered to an idle tracker reaches the request output three cycles later, and a piece
+waiting at the end of the reset quarantine takes its tags in the cycle that begins at E(m + 1)
+and is offered to tx_pack from E(m + 2).
+
+The completion logic and the tag partitions also choose the record lookup and the sweep grant
+alike. Each tag partition receives the response valid and tag (straight from the rx_unpk ports),
+the drop queue head (from a register slice) and, for the write class, the read class's sweep
+request, and selects its lookup address and its own grant by the completion priority. The R and
+B generators take deliveries through a skid register, so dlv_ready leaves a flop, and their
+retire and free notices leave registers one cycle after the R beat or B that causes them.
 
 Flop count
 ==========
@@ -421,7 +451,7 @@ Rings, two classes          632
 Release stages              20
 Timers, credits, epochs     200
 Estimated total             12,077
-Measured total              11,829
+Measured total              11,950
 ==========================  ===========
 
 Layout partitions
@@ -438,15 +468,14 @@ Partition     Instances                                                       Ce
 Read tags     u_rtags with its eight register-file wrappers                     24,067
 Write tags    u_wtags with its eight register-file wrappers                     24,779
 Core          dsl_ob_trk's own logic (u_rd_slice, u_wr_slice, u_cmp with        23,363
-              u_drop_fifo and u_local_fifo), u_abort, u_rgen with u_info_ram
-              and u_line_ram, u_bgen with u_info_file
+              u_drop_fifo, u_drop_head and u_local_fifo), u_abort, u_rgen
+              with u_info_ram and u_line_ram, u_bgen with u_info_file
 ============  ==============================================================  ========
 
 Both tag partitions are instances of dsl_ob_trk_tags and share the configuration
 syn/units/dsl_ob_trk_tags.mk, so make synth-units times a tag partition alone against the
-partition port budgets of syn/constraints.sdc. Every input of the tag partition ends in a register
-or a macro pin of the partition, and every output leaves a register or a register-file macro
-through at most a small multiplexer, as given in the following table.
+partition port budgets of syn/constraints.sdc. No path runs from an input to an output of either
+partition. The outputs and their sending side are given in the following table.
 
 =============================================  ===============================================
 Outputs                                        Sending side
@@ -459,44 +488,51 @@ look_gen, look_src, look_extra                 Record file
 marked                                         Epoch register
 =============================================  ===============================================
 
-Four paths ran from an input to an output of the tag partition before: the outstanding lookups of
-the match (look_tag to look_outstanding) and of the reorder line write (rsp_tag to
-rsp_outstanding), the status lookup of the R and B generators (stat_tag to stat_status), and the
-flush inputs into the combinational sweep request. The outstanding maps of the completion logic,
-the status in the delivery rings and the sweep request register remove them. The start mark is
-decoded per tag, and the allocation stage's AXI ID is kept in the partition from the tail read,
-so neither goes through a 256-way state multiplexer at a partition input. The slack figures are
-given in the following table (make synth-units, slow corner, before placement).
+The core sends the tag partitions the allocation want (stage 2 registers), pre_land and the
+stage-2 AXI ID (registers), the tail read ID (slice output through the piece choice), the drop
+queue head (register slice), the completion write (registers), and the retire, free and
+delivery ready of the R and B generators (registers). The response valid and tag, the start
+marks and the other class's tag valid and sweep request pass through the core as plain nets,
+which syn/constraints.sdc does not time again. The request to tx_pack leaves the request
+register, and R data leaves a register whose halves are swapped as the beat address crosses
+128 bytes.
 
-=================  ===========================  ===========================  =======  ========
-Design             Worst slack before           Worst slack after            Flops    Cells
-=================  ===========================  ===========================  =======  ========
-dsl_ob_trk_tags    -598.3 ps (rsp_tag to        239.7 ps (fresh_active_q to  2,650    24,235
-                   rsp_outstanding)             alloc_tag)
-dsl_ob_trk         -28.7 ps (u_wtags            -95.8 ps (u_wtags            11,829   72,209
-                   quar_ready_q to              fresh_active_q to
-                   trk_pack_req_hdr)            trk_pack_req_hdr)
-=================  ===========================  ===========================  =======  ========
+The slack figures are given in the following table (make synth-units, slow corner, before
+placement). The figures before are those of the design before the allocation stage, the request
+register, the tag-side lookup choice and the R and B skids.
 
-In the tag partition alone, every path into a register or a macro leaves at least 566.2 ps. The
-outputs that still miss 520 ps are alloc_tag and alloc_gen (239.7 ps), whose source multiplexer
-also drives the partition's own allocation decoders, and dlv_tag and dlv_status (429.3 ps) behind
-the delivery pick. The unit ports that miss 520 ps are given in the following table.
+=====================  ===========================  ===========================  =======  ========
+Design                 Worst slack before           Worst slack after            Flops    Cells
+=====================  ===========================  ===========================  =======  ========
+dsl_ob_trk_tags        239.7 ps (fresh_active_q to  207.0 ps (fresh_active_q to  2,641    24,865
+                       alloc_tag)                   alloc_tag)
+dsl_ob_trk_part_core   -409.6 ps (trk_axi_r_ready   95.1 ps (clk to              6,668    26,763
+                       to u_rtags.dlv_ready)        u_rtags.clk)
+=====================  ===========================  ===========================  =======  ========
 
-================================================  ==========  ==================================
-Path                                              Slack       Cause
-================================================  ==========  ==================================
-Tag sources to trk_pack_req_hdr                   -95.8 ps    Tag multiplexer in the partition,
-                                                              request multiplexer in the core
-Tag sources to trk_pack_req_valid                 417.4 ps    Tag valid through the stage-2 AND
-trk_axi_r_ready to the read tags' done and        335.0 ps    Capture, delivery ready and ring
-promoted rings                                                pop in one cycle
-out_addr_q to trk_axi_r_data                      451.0 ps    Half select with 1,024 loads
-================================================  ==========  ==================================
+The unit holds 11,950 flops (6,668 in the core and 2,641 in each tag partition). In the tag
+partition alone, every path into a register or a macro leaves at least 529.1 ps (alloc_id to the
+per-ID list state), and in the core every other output leaves at least 531.9 ps. The report
+lists 20 paths per group, so the tag partition's list of outputs ends at 475.5 ps (alloc_gen).
+The paths that still miss 520 ps are given in the following table.
 
-The outstanding maps add a decoder on alloc_tag in the core, so the request header path is 67 ps
-worse than before. Registering the request output removes the first two paths but adds about 270
-flops, which the unit budget does not leave.
+==========================================  ==========  ===========================================
+Path                                        Slack       Cause
+==========================================  ==========  ===========================================
+fresh_active_q to alloc_tag, alloc_gen      207.0 ps    Source multiplexer that also drives the
+(tag partition)                                         partition's own allocation decoders
+Ring output buffers to dlv_tag, dlv_status  436.1 ps    Delivery pick between the done and
+(tag partition)                                         promoted rings
+Credit tests to pre_id (core)               384.9 ps    Piece choice with the fan-out of the slice
+                                                        multiplexer
+clk to u_rtags.clk and u_wtags.clk (core)   95.1 ps     The clock net of a cut instance is timed as
+                                                        a data output
+==========================================  ==========  ===========================================
+
+An offer register for the allocated tag and a delivery register in the tag partition would
+remove the first two, and a piece choice made in the tag partition from the two slice IDs the
+third. The last is a constraint matter, because the clock port is excluded from the partition
+inputs of syn/constraints.sdc and its feed-through is therefore not recognized.
 
 The core partition has not been synthesized alone, because the flow cannot leave the tag
 instances out as black boxes. The following paths still run through it from a partition input to

@@ -1111,7 +1111,7 @@ which registers leave their reset values. Let Q be the value of QUARANTINE in th
 edge. The quarantine ends at the first edge Em for which m - 2 is at least Q, and pieces are
 taken for tag allocation from E(m + 1) on. With QUARANTINE unchanged since reset, m is
 QUARANTINE + 2. A piece that waits at that time is offered to tx_pack in the cycle that begins
-at E(m + 1), with tag 0 and generation 0 of its class. Until then pieces wait for a tag, as when
+at E(m + 2), with tag 0 and generation 0 of its class. Until then pieces wait for a tag, as when
 every tag is held, and this includes pieces that fail locally (section 5.3), which are answered
 only after the wait. A response that arrives during the wait finds no outstanding tag. It is
 dropped, counted on CNT_TRK_STALE (trk_evt_stale) and raises the STALE interrupt class, and its
