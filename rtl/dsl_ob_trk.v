@@ -228,16 +228,19 @@ module dsl_ob_trk (
   wire            w_avail_free;
   wire            w_avail_quar;
   wire            r_quar_ready;
-  reg             r_quar_ready_q;
 
   // Nothing is admitted during the reset quarantine
   wire            rd_open = rd_valid & boot_done_q;
   wire            wr_open = wr_valid & boot_done_q;
   wire            wr_atomic = wr[WR_W-1];
   wire            wr_needs_r = wr_atomic & wr[PC_ATOP_LSB+5];
-  wire            rd_credit = (rcredit_q > ATOMIC_RTAGS) | (r_quar_ready_q & (rcredit_q != 0));
-  wire            rd_ok = rd_open & rd_credit;
-  wire            wr_ok = wr_open & (wcredit_q != 0) & (~wr_needs_r | (rcredit_q != 0));
+  reg             rd_credit_q;
+  reg             r_any_q;
+  reg             w_any_q;
+  wire [ TAG_W:0] rcredit_next;
+  wire [ TAG_W:0] wcredit_next;
+  wire            rd_ok = rd_open & rd_credit_q;
+  wire            wr_ok = wr_open & w_any_q & (~wr_needs_r | r_any_q);
   wire            pick_write = wr_ok & (~rd_ok | prefer_write_q);
   wire            s1_valid;
   wire            s1_ready;
@@ -260,18 +263,27 @@ module dsl_ob_trk (
     rd[RD_LOW_W-1:0]
   };
 
+  // The credit tests are registered with the counts, so the piece choice and
+  // the ID sent to the tag tables' tail read start at flops
+  assign rcredit_next = rcredit_q - {{TAG_W{1'b0}}, s1_take & (~pick_write | wr_needs_r)} +
+      {{TAG_W{1'b0}}, r_avail_free} + {{TAG_W{1'b0}}, r_avail_quar};
+  assign wcredit_next = wcredit_q - {{TAG_W{1'b0}}, s1_take & pick_write} +
+      {{TAG_W{1'b0}}, w_avail_free} + {{TAG_W{1'b0}}, w_avail_quar};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rcredit_q      <= ALL_TAGS;
       wcredit_q      <= ALL_TAGS;
+      rd_credit_q    <= 1'b1;
+      r_any_q        <= 1'b1;
+      w_any_q        <= 1'b1;
       prefer_write_q <= 1'b0;
-      r_quar_ready_q <= 1'b0;
     end else begin
-      r_quar_ready_q <= r_quar_ready;
-      rcredit_q <= rcredit_q - {{TAG_W{1'b0}}, s1_take & (~pick_write | wr_needs_r)} +
-          {{TAG_W{1'b0}}, r_avail_free} + {{TAG_W{1'b0}}, r_avail_quar};
-      wcredit_q <= wcredit_q - {{TAG_W{1'b0}}, s1_take & pick_write} +
-          {{TAG_W{1'b0}}, w_avail_free} + {{TAG_W{1'b0}}, w_avail_quar};
+      rcredit_q <= rcredit_next;
+      wcredit_q <= wcredit_next;
+      rd_credit_q <= (rcredit_next > ATOMIC_RTAGS) | (r_quar_ready & (rcredit_next != 0));
+      r_any_q <= (rcredit_next != 0);
+      w_any_q <= (wcredit_next != 0);
       if (s1_take) begin
         prefer_write_q <= ~pick_write;
       end
@@ -358,6 +370,8 @@ module dsl_ob_trk (
   // Stage 2: tag allocation
   // --------------------------------------------------------------------------
   reg                   s2_valid_q;
+  reg                   s2_land_q;
+  reg                   s2_held_q;
   reg  [HDR_KEEP_W-1:0] s2_hdr_q;
   reg  [ OWL_IDX_W-1:0] s2_line_q;
   reg                   s2_write_q;
@@ -371,7 +385,8 @@ module dsl_ob_trk (
   reg  [           7:0] s2_beats_m1_q;
   reg  [           7:0] s2_wrap_mask_q;
   reg                   s2_last_q;
-  reg                   s2_presented_q;
+  reg  [     TAG_W-1:0] s2_tag_q;
+  reg  [     GEN_W-1:0] s2_gen_q;
   reg                   lnk_up_q;
   reg                   id_set_q;
 
@@ -383,39 +398,54 @@ module dsl_ob_trk (
   wire [     TAG_W-1:0] w_alloc_tag;
   wire [     GEN_W-1:0] w_alloc_gen;
 
+  wire                  s2_want;
   wire                  s2_tags_ok;
+  wire                  s2_take;
   wire                  s2_local;
-  wire                  s2_req_valid;
   wire                  s2_local_fire;
+  wire                  s2_req_move;
   wire                  s2_fire;
   wire                  local_ready;
   wire [           1:0] s2_local_status;
 
-  // A piece that has been offered to the packer stays a request, so valid is
-  // held. Until then the link state is taken each cycle, and the piece fails
-  // locally if the link is down when its tags are taken.
-  assign s2_tags_ok = (~s2_needs_r_q | (r_alloc_valid & r_info_ready)) &
-      (~s2_needs_w_q | w_alloc_valid);
-  assign s2_local = ~s2_presented_q & ((s2_err_q != 2'd0) | ~lnk_up_q | ~id_set_q);
-  assign s2_req_valid = s2_valid_q & s2_tags_ok & ~s2_local;
-  assign s2_local_fire = s2_valid_q & s2_tags_ok & s2_local & local_ready;
-  assign s2_fire = (s2_req_valid & trk_pack_req_ready) | s2_local_fire;
+  reg                   req_valid_q;
+  reg  [ REQ_HDR_W-1:0] req_hdr_q;
+  reg  [ OWL_IDX_W-1:0] req_line_q;
+  wire                  req_load;
+
+  // The tags are taken as soon as the piece may take them, decided from
+  // registers of this partition only. The tag tables decide the same take
+  // from the same signals. A piece whose request register is still occupied
+  // keeps its tags here until the register loads.
+  // The link state is taken each cycle until the tags are taken, and the
+  // piece fails locally if the link is down then.
+  assign s2_local = ~s2_held_q & ((s2_err_q != 2'd0) | ~lnk_up_q | ~id_set_q);
+  assign s2_want = s2_valid_q & ~s2_held_q & (~s2_local | local_ready) &
+      (~s2_needs_r_q | r_info_ready);
+  assign s2_tags_ok = (~s2_needs_r_q | r_alloc_valid) & (~s2_needs_w_q | w_alloc_valid);
+  assign s2_take = s2_want & s2_tags_ok;
+  assign s2_local_fire = s2_take & s2_local;
+  assign req_load = ~req_valid_q | trk_pack_req_ready;
+  assign s2_req_move = s2_valid_q & ~s2_local & (s2_take | s2_held_q) & req_load;
+  assign s2_fire = s2_local_fire | s2_req_move;
   assign s2_local_status = (s2_err_q != 2'd0) ? s2_err_q : AXI_RESP_SLVERR;
   assign s1_ready = ~s2_valid_q | s2_fire;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q     <= 1'b0;
-      s2_presented_q <= 1'b0;
-      lnk_up_q       <= 1'b0;
-      id_set_q       <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s2_land_q  <= 1'b0;
+      s2_held_q  <= 1'b0;
+      lnk_up_q   <= 1'b0;
+      id_set_q   <= 1'b0;
     end else begin
       lnk_up_q <= lnk_up;
       id_set_q <= cfg_id_set;
       if (s1_ready) begin
         s2_valid_q <= s1_valid;
       end
-      s2_presented_q <= s2_req_valid & ~trk_pack_req_ready;
+      s2_land_q <= s1_valid & s1_ready;
+      s2_held_q <= s2_valid_q & ~s2_fire & (s2_held_q | s2_take);
     end
   end
 
@@ -437,15 +467,40 @@ module dsl_ob_trk (
     end
   end
 
-  // Request output. Data atomics carry the read tag, AtomicStore the write tag.
-  wire [TAG_W-1:0] req_tag = s2_needs_r_q ? r_alloc_tag : w_alloc_tag;
-  wire [GEN_W-1:0] req_gen = s2_needs_r_q ? r_alloc_gen : w_alloc_gen;
+  // Request tag. Data atomics carry the read tag, AtomicStore the write tag.
+  wire [TAG_W-1:0] take_tag = s2_needs_r_q ? r_alloc_tag : w_alloc_tag;
+  wire [GEN_W-1:0] take_gen = s2_needs_r_q ? r_alloc_gen : w_alloc_gen;
+  wire [TAG_W-1:0] req_tag = s2_held_q ? s2_tag_q : take_tag;
+  wire [GEN_W-1:0] req_gen = s2_held_q ? s2_gen_q : take_gen;
 
-  assign trk_pack_req_valid = s2_req_valid;
-  assign trk_pack_req_hdr = {
-    s2_hdr_q[HDR_KEEP_W-1:RQ_TAG_LSB], req_gen, req_tag, s2_hdr_q[RQ_TAG_LSB-1:0]
-  };
-  assign trk_pack_req_line = s2_line_q;
+  always @(posedge clk) begin
+    if (s2_take) begin
+      s2_tag_q <= take_tag;
+      s2_gen_q <= take_gen;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 3: request register
+  // --------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (req_load) begin
+      req_valid_q <= s2_req_move;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_req_move) begin
+      req_hdr_q  <= {s2_hdr_q[HDR_KEEP_W-1:RQ_TAG_LSB], req_gen, req_tag, s2_hdr_q[RQ_TAG_LSB-1:0]};
+      req_line_q <= s2_line_q;
+    end
+  end
+
+  assign trk_pack_req_valid = req_valid_q;
+  assign trk_pack_req_hdr   = req_hdr_q;
+  assign trk_pack_req_line  = req_line_q;
 
   // Line release of a write that fails locally with the link down
   reg                 line_free_q;
@@ -542,17 +597,13 @@ module dsl_ob_trk (
   // --------------------------------------------------------------------------
   // Tag tables
   // --------------------------------------------------------------------------
-  wire                 r_alloc_fire = s2_fire & s2_needs_r_q;
-  wire                 w_alloc_fire = s2_fire & s2_needs_w_q;
+  wire                 r_alloc_fire = s2_take & s2_needs_r_q;
+  wire                 w_alloc_fire = s2_take & s2_needs_w_q;
 
-  wire                 rlook_valid;
-  wire [    TAG_W-1:0] rlook_tag;
   wire [    GEN_W-1:0] rlook_gen;
   wire [   NODE_W-1:0] rlook_src;
   wire                 rlook_atomic;
   wire [    TAG_W-1:0] rlook_pair;
-  wire                 wlook_valid;
-  wire [    TAG_W-1:0] wlook_tag;
   wire [    GEN_W-1:0] wlook_gen;
   wire [   NODE_W-1:0] wlook_src;
   // Only read tags hold lines, and the write class keeps no pairing
@@ -560,7 +611,6 @@ module dsl_ob_trk (
   wire [          8:0] wlook_extra;
   wire                 w_quar_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                 pre_valid = s1_valid & s1_ready;
   wire [AXI_SID_W-1:0] pre_id = s1[PC_ID_LSB+:AXI_SID_W];
   wire                 rcmp_valid;
   wire [    TAG_W-1:0] rcmp_tag;
@@ -582,7 +632,6 @@ module dsl_ob_trk (
   wire [    TAG_W-1:0] rfree_tag;
   wire                 rtmo_valid;
   wire [    TAG_W-1:0] rtmo_tag;
-  wire                 rtmo_grant;
 
   wire                 wdlv_valid;
   wire [    TAG_W-1:0] wdlv_tag;
@@ -595,165 +644,172 @@ module dsl_ob_trk (
   wire [    TAG_W-1:0] wfree_tag;
   wire                 wtmo_valid;
   wire [    TAG_W-1:0] wtmo_tag;
-  wire                 wtmo_grant;
 
+  wire                 drop_head_valid;
+  wire [    TAG_W-1:0] drop_head_tag;
   wire                 line_wr_valid;
   wire [    TAG_W-1:0] line_wr_tag;
 
   dsl_ob_trk_tags u_rtags (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc_valid(r_alloc_valid),
-      .alloc_tag  (r_alloc_tag),
-      .alloc_gen  (r_alloc_gen),
-      .alloc_quar (r_quar_ready),
-      .alloc_wait (s2_valid_q & s2_needs_r_q),
-      .alloc_fire (r_alloc_fire),
-      .alloc_src  (s2_dst_q),
-      .alloc_extra({s2_needs_w_q, w_alloc_tag}),
-      .pre_valid  (pre_valid),
-      .pre_id     (pre_id),
-      .look_valid (rlook_valid),
-      .look_tag   (rlook_tag),
-      .look_gen   (rlook_gen),
-      .look_src   (rlook_src),
-      .look_extra ({rlook_atomic, rlook_pair}),
-      .cmp_valid  (rcmp_valid),
-      .cmp_tag    (rcmp_tag),
-      .cmp_status (cmp_status),
-      .cmp_quar   (cmp_quar),
-      .dlv_valid  (rdlv_valid),
-      .dlv_tag    (rdlv_tag),
-      .dlv_status (rdlv_status),
-      .dlv_ready  (rdlv_ready),
-      .ret_valid  (rret_valid),
-      .ret_tag    (rret_tag),
-      .ret_id     (rret_id),
-      .free_valid (rfree_valid),
-      .free_tag   (rfree_tag),
-      .avail_free (r_avail_free),
-      .avail_quar (r_avail_quar),
-      .start_valid(pack_trk_start),
-      .start_write(pack_trk_start_write),
-      .start_tag  (pack_trk_start_tag),
-      .tmo_enable (tmo_enable_q),
-      .tmo_tick   (tick_q),
-      .tmo_valid  (rtmo_valid),
-      .tmo_tag    (rtmo_tag),
-      .tmo_abort  (rtmo_abort),
-      .tmo_grant  (rtmo_grant),
-      .quar_enable(quar_enable_q),
-      .quar_tick  (quar_tick_q),
-      .mark_valid (abort_mark_valid),
-      .mark_epoch (abort_mark_epoch),
-      .flush      (abort_flush),
-      .marked     (rtags_marked)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (r_alloc_valid),
+      .alloc_tag       (r_alloc_tag),
+      .alloc_gen       (r_alloc_gen),
+      .alloc_quar      (r_quar_ready),
+      .alloc_wait      (s2_valid_q & ~s2_held_q & s2_needs_r_q),
+      .alloc_want      (s2_want & s2_needs_r_q),
+      .alloc_peer_need (s2_needs_w_q),
+      .alloc_peer_valid(w_alloc_valid),
+      .alloc_id        (s2_id_q),
+      .alloc_src       (s2_dst_q),
+      .alloc_extra     ({s2_needs_w_q, w_alloc_tag}),
+      .pre_land        (s2_land_q),
+      .pre_id          (pre_id),
+      .rsp_valid       (unpk_trk_valid),
+      .rsp_tag         (unpk_trk_hdr[RS_TAG_LSB+:TAG_W]),
+      .drop_valid      (drop_head_valid),
+      .drop_tag        (drop_head_tag),
+      .look_gen        (rlook_gen),
+      .look_src        (rlook_src),
+      .look_extra      ({rlook_atomic, rlook_pair}),
+      .cmp_valid       (rcmp_valid),
+      .cmp_tag         (rcmp_tag),
+      .cmp_status      (cmp_status),
+      .cmp_quar        (cmp_quar),
+      .dlv_valid       (rdlv_valid),
+      .dlv_tag         (rdlv_tag),
+      .dlv_status      (rdlv_status),
+      .dlv_ready       (rdlv_ready),
+      .ret_valid       (rret_valid),
+      .ret_tag         (rret_tag),
+      .ret_id          (rret_id),
+      .free_valid      (rfree_valid),
+      .free_tag        (rfree_tag),
+      .avail_free      (r_avail_free),
+      .avail_quar      (r_avail_quar),
+      .start_valid     (pack_trk_start),
+      .start_write     (pack_trk_start_write),
+      .start_tag       (pack_trk_start_tag),
+      .tmo_enable      (tmo_enable_q),
+      .tmo_tick        (tick_q),
+      .tmo_valid       (rtmo_valid),
+      .tmo_tag         (rtmo_tag),
+      .tmo_abort       (rtmo_abort),
+      .tmo_peer_valid  (1'b0),
+      .quar_enable     (quar_enable_q),
+      .quar_tick       (quar_tick_q),
+      .mark_valid      (abort_mark_valid),
+      .mark_epoch      (abort_mark_epoch),
+      .flush           (abort_flush),
+      .marked          (rtags_marked)
   );
 
   dsl_ob_trk_tags #(
       .WRITE_TAGS(1)
   ) u_wtags (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc_valid(w_alloc_valid),
-      .alloc_tag  (w_alloc_tag),
-      .alloc_gen  (w_alloc_gen),
-      .alloc_quar (w_quar_ready),
-      .alloc_wait (s2_valid_q & s2_needs_w_q),
-      .alloc_fire (w_alloc_fire),
-      .alloc_src  (s2_dst_q),
-      .alloc_extra(9'd0),
-      .pre_valid  (pre_valid),
-      .pre_id     (pre_id),
-      .look_valid (wlook_valid),
-      .look_tag   (wlook_tag),
-      .look_gen   (wlook_gen),
-      .look_src   (wlook_src),
-      .look_extra (wlook_extra),
-      .cmp_valid  (wcmp_valid),
-      .cmp_tag    (wcmp_tag),
-      .cmp_status (cmp_status),
-      .cmp_quar   (cmp_quar),
-      .dlv_valid  (wdlv_valid),
-      .dlv_tag    (wdlv_tag),
-      .dlv_status (wdlv_status),
-      .dlv_ready  (wdlv_ready),
-      .ret_valid  (wret_valid),
-      .ret_tag    (wret_tag),
-      .ret_id     (wret_id),
-      .free_valid (wfree_valid),
-      .free_tag   (wfree_tag),
-      .avail_free (w_avail_free),
-      .avail_quar (w_avail_quar),
-      .start_valid(pack_trk_start),
-      .start_write(pack_trk_start_write),
-      .start_tag  (pack_trk_start_tag),
-      .tmo_enable (tmo_enable_q),
-      .tmo_tick   (tick_q),
-      .tmo_valid  (wtmo_valid),
-      .tmo_tag    (wtmo_tag),
-      .tmo_abort  (wtmo_abort),
-      .tmo_grant  (wtmo_grant),
-      .quar_enable(quar_enable_q),
-      .quar_tick  (quar_tick_q),
-      .mark_valid (abort_mark_valid),
-      .mark_epoch (abort_mark_epoch),
-      .flush      (abort_flush),
-      .marked     (wtags_marked)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (w_alloc_valid),
+      .alloc_tag       (w_alloc_tag),
+      .alloc_gen       (w_alloc_gen),
+      .alloc_quar      (w_quar_ready),
+      .alloc_wait      (s2_valid_q & ~s2_held_q & s2_needs_w_q),
+      .alloc_want      (s2_want & s2_needs_w_q),
+      .alloc_peer_need (s2_needs_r_q),
+      .alloc_peer_valid(r_alloc_valid),
+      .alloc_id        (s2_id_q),
+      .alloc_src       (s2_dst_q),
+      .alloc_extra     (9'd0),
+      .pre_land        (s2_land_q),
+      .pre_id          (pre_id),
+      .rsp_valid       (unpk_trk_valid),
+      .rsp_tag         (unpk_trk_hdr[RS_TAG_LSB+:TAG_W]),
+      .drop_valid      (drop_head_valid),
+      .drop_tag        (drop_head_tag),
+      .look_gen        (wlook_gen),
+      .look_src        (wlook_src),
+      .look_extra      (wlook_extra),
+      .cmp_valid       (wcmp_valid),
+      .cmp_tag         (wcmp_tag),
+      .cmp_status      (cmp_status),
+      .cmp_quar        (cmp_quar),
+      .dlv_valid       (wdlv_valid),
+      .dlv_tag         (wdlv_tag),
+      .dlv_status      (wdlv_status),
+      .dlv_ready       (wdlv_ready),
+      .ret_valid       (wret_valid),
+      .ret_tag         (wret_tag),
+      .ret_id          (wret_id),
+      .free_valid      (wfree_valid),
+      .free_tag        (wfree_tag),
+      .avail_free      (w_avail_free),
+      .avail_quar      (w_avail_quar),
+      .start_valid     (pack_trk_start),
+      .start_write     (pack_trk_start_write),
+      .start_tag       (pack_trk_start_tag),
+      .tmo_enable      (tmo_enable_q),
+      .tmo_tick        (tick_q),
+      .tmo_valid       (wtmo_valid),
+      .tmo_tag         (wtmo_tag),
+      .tmo_abort       (wtmo_abort),
+      .tmo_peer_valid  (rtmo_valid),
+      .quar_enable     (quar_enable_q),
+      .quar_tick       (quar_tick_q),
+      .mark_valid      (abort_mark_valid),
+      .mark_epoch      (abort_mark_epoch),
+      .flush           (abort_flush),
+      .marked          (wtags_marked)
   );
 
   // --------------------------------------------------------------------------
   // Completion
   // --------------------------------------------------------------------------
   dsl_ob_trk_cmp u_cmp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rsp_valid    (unpk_trk_valid),
-      .rsp_hdr      (unpk_trk_hdr),
-      .drop_valid   (pack_trk_drop),
-      .drop_write   (pack_trk_drop_write),
-      .drop_tag     (pack_trk_drop_tag),
-      .local_valid  (s2_valid_q & s2_tags_ok & s2_local),
-      .local_ready  (local_ready),
-      .local_rvalid (s2_needs_r_q),
-      .local_rtag   (r_alloc_tag),
-      .local_wvalid (s2_needs_w_q),
-      .local_wtag   (w_alloc_tag),
-      .local_status (s2_local_status),
-      .rtmo_valid   (rtmo_valid),
-      .rtmo_tag     (rtmo_tag),
-      .rtmo_abort   (rtmo_abort),
-      .rtmo_grant   (rtmo_grant),
-      .wtmo_valid   (wtmo_valid),
-      .wtmo_tag     (wtmo_tag),
-      .wtmo_abort   (wtmo_abort),
-      .wtmo_grant   (wtmo_grant),
-      .ralloc_valid (r_alloc_fire),
-      .ralloc_tag   (r_alloc_tag),
-      .walloc_valid (w_alloc_fire),
-      .walloc_tag   (w_alloc_tag),
-      .rlook_valid  (rlook_valid),
-      .rlook_tag    (rlook_tag),
-      .rlook_gen    (rlook_gen),
-      .rlook_src    (rlook_src),
-      .rlook_atomic (rlook_atomic),
-      .rlook_pair   (rlook_pair),
-      .wlook_valid  (wlook_valid),
-      .wlook_tag    (wlook_tag),
-      .wlook_gen    (wlook_gen),
-      .wlook_src    (wlook_src),
-      .rcmp_valid   (rcmp_valid),
-      .rcmp_tag     (rcmp_tag),
-      .wcmp_valid   (wcmp_valid),
-      .wcmp_tag     (wcmp_tag),
-      .cmp_status   (cmp_status),
-      .cmp_quar     (cmp_quar),
-      .line_wr_valid(line_wr_valid),
-      .line_wr_tag  (line_wr_tag),
-      .crd_free     (trk_crd_free),
-      .evt_stale    (trk_evt_stale),
-      .evt_timeout  (trk_evt_timeout),
-      .evt_abort    (trk_evt_abort)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rsp_valid      (unpk_trk_valid),
+      .rsp_hdr        (unpk_trk_hdr),
+      .drop_valid     (pack_trk_drop),
+      .drop_write     (pack_trk_drop_write),
+      .drop_tag       (pack_trk_drop_tag),
+      .local_valid    (s2_local_fire),
+      .local_ready    (local_ready),
+      .local_rvalid   (s2_needs_r_q),
+      .local_rtag     (r_alloc_tag),
+      .local_wvalid   (s2_needs_w_q),
+      .local_wtag     (w_alloc_tag),
+      .local_status   (s2_local_status),
+      .rtmo_valid     (rtmo_valid),
+      .rtmo_tag       (rtmo_tag),
+      .rtmo_abort     (rtmo_abort),
+      .wtmo_valid     (wtmo_valid),
+      .wtmo_tag       (wtmo_tag),
+      .wtmo_abort     (wtmo_abort),
+      .ralloc_valid   (r_alloc_fire),
+      .ralloc_tag     (r_alloc_tag),
+      .walloc_valid   (w_alloc_fire),
+      .walloc_tag     (w_alloc_tag),
+      .drop_head_valid(drop_head_valid),
+      .drop_head_tag  (drop_head_tag),
+      .rlook_gen      (rlook_gen),
+      .rlook_src      (rlook_src),
+      .rlook_atomic   (rlook_atomic),
+      .rlook_pair     (rlook_pair),
+      .wlook_gen      (wlook_gen),
+      .wlook_src      (wlook_src),
+      .rcmp_valid     (rcmp_valid),
+      .rcmp_tag       (rcmp_tag),
+      .wcmp_valid     (wcmp_valid),
+      .wcmp_tag       (wcmp_tag),
+      .cmp_status     (cmp_status),
+      .cmp_quar       (cmp_quar),
+      .line_wr_valid  (line_wr_valid),
+      .line_wr_tag    (line_wr_tag),
+      .crd_free       (trk_crd_free),
+      .evt_stale      (trk_evt_stale),
+      .evt_timeout    (trk_evt_timeout),
+      .evt_abort      (trk_evt_abort)
   );
 
   // --------------------------------------------------------------------------

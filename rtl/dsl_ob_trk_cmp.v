@@ -27,14 +27,12 @@ module dsl_ob_trk_cmp (
     input  wire [1:0] local_status,
 
     // Timeouts
-    input  wire       rtmo_valid,
-    input  wire [7:0] rtmo_tag,
-    input  wire       rtmo_abort,
-    output wire       rtmo_grant,
-    input  wire       wtmo_valid,
-    input  wire [7:0] wtmo_tag,
-    input  wire       wtmo_abort,
-    output wire       wtmo_grant,
+    input wire       rtmo_valid,
+    input wire [7:0] rtmo_tag,
+    input wire       rtmo_abort,
+    input wire       wtmo_valid,
+    input wire [7:0] wtmo_tag,
+    input wire       wtmo_abort,
 
     // Allocations, for the outstanding tag maps
     input wire       ralloc_valid,
@@ -42,18 +40,18 @@ module dsl_ob_trk_cmp (
     input wire       walloc_valid,
     input wire [7:0] walloc_tag,
 
-    // Tag lookups. Generation, source and pairing come from the record files
-    // one cycle after the tag.
-    output wire       rlook_valid,
-    output wire [7:0] rlook_tag,
-    input  wire [3:0] rlook_gen,
-    input  wire [9:0] rlook_src,
-    input  wire       rlook_atomic,
-    input  wire [7:0] rlook_pair,
-    output wire       wlook_valid,
-    output wire [7:0] wlook_tag,
-    input  wire [3:0] wlook_gen,
-    input  wire [9:0] wlook_src,
+    // Drop queue head, also seen by the tag tables
+    output wire       drop_head_valid,
+    output wire [7:0] drop_head_tag,
+
+    // Tag lookups. The tag tables choose the record by the same priority.
+    // Generation, source and pairing come one cycle after the tag.
+    input wire [3:0] rlook_gen,
+    input wire [9:0] rlook_src,
+    input wire       rlook_atomic,
+    input wire [7:0] rlook_pair,
+    input wire [3:0] wlook_gen,
+    input wire [9:0] wlook_src,
 
     // Completions
     output wire       rcmp_valid,
@@ -80,18 +78,21 @@ module dsl_ob_trk_cmp (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer DROP_W = 1 + TAG_W;
-  localparam integer DROP_DEPTH = 16;
+  localparam integer DROP_DEPTH = 8;
   localparam integer LOCAL_W = 2 * (1 + TAG_W) + 2;
   localparam integer LOCAL_DEPTH = 2;
 
   // --------------------------------------------------------------------------
   // Drop and local queues
   // --------------------------------------------------------------------------
-  // The packer holds at most eight queued requests and one in flight, so the
-  // drop queue cannot overflow. The checker asserts it.
-  wire                             drop_head_valid;
+  // The packer holds at most eight queued requests and one in flight, so at
+  // most nine drops wait. The head slice holds two of them once the queue
+  // backs up, which leaves at most seven in the queue of eight. The checker
+  // asserts that a drop is always taken.
   wire                             drop_head_write;
-  wire [                TAG_W-1:0] drop_head_tag;
+  wire                             drop_fifo_valid;
+  wire                             drop_fifo_ready;
+  wire [               DROP_W-1:0] drop_fifo_data;
   wire                             drop_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   wire                             drop_push_ready;
@@ -117,10 +118,24 @@ module dsl_ob_trk_cmp (
       .push_valid(drop_valid),
       .push_ready(drop_push_ready),
       .push_data ({drop_write, drop_tag}),
-      .pop_valid (drop_head_valid),
-      .pop_ready (drop_pop),
-      .pop_data  ({drop_head_write, drop_head_tag}),
+      .pop_valid (drop_fifo_valid),
+      .pop_ready (drop_fifo_ready),
+      .pop_data  (drop_fifo_data),
       .count     (drop_count)
+  );
+
+  // The head leaves a register, because the tag tables look it up too
+  dsl_reg_slice #(
+      .WIDTH(DROP_W)
+  ) u_drop_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (drop_fifo_valid),
+      .in_ready (drop_fifo_ready),
+      .in_data  (drop_fifo_data),
+      .out_valid(drop_head_valid),
+      .out_ready(drop_pop),
+      .out_data ({drop_head_write, drop_head_tag})
   );
 
   dsl_fifo #(
@@ -153,10 +168,8 @@ module dsl_ob_trk_cmp (
   wire sel_wtmo = ~rsp_valid & ~drop_head_valid & ~rtmo_valid & wtmo_valid;
   wire sel_local = ~rsp_valid & ~drop_head_valid & ~rtmo_valid & ~wtmo_valid & local_head_valid;
 
-  assign drop_pop   = sel_drop;
-  assign local_pop  = sel_local;
-  assign rtmo_grant = sel_rtmo;
-  assign wtmo_grant = sel_wtmo;
+  assign drop_pop  = sel_drop;
+  assign local_pop = sel_local;
 
   // --------------------------------------------------------------------------
   // Outstanding tag maps
@@ -175,11 +188,11 @@ module dsl_ob_trk_cmp (
   // --------------------------------------------------------------------------
   wire [MQ_OPC_W-1:0] rsp_opc = rsp_hdr[MQ_OPC_LSB+:MQ_OPC_W];
   wire [   TAG_W-1:0] rsp_tag = rsp_hdr[RS_TAG_LSB+:TAG_W];
+  wire [   TAG_W-1:0] rlook_tag;
+  wire [   TAG_W-1:0] wlook_tag;
 
-  assign rlook_tag   = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : rtmo_tag);
-  assign wlook_tag   = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : wtmo_tag);
-  assign rlook_valid = sel_rsp | sel_drop | sel_rtmo;
-  assign wlook_valid = sel_rsp;
+  assign rlook_tag = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : rtmo_tag);
+  assign wlook_tag = sel_rsp ? rsp_tag : (sel_drop ? drop_head_tag : wtmo_tag);
 
   // Completion tags. Where the write tag's own state matters (write response,
   // write drop, write timeout) the write tag is the looked-up one, otherwise

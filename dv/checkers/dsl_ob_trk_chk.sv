@@ -16,7 +16,10 @@ module dsl_ob_trk_chk (
     input logic [   7:0] axi_trk_wr_wrap_mask,
     input logic [   8:0] rcredit,
     input logic [   8:0] wcredit,
-    input logic          r_quar_ready,
+    input logic          r_quar_ready_now,
+    input logic          rd_credit,
+    input logic          r_any,
+    input logic          w_any,
     input logic          r_alloc_wait,
     input logic          r_alloc_valid,
     input logic          r_alloc_fire,
@@ -47,6 +50,20 @@ module dsl_ob_trk_chk (
     input logic          local_push_ready,
     input logic          s2_fire,
     input logic          s2_local,
+    input logic          s2_held,
+    input logic          s2_take,
+    input logic          r_tags_fire,
+    input logic          w_tags_fire,
+    input logic [   1:0] tags_grant,
+    input logic [   1:0] cmp_grant,
+    input logic          r_tags_look,
+    input logic [   7:0] r_tags_look_tag,
+    input logic          w_tags_look,
+    input logic [   7:0] w_tags_look_tag,
+    input logic          cmp_rlook,
+    input logic [   7:0] cmp_rlook_tag,
+    input logic          cmp_wlook,
+    input logic [   7:0] cmp_wlook_tag,
     input logic          boot_done,
     input logic          line_wr_q,
     input logic [   2:0] line_wr_state,
@@ -124,6 +141,19 @@ module dsl_ob_trk_chk (
                    ((axi_trk_wr_wrap_mask + 8'd1) & axi_trk_wr_wrap_mask) == 8'd0)
   else $error("ob_trk: write piece wrap mask is not one less than a power of two");
 
+  logic r_quar_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r_quar_ready <= 1'b0;
+    else r_quar_ready <= r_quar_ready_now;
+  end
+
+  // The registered credit tests follow the counts
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_credit == ((rcredit > 9'd4) || (r_quar_ready && rcredit != 9'd0)) &&
+                   r_any == (rcredit != 9'd0) && w_any == (wcredit != 9'd0))
+  else $error("ob_trk: registered credit test differs from the credit count");
+
   // Tag credits stay within the tag count, and a piece is admitted only
   // against a credit of each kind it needs
   assert property (@(posedge clk) disable iff (!rst_n) rcredit <= 9'd256 && wcredit <= 9'd256)
@@ -147,6 +177,29 @@ module dsl_ob_trk_chk (
       w_alloc
   ))
   else $error("ob_trk: offered write tag changed before it was taken");
+
+  // The tag tables take a tag exactly when the allocation stage does
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r_tags_fire == r_alloc_fire && w_tags_fire == w_alloc_fire)
+  else $error("ob_trk: tag tables and allocation stage disagree on a take");
+
+  // Sweep grants and record lookups are chosen alike on both sides
+  assert property (@(posedge clk) disable iff (!rst_n) tags_grant == cmp_grant)
+  else $error("ob_trk: tag tables and completion logic disagree on a sweep grant");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r_tags_look == cmp_rlook && w_tags_look == cmp_wlook &&
+                   (!cmp_rlook || r_tags_look_tag == cmp_rlook_tag) &&
+                   (!cmp_wlook || w_tags_look_tag == cmp_wlook_tag))
+  else $error("ob_trk: tag tables look up another record than the completion logic");
+
+  // A piece takes its tags once, and a held piece leaves only as a request
+  assert property (@(posedge clk) disable iff (!rst_n) s2_held |-> !s2_take && !s2_local)
+  else $error("ob_trk: piece holding its tags takes tags again or fails locally");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_held && !s2_fire |=> s2_held && $stable(
+      trk_pack_req_hdr
+  ) || !trk_pack_req_valid)
+  else $error("ob_trk: held tags lost before the request register loaded");
 
   // Every tag is quarantined until the reset quarantine ends
   assert property (@(posedge clk) disable iff (!rst_n) !boot_done |-> !s1_take && !s2_fire)
@@ -172,7 +225,10 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .axi_trk_wr_wrap_mask(axi_trk_wr_wrap_mask),
     .rcredit             (rcredit_q),
     .wcredit             (wcredit_q),
-    .r_quar_ready        (r_quar_ready_q),
+    .r_quar_ready_now    (r_quar_ready),
+    .rd_credit           (rd_credit_q),
+    .r_any               (r_any_q),
+    .w_any               (w_any_q),
     .r_alloc_wait        (u_rtags.alloc_wait),
     .r_alloc_valid       (r_alloc_valid),
     .r_alloc_fire        (r_alloc_fire),
@@ -203,6 +259,20 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .local_push_ready    (u_cmp.local_ready),
     .s2_fire             (s2_fire),
     .s2_local            (s2_local),
+    .s2_held             (s2_held_q),
+    .s2_take             (s2_take),
+    .r_tags_fire         (u_rtags.alloc_fire),
+    .w_tags_fire         (u_wtags.alloc_fire),
+    .tags_grant          ({u_wtags.tmo_grant, u_rtags.tmo_grant}),
+    .cmp_grant           ({u_cmp.sel_wtmo, u_cmp.sel_rtmo}),
+    .r_tags_look         (u_rtags.look_valid),
+    .r_tags_look_tag     (u_rtags.look_tag),
+    .w_tags_look         (u_wtags.look_valid),
+    .w_tags_look_tag     (u_wtags.look_tag),
+    .cmp_rlook           (u_cmp.sel_rsp | u_cmp.sel_drop | u_cmp.sel_rtmo),
+    .cmp_rlook_tag       (u_cmp.rlook_tag),
+    .cmp_wlook           (u_cmp.sel_rsp),
+    .cmp_wlook_tag       (u_cmp.wlook_tag),
     .boot_done           (boot_done_q),
     .line_wr_q           (u_rgen.lw_valid_q),
     .line_wr_state       (u_rtags.state_q[u_rgen.lw_tag_q]),
@@ -416,7 +486,7 @@ bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
     .quar_count     ({1'b0, u_quar_ring.file_count_q} + {9'd0, u_quar_ring.land_q} +
                      {8'd0, u_quar_ring.buf_count_q}),
     .alloc_tag      (alloc_tag),
-    .alloc_id       (alloc_id_q),
+    .alloc_id       (alloc_id),
     .dlv_tag        (dlv_tag)
 );
 
@@ -715,7 +785,7 @@ bind dsl_ob_trk dsl_ob_trk_drain_chk u_dsl_ob_trk_rdrain_chk (
     .flush          (abort_flush),
     .state          (u_rtags.state_q),
     .tmo_valid      (rtmo_valid),
-    .tmo_grant      (rtmo_grant),
+    .tmo_grant      (u_rtags.tmo_grant),
     .cmp_valid      (rcmp_valid),
     .cmp_tag        (rcmp_tag)
 );
@@ -727,7 +797,7 @@ bind dsl_ob_trk dsl_ob_trk_drain_chk u_dsl_ob_trk_wdrain_chk (
     .flush          (abort_flush),
     .state          (u_wtags.state_q),
     .tmo_valid      (wtmo_valid),
-    .tmo_grant      (wtmo_grant),
+    .tmo_grant      (u_wtags.tmo_grant),
     .cmp_valid      (wcmp_valid),
     .cmp_tag        (wcmp_tag)
 );
