@@ -92,7 +92,9 @@ if {[llength $part_outputs] > 0} {
 # A partition cut from its parent can pass a net from one neighbour straight
 # to another, through one buffer at most. That net belongs to the paths of
 # the two neighbours, whose budgets already add up to one cycle, so it is not
-# timed again here.
+# timed again here. The clock pin of a cut instance is such a net too, and is
+# fed from the clock tree of the whole design.
+set pass_sources [concat $part_inputs [get_ports clk]]
 foreach port $part_outputs {
   set net [get_nets -quiet [get_full_name $port]]
   if {[llength $net] == 0} {
@@ -114,7 +116,7 @@ foreach port $part_outputs {
       -filter "direction==input"]
   }
   foreach source $from {
-    if {[lsearch -exact $part_inputs $source] >= 0} {
+    if {[lsearch -exact $pass_sources $source] >= 0} {
       set_false_path -from $source -to $port
     }
   }
