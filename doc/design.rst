@@ -168,7 +168,7 @@ Throughput and latency
 ======================
 
 The AR to read piece path stays at three stages (AR slice, decoder stage 2, piece register), so
-the idle latency budget of 3 cycles and the measured 12 cycles of the top-level path hold. The
+the idle latency budget of 3 cycles of this unit holds. The
 window compare adds no stage, because it works in the handshake cycle ahead of the slice.
 Writes keep one W beat per cycle and one 256-byte piece every two cycles, because the go flag
 stays set across piece boundaries while the next descriptor and a free line are ready. W beats
@@ -753,8 +753,9 @@ pack_rply_valid, idle
                                                      the port can start in the next flit
 =======================================  ==========  =============================================
 
-The AR-to-flit path keeps its three packer cycles, so the top-level idle latency stays at 12
-against the limit of 14 (target_idle_latency). The write idle latency is not a stated figure. A
+The AR-to-flit path keeps its three packer cycles. The top-level idle latency is 13 cycles
+against the limit of 14 (target_idle_latency), the one cycle over the earlier 12 coming from the
+request register of dsl_ob_trk. The write idle latency is not a stated figure. A
 response presented to an idle packer is claimed from the slot one cycle after it is taken, so
 the response path is one cycle longer than before the port budget measures. It is on neither
 stated idle latency path.
@@ -1262,8 +1263,8 @@ A message that starts and completes in one flit is delivered two edges after the
 the flit, and a message whose last flit is a continuation one edge after the arrival of its last
 flit. The unit tests check both latencies. A read request is always a single-flit message, so
 the inbound idle path through dsl_rx_unpk is unchanged. The top-level test target_idle_latency
-measures 12 cycles from AXI AR to the first flit and 12 from the last inbound flit to the local
-AR, against the limit of 14.
+measures 13 cycles from AXI AR to the first flit (one more than before, from the request
+register of dsl_ob_trk) and 12 from the last inbound flit to the local AR, against the limit of 14.
 
 Flops and cells
 ===============
@@ -1719,8 +1720,7 @@ the worst path runs from NTF_REG through the pick and the output arbitration of 
 into the due flags. The output grant therefore now reaches the slots without waiting for
 ntf_valid, and the grant takes the lowest live slot directly. The unit has not been synthesized
 again since that change. NTF_REG is still used in the cycle in which it changes, as the interface
-specification requires. Neither change adds a register or a cycle, and the idle latency stays at
-12 cycles both ways (target_idle_latency).
+specification requires. Neither change adds a register or a cycle on either idle path.
 
 Partition configurations
 ========================

@@ -883,7 +883,7 @@ The targets measured in that run are given in the following table.
 =================================================  ==========  ========  =====================
 Target                                             Measured    Limit     Result
 =================================================  ==========  ========  =====================
-Idle latency, AR to the first flit on pcs_tx       12 cycles   14        Met
+Idle latency, AR to the first flit on pcs_tx       13 cycles   14        Met
 Idle latency, last inbound flit to local AR        12 cycles   14        Met
 256-byte reads at a 1.2 us peer round trip, share  86.3%       80%       Met
 of the 120-byte body bandwidth

@@ -100,7 +100,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 
 | Figure | Requirement | Measured | Target that measured it |
 |---|---|---|---|
-| Idle latency, AXI AR to first flit at the PCS | at most 14 cycles | 12 cycles | `make test` (`target_idle_latency`) |
+| Idle latency, AXI AR to first flit at the PCS | at most 14 cycles | 13 cycles | `make test` (`target_idle_latency`) |
 | Idle latency, inbound flit to local AR | at most 14 cycles | 12 cycles | `make test` (`target_idle_latency`) |
 | Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make test` (`target_write_stream`) |
 | 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.3% | `make test` (`target_read_stream`) |
