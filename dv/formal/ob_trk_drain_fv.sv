@@ -13,19 +13,22 @@ module ob_trk_drain_fv #(
     input logic [  7:0] tag_pick,
 
     // Allocation and release
-    input logic         alloc_fire_in,
+    input logic         alloc_wait,
+    input logic         alloc_want,
+    input logic         alloc_peer_need,
+    input logic         alloc_peer_valid,
     input logic [  7:0] alloc_id,
     input logic [  8:0] alloc_extra,
-    input logic         pre_valid,
+    input logic         pre_land,
     input logic [  7:0] pre_id,
     input logic         dlv_ready,
-    input logic [  7:0] stat_tag,
     input logic         ret_valid,
     input logic [  7:0] ret_tag,
     input logic [  7:0] ret_id,
     input logic         free_valid,
     input logic [  7:0] free_tag,
     input logic         start_valid,
+    input logic         start_write,
     input logic [  7:0] start_tag,
     input logic         tmo_enable,
     input logic         tmo_tick,
@@ -49,11 +52,11 @@ module ob_trk_drain_fv #(
     input logic         other_tmo_valid,
     input logic [  7:0] other_tmo_tag,
     input logic         other_tmo_abort,
-    input logic         other_outstanding,
+    input logic         other_alloc_valid,
+    input logic [  7:0] other_alloc_tag,
     input logic [  3:0] other_gen,
     input logic [  9:0] other_src,
-    input logic [  8:0] other_extra,
-    input logic         other_rsp_outstanding
+    input logic [  8:0] other_extra
 );
 
   localparam int TAGS = 256;
@@ -107,13 +110,9 @@ module ob_trk_drain_fv #(
 
   logic       alloc_valid;
   logic [7:0] alloc_tag;
-  logic       look_valid;
-  logic [7:0] look_tag;
-  logic       look_outstanding;
   logic [3:0] look_gen;
   logic [9:0] look_src;
   logic [8:0] look_extra;
-  logic       rsp_outstanding;
   logic       cmp_valid;
   logic [7:0] cmp_tag;
   logic [1:0] cmp_status;
@@ -123,41 +122,46 @@ module ob_trk_drain_fv #(
   logic       tmo_valid;
   logic [7:0] tmo_tag;
   logic       tmo_abort;
-  logic       tmo_grant;
+  logic       drop_head_valid;
+  logic [7:0] drop_head_tag;
 
-  wire        alloc_fire = alloc_fire_in & alloc_valid;
+  // The core takes a tag by the same rule as the tag table
+  wire        alloc_fire = alloc_want & alloc_valid & (~alloc_peer_need | alloc_peer_valid);
 
   dsl_ob_trk_tags #(
-      .EXTRA_W(9)
+      .EXTRA_W   (9),
+      .WRITE_TAGS(WRITE_CLASS)
   ) u_tags (
       .clk             (clk),
       .rst_n           (rst_n),
       .alloc_valid     (alloc_valid),
       .alloc_tag       (alloc_tag),
       .alloc_gen       (),
-      .alloc_fire      (alloc_fire),
+      .alloc_quar      (),
+      .alloc_wait      (alloc_wait),
+      .alloc_want      (alloc_want),
+      .alloc_peer_need (alloc_peer_need),
+      .alloc_peer_valid(alloc_peer_valid),
       .alloc_id        (alloc_id),
       .alloc_src       (10'd0),
       .alloc_extra     (alloc_extra),
-      .pre_valid       (pre_valid),
+      .pre_land        (pre_land),
       .pre_id          (pre_id),
-      .look_valid      (look_valid),
-      .look_tag        (look_tag),
-      .look_outstanding(look_outstanding),
+      .rsp_valid       (rsp_valid),
+      .rsp_tag         (rsp_hdr[39:32]),
+      .drop_valid      (drop_head_valid),
+      .drop_tag        (drop_head_tag),
       .look_gen        (look_gen),
       .look_src        (look_src),
       .look_extra      (look_extra),
-      .rsp_tag         (rsp_hdr[39:32]),
-      .rsp_outstanding (rsp_outstanding),
       .cmp_valid       (cmp_valid),
       .cmp_tag         (cmp_tag),
       .cmp_status      (cmp_status),
       .cmp_quar        (cmp_quar),
       .dlv_valid       (dlv_valid),
       .dlv_tag         (dlv_tag),
+      .dlv_status      (),
       .dlv_ready       (dlv_ready),
-      .stat_tag        (stat_tag),
-      .stat_status     (),
       .ret_valid       (ret_valid),
       .ret_tag         (ret_tag),
       .ret_id          (ret_id),
@@ -166,13 +170,14 @@ module ob_trk_drain_fv #(
       .avail_free      (),
       .avail_quar      (),
       .start_valid     (start_valid),
+      .start_write     (start_write),
       .start_tag       (start_tag),
       .tmo_enable      (tmo_enable),
       .tmo_tick        (tmo_tick),
       .tmo_valid       (tmo_valid),
       .tmo_tag         (tmo_tag),
       .tmo_abort       (tmo_abort),
-      .tmo_grant       (tmo_grant),
+      .tmo_peer_valid  (WRITE_CLASS ? other_tmo_valid : 1'b0),
       .quar_enable     (quar_enable),
       .quar_tick       (quar_tick),
       .mark_valid      (mark_valid),
@@ -182,72 +187,60 @@ module ob_trk_drain_fv #(
   );
 
   // The tracked class takes the ports of its own side of the arbiter
-  logic       rlook_valid;
-  logic [7:0] rlook_tag;
-  logic       wlook_valid;
-  logic [7:0] wlook_tag;
   logic       rcmp_valid;
   logic [7:0] rcmp_tag;
   logic       wcmp_valid;
   logic [7:0] wcmp_tag;
-  logic       rtmo_grant;
-  logic       wtmo_grant;
   logic       local_ready;
 
-  assign look_valid = WRITE_CLASS ? wlook_valid : rlook_valid;
-  assign look_tag   = WRITE_CLASS ? wlook_tag : rlook_tag;
-  assign cmp_valid  = WRITE_CLASS ? wcmp_valid : rcmp_valid;
-  assign cmp_tag    = WRITE_CLASS ? wcmp_tag : rcmp_tag;
-  assign tmo_grant  = WRITE_CLASS ? wtmo_grant : rtmo_grant;
+  assign cmp_valid = WRITE_CLASS ? wcmp_valid : rcmp_valid;
+  assign cmp_tag   = WRITE_CLASS ? wcmp_tag : rcmp_tag;
 
   dsl_ob_trk_cmp u_cmp (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .rsp_valid        (rsp_valid),
-      .rsp_hdr          (rsp_hdr),
-      .drop_valid       (drop_valid),
-      .drop_write       (drop_write),
-      .drop_tag         (drop_tag),
-      .local_valid      (local_valid),
-      .local_ready      (local_ready),
-      .local_rvalid     (local_rvalid),
-      .local_rtag       (local_rtag),
-      .local_wvalid     (local_wvalid),
-      .local_wtag       (local_wtag),
-      .local_status     (local_status),
-      .rtmo_valid       (WRITE_CLASS ? other_tmo_valid : tmo_valid),
-      .rtmo_tag         (WRITE_CLASS ? other_tmo_tag : tmo_tag),
-      .rtmo_abort       (WRITE_CLASS ? other_tmo_abort : tmo_abort),
-      .rtmo_grant       (rtmo_grant),
-      .wtmo_valid       (WRITE_CLASS ? tmo_valid : other_tmo_valid),
-      .wtmo_tag         (WRITE_CLASS ? tmo_tag : other_tmo_tag),
-      .wtmo_abort       (WRITE_CLASS ? tmo_abort : other_tmo_abort),
-      .wtmo_grant       (wtmo_grant),
-      .rlook_valid      (rlook_valid),
-      .rlook_tag        (rlook_tag),
-      .rlook_outstanding(WRITE_CLASS ? other_outstanding : look_outstanding),
-      .rlook_gen        (WRITE_CLASS ? other_gen : look_gen),
-      .rlook_src        (WRITE_CLASS ? other_src : look_src),
-      .rlook_atomic     (WRITE_CLASS ? other_extra[8] : look_extra[8]),
-      .rlook_pair       (WRITE_CLASS ? other_extra[7:0] : look_extra[7:0]),
-      .rsp_routstanding (WRITE_CLASS ? other_rsp_outstanding : rsp_outstanding),
-      .wlook_valid      (wlook_valid),
-      .wlook_tag        (wlook_tag),
-      .wlook_outstanding(WRITE_CLASS ? look_outstanding : other_outstanding),
-      .wlook_gen        (WRITE_CLASS ? look_gen : other_gen),
-      .wlook_src        (WRITE_CLASS ? look_src : other_src),
-      .rcmp_valid       (rcmp_valid),
-      .rcmp_tag         (rcmp_tag),
-      .wcmp_valid       (wcmp_valid),
-      .wcmp_tag         (wcmp_tag),
-      .cmp_status       (cmp_status),
-      .cmp_quar         (cmp_quar),
-      .line_wr_valid    (),
-      .line_wr_tag      (),
-      .crd_free         (),
-      .evt_stale        (),
-      .evt_timeout      (),
-      .evt_abort        ()
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rsp_valid      (rsp_valid),
+      .rsp_hdr        (rsp_hdr),
+      .drop_valid     (drop_valid),
+      .drop_write     (drop_write),
+      .drop_tag       (drop_tag),
+      .local_valid    (local_valid),
+      .local_ready    (local_ready),
+      .local_rvalid   (local_rvalid),
+      .local_rtag     (local_rtag),
+      .local_wvalid   (local_wvalid),
+      .local_wtag     (local_wtag),
+      .local_status   (local_status),
+      .rtmo_valid     (WRITE_CLASS ? other_tmo_valid : tmo_valid),
+      .rtmo_tag       (WRITE_CLASS ? other_tmo_tag : tmo_tag),
+      .rtmo_abort     (WRITE_CLASS ? other_tmo_abort : tmo_abort),
+      .wtmo_valid     (WRITE_CLASS ? tmo_valid : other_tmo_valid),
+      .wtmo_tag       (WRITE_CLASS ? tmo_tag : other_tmo_tag),
+      .wtmo_abort     (WRITE_CLASS ? tmo_abort : other_tmo_abort),
+      .ralloc_valid   (WRITE_CLASS ? other_alloc_valid : alloc_fire),
+      .ralloc_tag     (WRITE_CLASS ? other_alloc_tag : alloc_tag),
+      .walloc_valid   (WRITE_CLASS ? alloc_fire : other_alloc_valid),
+      .walloc_tag     (WRITE_CLASS ? alloc_tag : other_alloc_tag),
+      .drop_head_valid(drop_head_valid),
+      .drop_head_tag  (drop_head_tag),
+      .rlook_gen      (WRITE_CLASS ? other_gen : look_gen),
+      .rlook_src      (WRITE_CLASS ? other_src : look_src),
+      .rlook_atomic   (WRITE_CLASS ? other_extra[8] : look_extra[8]),
+      .rlook_pair     (WRITE_CLASS ? other_extra[7:0] : look_extra[7:0]),
+      .wlook_gen      (WRITE_CLASS ? look_gen : other_gen),
+      .wlook_src      (WRITE_CLASS ? look_src : other_src),
+      .rcmp_valid     (rcmp_valid),
+      .rcmp_tag       (rcmp_tag),
+      .wcmp_valid     (wcmp_valid),
+      .wcmp_tag       (wcmp_tag),
+      .cmp_status     (cmp_status),
+      .cmp_quar       (cmp_quar),
+      .line_wr_valid  (),
+      .line_wr_tag    (),
+      .crd_free       (),
+      .evt_stale      (),
+      .evt_timeout    (),
+      .evt_abort      ()
   );
 
   // ==========================================================================
@@ -277,8 +270,8 @@ module ob_trk_drain_fv #(
   // ==========================================================================
   // The tag is followed from the cycle it enters an abort state until it
   // completes. The loss that marked it was seen two cycles before. Stall
-  // counts the cycles after the flush in which the class sweep asked and the
-  // arbiter gave the completion slot to another source.
+  // counts the cycles after the flush in which the class's sweep request was
+  // held and the arbiter gave the completion slot to another source.
   wire [2:0] state_x = u_tags.state_q[tag_x];
   wire       abt_x = (state_x == 3'd3) || (state_x == 3'd5);
   wire       epoch_x = (state_x == 3'd5);
@@ -299,6 +292,7 @@ module ob_trk_drain_fv #(
   wire [31:0] bound = ({8'd0, abort_bound} > MIN_BOUND) ? {8'd0, abort_bound} : MIN_BOUND;
   wire [31:0] flush_deadline = {8'd0, load} + FLUSH_SLACK;
   wire        own_flush = flush[epoch_q];
+  wire        tmo_grant = u_tags.tmo_grant;
   wire        sweep_stall = tmo_valid && !tmo_grant;
   wire        grant_x = tmo_valid && tmo_grant && (tmo_tag == tag_x);
 
@@ -353,9 +347,25 @@ module ob_trk_drain_fv #(
   wire [ 1:0] own_state = epoch_q ? state1 : state0;
   wire [23:0] own_timer = epoch_q ? timer1 : timer0;
   wire [ 7:0] distance = tag_x - u_tags.sweep_q;
+  wire        held_x = tmo_valid && (tmo_tag == tag_x);
+  wire        out_x = WRITE_CLASS ? u_cmp.wout_map_q[tag_x] : u_cmp.rout_map_q[tag_x];
+  wire        sel_own = WRITE_CLASS ? u_cmp.sel_wtmo : u_cmp.sel_rtmo;
 
   always_comb begin
     if (rst_n) begin
+      // The tag table grants its sweep exactly when the arbiter selects it
+      assert (tmo_grant == sel_own);
+
+      // The arbiter's outstanding map follows the tag state
+      assert (out_x == is_out(state_x));
+
+      // The sweep has moved one past a held request, which is withdrawn when
+      // its tag changes
+      assert (!tmo_valid || (u_tags.sweep_q == tmo_tag + 8'd1));
+      if (held_x) begin
+        assert (tmo_abort ? abt_x : (state_x == 3'd2));
+      end
+
       // Abort epochs, as ob_trk_abort proves them
       assert (u_abort.timer_load_q <= load);
       assert (state0 != 2'd1 || timer0 <= load);
@@ -383,17 +393,24 @@ module ob_trk_drain_fv #(
           assert (elapsed_q <= flush_deadline + MARK_DELAY + since_flush_q);
         end
 
-        // The sweep reaches the tag within one pass of unstalled cycles
+        // The sweep reaches the tag within one pass of unstalled cycles, and
+        // its request waits only in refused cycles
         if (!flushed_q) begin
           assert (since_flush_q == 32'd0);
           assert (!granted_q);
+          assert (!held_x);
         end
         if (!granted_q) begin
           assert (since_grant_q == 2'd0);
-          assert (since_flush_q <= stall_q + 32'd255 - {24'd0, distance});
+          if (held_x) begin
+            assert (since_flush_q <= stall_q + 32'd256);
+          end else begin
+            assert (since_flush_q <= stall_q + 32'd255 - {24'd0, distance});
+          end
         end else begin
+          assert (!held_x);
           assert (since_grant_q <= CMP_DELAY);
-          assert (since_flush_q <= stall_q + 32'd256 + {30'd0, since_grant_q});
+          assert (since_flush_q <= stall_q + 32'd257 + {30'd0, since_grant_q});
         end
 
         // Completion within the bound, extended by the stalled cycles

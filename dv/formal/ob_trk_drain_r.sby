@@ -12,7 +12,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -I. -USYNTHESIS ob_trk_drain_fv.sv dsl_ob_trk_tags.v dsl_ob_trk_ring.v dsl_ob_trk_abort.v dsl_ob_trk_cmp.v dsl_fifo.v dsl_rf_1r1w.v -G WRITE_CLASS=0 --top ob_trk_drain_fv
+read_slang -I. -USYNTHESIS ob_trk_drain_fv.sv dsl_ob_trk_tags.v dsl_ob_trk_ring.v dsl_ob_trk_abort.v dsl_ob_trk_cmp.v dsl_fifo.v dsl_reg_slice.v dsl_rf_1r1w.v -G WRITE_CLASS=0 --top ob_trk_drain_fv
 hierarchy -top ob_trk_drain_fv
 proc
 setundef -undriven -anyseq
@@ -25,5 +25,6 @@ rtl/dsl_ob_trk_ring.v
 rtl/dsl_ob_trk_abort.v
 rtl/dsl_ob_trk_cmp.v
 rtl/common/dsl_fifo.v
+rtl/common/dsl_reg_slice.v
 rtl/common/dsl_rf_1r1w.v
 rtl/include/dsl_defs.vh
