@@ -710,11 +710,11 @@ ob_trk_tags     No tag handed out twice. A tag is     dsl_ob_trk_tags, 256      
                 completed. A quarantined tag waits
                 two quarantine ticks. Tags of one ID
                 are delivered in allocation order
-ob_trk_drain_r  Every read tag marked at a loss       dsl_ob_trk_tags (read     smtbmc      Unbounded (k-induction,     42 s
+ob_trk_drain_r  Every read tag marked at a loss       dsl_ob_trk_tags (read     smtbmc      Unbounded (k-induction,     77 s
                 completes within max(ABORT_BOUND,     class), dsl_ob_trk_abort  yices       depth 4)
                 528) cycles of the loss, plus the     and dsl_ob_trk_cmp, 256
                 refused sweep cycles of its flush     tags, 24-bit bound
-ob_trk_drain_w  As ob_trk_drain_r for write tags      as ob_trk_drain_r, write  smtbmc      Unbounded (k-induction,     43 s
+ob_trk_drain_w  As ob_trk_drain_r for write tags      as ob_trk_drain_r, write  smtbmc      Unbounded (k-induction,     113 s
                                                       class                     yices       depth 4)
 ib_exe_unit     Writes of one source reach the AW     dsl_ib_exe, 128 slots,    abc bmc3    Bounded, 11 cycles from     39 s
                 port in arrival order, each once. A   contexts and memories     reset
@@ -759,16 +759,24 @@ reuse from the free and quarantine rings is not reached. The ring order itself i
 ob_trk_ring. ob_trk_abort proves the flush deadline.
 
 ob_trk_drain_r and ob_trk_drain_w prove that the tags of a loss complete. Each runs one tag
-class of dsl_ob_trk_tags at its full 256 tags, with dsl_ob_trk_abort and dsl_ob_trk_cmp. The
-other class's sweep and lookups, responses, drops and local completions are free inputs. One
-freely chosen tag is followed from the cycle it enters ABT0 or ABT1, two cycles after the loss
-that marked it, until a completion names it. It must complete no later than
-max(ABORT_BOUND, 528) cycles after that loss, plus S, the number of cycles after its epoch's
-flush began in which its class's sweep asked for the completion slot and was refused. The proof
-also shows that the sweep reaches the tag within 256 + S cycles of the flush and that the
-completion follows two cycles after the grant. The harness takes as given that a tag is freed
-only when completed and never handed out while outstanding (ob_trk_tags shows the latter from
-reset to depth 10), that the drop FIFO never overflows and that S stays below 2^24.
+class of dsl_ob_trk_tags at its full 256 tags, with dsl_ob_trk_abort and dsl_ob_trk_cmp
+connected as in dsl_ob_trk. The tag table takes its tags, chooses its record lookup and grants
+its sweep request from the same signals as in the unit. The other class's sweep request,
+allocations and lookups, the allocation stage's want and peer signals, responses, drops and
+local completions are free inputs. One freely chosen tag is followed from the cycle it enters
+ABT0 or ABT1, two cycles after the loss that marked it, until a completion names it. It must
+complete no later than max(ABORT_BOUND, 528) cycles after that loss, plus S, the number of
+cycles after its epoch's flush began in which its class's sweep request was held and refused
+the completion slot. The proof also shows that the sweep request for the tag is granted within
+256 + S cycles of the flush and that the completion follows two cycles after the grant. On the
+way it shows that the tag table grants its sweep request exactly when dsl_ob_trk_cmp selects it,
+that the outstanding map of dsl_ob_trk_cmp agrees with the state of the followed tag and that a
+held request stays on a tag of its own kind (sent for a timeout, marked for an abort) until it
+is granted or the tag completes. The harness takes as given that a tag is freed only when
+completed and never handed out while outstanding (ob_trk_tags shows the latter from reset to
+depth 10), that the drop FIFO never overflows and that S stays below 2^24. The times of the two
+jobs in the table were taken in separate runs, two jobs at a time on the shared machine, and not
+in the make formal run of the other rows.
 
 The bound is counted from the loss that marked the tag. A tag that joins a busy epoch at a later
 loss is therefore covered from its own loss, not from the loss that started the epoch as the
