@@ -710,11 +710,11 @@ ob_trk_tags     No tag handed out twice. A tag is     dsl_ob_trk_tags, 256      
                 completed. A quarantined tag waits
                 two quarantine ticks. Tags of one ID
                 are delivered in allocation order
-ob_trk_drain_r  Every read tag marked at a loss       dsl_ob_trk_tags (read     smtbmc      Unbounded (k-induction,     77 s
+ob_trk_drain_r  Every read tag marked at a loss       dsl_ob_trk_tags (read     smtbmc      Unbounded (k-induction,     82 s
                 completes within max(ABORT_BOUND,     class), dsl_ob_trk_abort  yices       depth 4)
                 528) cycles of the loss, plus the     and dsl_ob_trk_cmp, 256
                 refused sweep cycles of its flush     tags, 24-bit bound
-ob_trk_drain_w  As ob_trk_drain_r for write tags      as ob_trk_drain_r, write  smtbmc      Unbounded (k-induction,     113 s
+ob_trk_drain_w  As ob_trk_drain_r for write tags      as ob_trk_drain_r, write  smtbmc      Unbounded (k-induction,     105 s
                                                       class                     yices       depth 4)
 ib_exe_unit     Writes of one source reach the AW     dsl_ib_exe, 128 slots,    abc bmc3    Bounded, 11 cycles from     39 s
                 port in arrival order, each once. A   contexts and memories     reset

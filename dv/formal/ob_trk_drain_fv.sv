@@ -7,10 +7,8 @@ module ob_trk_drain_fv #(
 ) (
     input logic         clk,
     input logic         lnk_loss,
-    input logic [ 23:0] abort_bound_in,
     input logic [  1:0] other_marked,
     input logic         pick,
-    input logic [  7:0] tag_pick,
 
     // Allocation and release
     input logic         alloc_wait,
