@@ -42,13 +42,15 @@ dsl_ib_exe     18 x fakeram7_64x256 (inbound lines), 2 x fakeram7_128x64 (slot h
 The flops, cells and worst setup slack of each unit are given in the following table with the
 budget of each unit. They come from the flow's synthesis of the unit alone (make synth-units).
 The slack is taken at the slow corner before placement, with the port budgets of
-syn/constraints.sdc. The design total is measured by make synth.
+syn/constraints.sdc. The design total is measured by make synth. dsl_ob_trk was last timed as
+its partitions, dsl_ob_trk_tags (24,865 cells, 207.0 ps) and dsl_ob_trk_part_core (26,763 cells,
+384.9 ps on the pre_id output), given in its own section.
 
 ===================  ========  ========  ========  ============
 Unit                 Budget    Flops     Cells     Slack (ps)
 ===================  ========  ========  ========  ============
 dsl_ob_axi              9,000     8,856    50,386         586.2
-dsl_ob_trk             12,000    11,829    72,209         -95.8
+dsl_ob_trk             12,000    11,950  see note  see note
 dsl_tx_pack            11,000    10,064   143,502        -211.7
 dsl_tx_rply             8,000     6,533    41,467         571.5
 dsl_rx_chk              4,500     4,388    23,280         684.0
@@ -57,7 +59,7 @@ dsl_ib_exe             12,000    11,907    68,586         507.2
 dsl_mgt                 2,500     1,838     9,690         518.8
 dsl_csr                 8,000     7,777    72,556         652.5
 dsl_lnk and dsl_crd     1,000       317     3,668         529.6
-Sum of the units       75,000    70,484   595,986
+Sum of the units       75,000    70,605
 ===================  ========  ========  ========  ============
 
 The sections below give the storage of each reworked unit: what is kept where, how the read

@@ -107,8 +107,8 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Flip-flops outside SRAM macros, whole design | at most 85,000 | 69,870 (595,494 cells) | `make synth` |
 | Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 675.9 ps (dsl_rx_unpk parse position into its malformed-message flag); the credit loop leaves 924.8 ps | `make synth` |
 | RTL lines and branches covered, whole design and every unit | at least 90% | 99.6% of lines and 98.8% of branches; every unit at least 95.7% of lines and 91.8% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
-| Cover points of the test plan | every one hit | 166 of 167 hit; c_ntf_behind_stall not hit (known issue) | `make coverage` |
-| Formal proofs | every one passes, bounded ones state their depth | 10 jobs pass: 6 unbounded, 3 bounded (link 21 cycles, link between two ends 20, tags 10 from reset), 1 reachability job | `make formal` (in `make ci`) |
+| Cover points of the test plan | every one hit | COVER_FIG | `make coverage` |
+| Formal proofs | every one passes, bounded ones state their depth | 13 jobs pass: 8 unbounded (among them the completion of every tag marked at a loss, per tag class), 4 bounded (link 21 cycles, link between two ends 20, tags 10 from reset, dsl_ib_exe as a unit 11 from reset), 1 reachability job | `make formal` (in `make ci`) |
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | pass, variants fail as expected; the slowest model 202 s on a loaded machine | `make model` |
 | Mutants (deliberate one-line faults) | every one killed, at most two waived | 45 rows: 43 killed, 2 waived | `make mutants` (in `make ci`) |
@@ -118,25 +118,39 @@ The read stream is measured with QUARANTINE at 400 cycles, so that the reset qua
 before the measurement window opens.
 
 The flops, cells and worst setup slack before placement of each unit alone are given below,
-with the unit budgets of the architecture. Except where the row says otherwise, the slack was
-taken at the slow corner with every port given 20% of the cycle as external delay, before the
-partition port budgets of `syn/constraints.sdc` (section Timing closure and layout of the
-Design Description) were introduced. dsl_rx_unpk is 99 flops over its budget, which the
-architecture allows because the sum stays under 75,000.
+with the unit budgets of the architecture. The slack was taken at the slow corner with the port
+budgets of `syn/constraints.sdc` (section Timing closure and layout of the Design Description),
+on the RTL of this release. The whole-design figures above (`make synth`) are of the RTL before
+the partition port work and were not run again.
 
 | Unit | Budget | Flops | Cells | Slack (ps) | Target |
 |---|---|---|---|---|---|
-| dsl_ob_axi | 9,000 | 8,884 | 46,543 | 1,070.5 | `make synth-units` |
-| dsl_ob_trk | 12,000 | 11,242 | 78,538 | 746.2 | `make synth-units` |
-| dsl_tx_pack | 11,000 | 10,006 | 145,551 | 304.3 | `make synth-units` |
-| dsl_tx_rply | 8,000 | 6,533 | 41,467 | 571.5 with the partition port budgets | `make synth-units` |
-| dsl_rx_chk | 4,500 | 4,388 | 23,280 | 1,303.1 | `make synth-units` |
-| dsl_rx_unpk | 7,000 | 7,099 | 108,643 | 810.2 | `make synth-units` |
-| dsl_ib_exe | 12,000 | 11,784 | 72,795 | 718.1 | `make synth-units` |
-| dsl_mgt | 2,500 | 1,838 | 9,696 | 907.3 | `make synth-units` |
-| dsl_csr | 8,000 | 7,777 | 70,843 | 879.0 | `make synth-units` |
-| dsl_lnk and dsl_crd | 1,000 | 317 | 3,376 | 928.7 | `make synth-units` |
-| Sum of the units | 75,000 | 69,868 | 600,732 | | |
+| dsl_ob_axi | 9,000 | 8,856 | 50,386 | 586.2 | `make synth-units` |
+| dsl_ob_trk | 12,000 | 11,950 | see partitions | see partitions | `make synth-units` |
+| dsl_tx_pack | 11,000 | 10,064 | 143,502 | -211.7 | `make synth-units` |
+| dsl_tx_rply | 8,000 | 6,533 | 41,467 | 571.5 | `make synth-units` |
+| dsl_rx_chk | 4,500 | 4,388 | 23,280 | 684.0 | `make synth-units` |
+| dsl_rx_unpk | 7,000 | 6,975 | 110,642 | 690.5 | `make synth-units` |
+| dsl_ib_exe | 12,000 | 11,907 | 68,586 | 507.2 | `make synth-units` |
+| dsl_mgt | 2,500 | 1,838 | 9,690 | 518.8 | `make synth-units` |
+| dsl_csr | 8,000 | 7,777 | 72,556 | 652.5 | `make synth-units` |
+| dsl_lnk and dsl_crd | 1,000 | 317 | 3,668 | 529.6 (dsl_crd), 626.4 (dsl_lnk) | `make synth-units` |
+| Sum of the units | 75,000 | 70,605 | | | |
+
+The partitions that were timed alone with their budgets are given below. Each figure is the
+worst setup slack before placement at the slow corner.
+
+| Partition | Cells | Flops | Slack (ps) | Worst path | Target |
+|---|---|---|---|---|---|
+| dsl_ob_trk_tags (read and write tags) | 24,865 | 2,641 | 207.0 | `fresh_active_q` to the `alloc_tag` output | `make synth-units UNITS=dsl_ob_trk_tags` |
+| dsl_ob_trk_part_core | 26,763 | 6,668 | 95.1 | the clock passed to the cut tag instances, timed as data; since excluded in `syn/constraints.sdc`, next the `pre_id` output at 384.9 ps | `make synth-units UNITS=dsl_ob_trk_part_core` |
+| dsl_ib_exe contexts (u_ctx as a module) | 28,068 | 5,727 | -13.4 | `fill_bucket` through the same-cycle list append into the done queue | module alone, as `make synth-units` |
+| dsl_ib_exe write data (u_wr as a module) | 29,236 | 4,826 | 575.7 | `arr_opcode` to the data SRAM enable | module alone |
+| dsl_csr outbound windows (u_ob as a module) | 20,028 | 3,776 | 684.0 | `en_q` to `obw_en` | module alone |
+| dsl_rx_unpk parse (u_parse as a module) | 15,860 | 2,106 | 671.2 | stage A body to `cont_body` | module alone |
+| dsl_rx_unpk line assembler (request settings) | 33,825 | | 424.3 | `cont_dend` through the window mask into the line register | module alone |
+| dsl_rx_unpk mask | 15,598 | | 601.7 | | module alone |
+| dsl_rx_unpk management | 13,704 | | 707.2 | | module alone |
 
 The area of each unit in the whole-design synthesis is given below, split into standard cells
 and SRAM or register-file macros, in square micrometres rounded to 100.
@@ -184,22 +198,22 @@ found by review, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout not complete | Only dsl_tx_rply has been attempted, and the attempt stopped in clock tree synthesis (see Results). The five large units are split into proposed partitions of at most about 50,000 cells in the Design Description, but no partition configuration is written and nothing is routed. |
-| Pre-placement rule not met everywhere | The rule asks for 520 ps before placement. dsl_tx_pack alone leaves 304 ps, on the response header length through the start decision to `pack_crd_consume`. Only dsl_tx_rply has been timed with the partition port budgets; dsl_ib_exe with them leaves about 430 ps on its 2,048-bit response line output, and the other units are not checked against them. |
-| Partition port budgets need registered outputs | The budgets give a partition output two fifths of the cycle and forbid a path from a partition input to a partition output without a flop. dsl_tx_rply meets this; the other units have not been reworked for it. |
-| `quarantine_ring_full` fails | With all 256 write tags timed out, `dsl_ob_trk_chk` reports a request to tx_pack dropped or changed while stalled (in the instrumented build, `dsl_tx_pack_chk` reports it withdrawn by its source). The test is a strict expected failure in `dv/top/status.py`; the cause in dsl_ob_trk is not found yet. |
+| Layout not complete | LAYOUT_ROW |
+| Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each partition alone with its port budgets (`make synth-units`). Missed after two rounds of pipeline work: dsl_tx_pack -211.7 ps (`pack_crd_ret_taken`, and its internal partition boundaries, where the rotators still run from a partition input to a partition output), dsl_ob_trk_tags 207.0 ps (`alloc_tag` and `alloc_gen` leave through the tag source multiplexer) and 436.1 ps (`dlv_tag`), dsl_ob_trk_part_core 384.9 ps (`pre_id`), the dsl_ib_exe contexts partition -13.4 ps (same-cycle list append into the done queue), dsl_ib_exe 507.2 ps (`exe_csr_fw_rdata`, whose register would add a cycle to the firewall access bound of the specification), the dsl_rx_unpk line assembler 424.3 ps (`cont_dend` into the line register) and dsl_mgt 518.8 ps (measured before its last change). |
+| dsl_csr Registers partition above the partition size | 52,594 cells against about 50,000, after the outbound window read multiplexers moved into it. |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
-| Formal proofs are partial | The link proofs are bounded at 21 cycles (one end) and 20 cycles (two ends), use a stand-in that flags every corrupted flit instead of the CRC, and have no link state machine. The tag proof is bounded at 10 cycles from reset, so tag reuse from the rings is not reached. That every marked tag completes after a loss is not proved, only the flush deadline. dsl_ib_exe is proved in its write queue and slot allocator, not as a whole. |
-| Cover point not hit | `c_ntf_behind_stall` (a notification waiting behind a stalled management response) is not reached by any test. |
+| Read tags may use the atomic reserve during quarantine | While a quarantined read tag is ready, a plain read may take one of the four read tags kept for data atomics, so an atomic can then wait behind plain reads. Without it, plain reads deadlocked once every read tag was quarantined. |
+| Formal proofs are partial | The link proofs are bounded at 21 cycles (one end) and 20 cycles (two ends), use a stand-in that flags every corrupted flit instead of the CRC, and have no link state machine. The tag proof is bounded at 10 cycles from reset, so tag reuse from the rings is not reached. Completion of every tag marked at a loss is proved per tag class, with the refused sweep cycles S added to the bound, the other class, responses and drops as free inputs, and nothing bounding S. dsl_ib_exe is proved as a unit only to 11 cycles from reset, with its contexts and memories cut free, so slot reuse and the eventual release of every slot are not reached. |
 | Register-file area in ob_trk | ob_trk keeps its tag records, generations, order links, per-ID tails and tag rings in 34 fakeregfile_128x64 macros, most of them at a small fraction of their bits. Folding several entries into one macro word would let a write and a read of neighbouring entries meet on one macro address, which the macro returns as unknown. The request queue of tx_pack (6 x 134 bits) likewise takes three fakeregfile_32x46 macros. |
-| tx_pack copies each line once | The packer keeps one 2,048-bit response line register and one 2,304-bit request line register, copied from the senders' output registers. ob_trk also registers the response line once more next to its reorder SRAM for timing. |
-| rx_unpk over its unit budget | 7,099 flops against 7,000. The remaining savings lengthen paths into the 2048-bit rotators. The sum of the units stays under 75,000. |
+| Lines copied between units | The packer keeps one 2,048-bit response line register and one 2,304-bit request line register, copied from the senders' output registers. dsl_ob_trk registers the response line once more next to its reorder SRAM and the request line in its request register toward the packer, both for timing. |
 | Two flop stores over 4 Kbit | The PCS output FIFO of tx_rply (5 x 992 bits) and the W staging of ib_exe (2 x 2304 bits) are read and written every cycle, so they stay in flops; they are listed with the reason in `syn/elab_staging.txt`. |
 | A fifth data atomic can wait behind RREADY | Plain reads hold at most 252 read tags, leaving four for data atomics. With RREADY held low and four data atomics waiting for their R beat, a fifth waits for a read tag and the writes behind it on the write intake wait too. |
-| A CTRL flit loaded before a loss still leaves | dsl_lnk keeps a CTRL body that it loaded before a loss until tx_rply takes it, so one PARAM, RESUME or IDLE flit of the old epochs can leave after the loss. The peer ignores or loses on it, as the handshake model allows, but it is not sent by design. |
+| Old-epoch flits around a loss | A lock drop in PARAM raises no loss, so PARAM flits of the old epoch already in the output FIFO of dsl_tx_rply are still sent; the peer ignores them, as the handshake model allows. A DATA flit presented at the loss edge is kept and can reach a peer that is still in the old session after this side has dropped its replay copy, as the loss flush is designed. |
+| Window mask read per piece | The destination, remote base and mask of the window decided at the handshake are read again for each piece, so a mask rewritten while a burst is split can change its translation. The specification asks software to change a window only while no burst that hits it is being split. |
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
 | Ack coalescing registers rarely act | Every flit carries the current ack, so ACK_COAL can only place an ack-only flit ahead of new DATA after a cycle with no flit selected. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
-| Netlist tests not run | `make netlist-test` (rw_directed with the synthesized netlist as instance a) and `make netlist-xreset` (the netlist from X in Icarus) exist, but neither has given a result on the full 620,000-cell netlist: the Verilator build of the netlist was stopped at 6.4 GB while still translating, and the Icarus run gave no verdict within 14 minutes. Flattening the netlist in Yosys took more than 12 GB. `make equiv` proved the dsl_mgt netlist equal to its RTL in 63 s; the dsl_tx_rply proof stayed undecided after 1,659 s with 1,993 flops unproved, so it is not a pass. |
+| Netlist test and two unit proofs open | `make netlist-xreset` passes on the 595,494-cell netlist of the whole design (RTL before the partition port work), but `make netlist-test` has no result, because Verilator passes 10 GB on the netlist, also one unit at a time (dsl_tx_pack alone passed 11 GB). `make equiv` leaves dsl_rx_chk and dsl_tx_rply, the two units with the flit CRC-32, undecided. |
+| Whole-design synthesis not repeated | `make synth` was last run on the RTL before the partition port work (69,870 flops, 675.9 ps). The units were synthesized again alone (`make synth-units`), and their flops sum to 70,605. |
 | Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 202 s on a loaded machine, and a variant of the handshake model once reached the five-minute limit under load. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
 | cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream; with its default depth of 2 the stream measured 66.7%. |
