@@ -21,7 +21,7 @@ module dsl_crd (
     output wire       crd_pack_ret_valid,
     output wire [1:0] crd_pack_ret_vc,
     output wire [7:0] crd_pack_ret_cnt,
-    input  wire       pack_crd_ret_taken,
+    input  wire       pack_crd_ret_ready,
     input  wire       unpk_crd_ret_valid,
     input  wire [1:0] unpk_crd_ret_vc,
     input  wire [7:0] unpk_crd_ret_cnt,
@@ -123,6 +123,7 @@ module dsl_crd (
   reg  [CCNT_W-1:0] ret_cnt_q;
   reg  [       1:0] turn_q;
   wire [   VCS-1:0] free;
+  wire              ret_taken;
 
   reg  [ ADV_W-1:0] occupied_next[0:VCS-1];
   reg  [ ADV_W-1:0] pending_next [0:VCS-1];
@@ -134,6 +135,10 @@ module dsl_crd (
   integer i, n, u;
 
   assign free = {mgt_crd_free, trk_crd_free, exe_crd_free};
+
+  // The packer's ready leaves its flops, and the link state of this cycle is
+  // applied here, so a return is taken exactly when the fill stage takes it
+  assign ret_taken = ret_valid_q && pack_crd_ret_ready && lnk_up && !lnk_loss;
 
   always @(*) begin
     for (i = 0; i < VCS; i = i + 1) begin
@@ -149,7 +154,7 @@ module dsl_crd (
       if (lnk_crd_capture) begin
         pending_next[i] = {ADV_W{1'b0}};
       end else begin
-        if (pack_crd_ret_taken && (ret_vc_q == i[VC_W-1:0] + 2'd1)) begin
+        if (ret_taken && (ret_vc_q == i[VC_W-1:0] + 2'd1)) begin
           pending_next[i] = pending_next[i] - {{(ADV_W - CCNT_W) {1'b0}}, ret_cnt_q};
         end
         if (free[i]) begin
@@ -161,7 +166,7 @@ module dsl_crd (
 
     // Round robin from the VC after the last one returned
     turn_next = turn_q;
-    if (pack_crd_ret_taken) begin
+    if (ret_taken) begin
       turn_next = (ret_vc_q == VC_MGT) ? 2'd0 : ret_vc_q;
     end
     offer_valid = 1'b0;

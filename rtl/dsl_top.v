@@ -212,7 +212,7 @@ module dsl_top (
   wire                         crd_pack_ret_valid;
   wire [             VC_W-1:0] crd_pack_ret_vc;
   wire [           CCNT_W-1:0] crd_pack_ret_cnt;
-  wire                         pack_crd_ret_taken;
+  wire                         pack_crd_ret_ready;
   wire                         unpk_crd_ret_valid;
   wire [             VC_W-1:0] unpk_crd_ret_vc;
   wire [           CCNT_W-1:0] unpk_crd_ret_cnt;
@@ -570,7 +570,7 @@ module dsl_top (
       .crd_pack_ret_valid(crd_pack_ret_valid),
       .crd_pack_ret_vc   (crd_pack_ret_vc),
       .crd_pack_ret_cnt  (crd_pack_ret_cnt),
-      .pack_crd_ret_taken(pack_crd_ret_taken),
+      .pack_crd_ret_ready(pack_crd_ret_ready),
       .unpk_crd_ret_valid(unpk_crd_ret_valid),
       .unpk_crd_ret_vc   (unpk_crd_ret_vc),
       .unpk_crd_ret_cnt  (unpk_crd_ret_cnt),
@@ -803,7 +803,7 @@ module dsl_top (
       .crd_pack_ret_valid    (crd_pack_ret_valid),
       .crd_pack_ret_vc       (crd_pack_ret_vc),
       .crd_pack_ret_cnt      (crd_pack_ret_cnt),
-      .pack_crd_ret_taken    (pack_crd_ret_taken),
+      .pack_crd_ret_ready    (pack_crd_ret_ready),
       .pack_rply_valid       (pack_rply_valid),
       .pack_rply_ready       (pack_rply_ready),
       .pack_rply_body        (pack_rply_body),

@@ -38,7 +38,7 @@ module dsl_tx_pack (
     input  wire          crd_pack_ret_valid,
     input  wire [   1:0] crd_pack_ret_vc,
     input  wire [   7:0] crd_pack_ret_cnt,
-    output wire          pack_crd_ret_taken,
+    output wire          pack_crd_ret_ready,
     output wire          pack_rply_valid,
     input  wire          pack_rply_ready,
     output wire [ 959:0] pack_rply_body,
@@ -104,8 +104,15 @@ module dsl_tx_pack (
   wire                    sent_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                    advance;
-  wire                    skid_full;
-  wire [      PK_VCS-1:0] release_valid;
+  wire                    plan_room;
+  wire                    plan_free;
+  wire                    skid_free;
+  wire [    PK_SLOTS-1:0] plan_req_release;
+  wire                    plan_rsp_release;
+  wire [    PK_SLOTS-1:0] plan_mgt_release;
+  wire [    PK_SLOTS-1:0] req_release;
+  wire                    rsp_release;
+  wire [    PK_SLOTS-1:0] mgt_release;
 
   // Streams
   wire [REQ_STREAM_W-1:0] req_slot0;
@@ -125,9 +132,18 @@ module dsl_tx_pack (
   // then every staged and queued request, one drop per cycle
   assign req_drop_grant = !sent_valid;
   assign drain_done = req_empty && !sent_valid;
-  assign advance = plan_valid && !skid_full;
-  assign fill_enable = lnk_up && !lnk_loss && !drain_q && (!plan_valid || advance);
-  assign release_valid = advance ? plan_start : {PK_VCS{1'b0}};
+  assign advance = !plan_free && skid_free;
+  assign plan_room = plan_free || skid_free;
+  assign fill_enable = lnk_up && !lnk_loss && !drain_q && plan_room;
+
+  // The return ready leaves flops, and dsl_crd applies lnk_up and lnk_loss
+  // to it, so a return is taken exactly when the fill stage is enabled
+  assign pack_crd_ret_ready = !drain_q && plan_room;
+
+  // Slot releases from the low-fanout copies of the plan and skid registers
+  assign req_release = plan_req_release & {PK_SLOTS{skid_free}};
+  assign rsp_release = plan_rsp_release && skid_free;
+  assign mgt_release = plan_mgt_release & {PK_SLOTS{skid_free}};
   assign sent_pop = (pack_rply_valid && pack_rply_ready && out_req_done) || (drain_q && sent_valid);
 
   always @(posedge clk or negedge rst_n) begin
@@ -215,8 +231,7 @@ module dsl_tx_pack (
       .head_tag     (req_tag),
       .head_write   (req_write),
       .claim        (claim[PK_REQ]),
-      .release_valid(release_valid[PK_REQ]),
-      .release_slot (plan_slot[PK_REQ]),
+      .release_slots(req_release),
       .slot0_stream (req_slot0),
       .slot1_stream (req_slot1),
       .drop_grant   (req_drop_grant),
@@ -239,7 +254,7 @@ module dsl_tx_pack (
       .head_ready    (head_ready[PK_RSP]),
       .head_len      (rsp_len),
       .claim         (claim[PK_RSP]),
-      .release_valid (release_valid[PK_RSP]),
+      .release_valid (rsp_release),
       .slot_stream   (rsp_slot),
       .staged        (rsp_staged),
       .taken_at_flush(rsp_taken_at_flush),
@@ -259,8 +274,7 @@ module dsl_tx_pack (
       .head_ready   (head_ready[PK_MGT]),
       .head_slot    (head_slot[PK_MGT]),
       .claim        (claim[PK_MGT]),
-      .release_valid(release_valid[PK_MGT]),
-      .release_slot (plan_slot[PK_MGT]),
+      .release_slots(mgt_release),
       .slot0_stream (mgt_slot0),
       .slot1_stream (mgt_slot1),
       .empty        (mgt_empty)
@@ -288,11 +302,14 @@ module dsl_tx_pack (
       .ret_cnt      (crd_pack_ret_cnt),
       .claim        (claim),
       .consume      (pack_crd_consume),
-      .ret_taken    (pack_crd_ret_taken),
       .start        (pack_trk_start),
       .start_write  (pack_trk_start_write),
       .start_tag    (pack_trk_start_tag),
       .plan_valid   (plan_valid),
+      .plan_free    (plan_free),
+      .plan_req_release(plan_req_release),
+      .plan_rsp_release(plan_rsp_release),
+      .plan_mgt_release(plan_mgt_release),
       .plan_start   (plan_start),
       .plan_pos     (plan_pos),
       .plan_slot    (plan_slot),
@@ -366,7 +383,7 @@ module dsl_tx_pack (
       .mgt_placed        (mgt_placed),
       .rsp_staged        (rsp_staged),
       .rsp_taken_at_flush(rsp_taken_at_flush),
-      .skid_full         (skid_full),
+      .skid_free         (skid_free),
       .out_valid         (pack_rply_valid),
       .out_ready         (pack_rply_ready),
       .out_body          (pack_rply_body),

@@ -21,11 +21,14 @@ module dsl_tx_pack_fill (
     input  wire [ 7:0] ret_cnt,
     output wire [ 2:0] claim,
     output wire [ 2:0] consume,
-    output wire        ret_taken,
     output wire        start,
     output wire        start_write,
     output wire [ 7:0] start_tag,
     output wire        plan_valid,
+    output wire        plan_free,
+    output wire [ 1:0] plan_req_release,
+    output wire        plan_rsp_release,
+    output wire [ 1:0] plan_mgt_release,
     output wire [ 2:0] plan_start,
     output wire [11:0] plan_pos,
     output wire [ 2:0] plan_slot,
@@ -71,6 +74,12 @@ module dsl_tx_pack_fill (
   reg                     start_q;
   reg                     start_write_q;
   reg  [       TAG_W-1:0] start_tag_q;
+
+  // Release copies of the plan register
+  reg                     plan_free_q;
+  reg  [    PK_SLOTS-1:0] req_release_q;
+  reg                     rsp_release_q;
+  reg  [    PK_SLOTS-1:0] mgt_release_q;
 
   wire [      QLEN_W-1:0] len             [0:PK_VCS-1];
   wire [      QPOS_W-1:0] fit_last        [0:PK_VCS-1];
@@ -274,7 +283,6 @@ module dsl_tx_pack_fill (
   assign has_content = (cont_rem_q != {REM_W{1'b0}}) || (fill_start != {PK_VCS{1'b0}});
   assign flit = enable && (has_content || ret_valid);
   assign claim = enable ? fill_start : {PK_VCS{1'b0}};
-  assign ret_taken = enable && ret_valid;
 
   // At most one request completes in a body
   assign req_done = cont_done[PK_REQ] ||
@@ -289,6 +297,18 @@ module dsl_tx_pack_fill (
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
+  // The plan valid, start and slot registers fan out to the rotators. The
+  // slot releases and the plan room toward the ports come from copies of
+  // their own, and the room is kept inverted so synthesis cannot merge it
+  // with plan_valid_q.
+  function automatic [PK_SLOTS-1:0] slot_select;
+    input started;
+    input slot;
+    begin
+      slot_select = {started && slot, started && !slot};
+    end
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cont_rem_q      <= {REM_W{1'b0}};
@@ -308,6 +328,10 @@ module dsl_tx_pack_fill (
       start_q         <= 1'b0;
       start_write_q   <= 1'b0;
       start_tag_q     <= {TAG_W{1'b0}};
+      plan_free_q     <= 1'b1;
+      req_release_q   <= {PK_SLOTS{1'b0}};
+      rsp_release_q   <= 1'b0;
+      mgt_release_q   <= {PK_SLOTS{1'b0}};
     end else begin
       consume_q <= claim;
       start_q   <= claim[PK_REQ];
@@ -317,9 +341,13 @@ module dsl_tx_pack_fill (
       end
 
       if (flush) begin
-        cont_rem_q   <= {REM_W{1'b0}};
-        cont_vc_q    <= VC_NONE;
-        plan_valid_q <= 1'b0;
+        cont_rem_q    <= {REM_W{1'b0}};
+        cont_vc_q     <= VC_NONE;
+        plan_valid_q  <= 1'b0;
+        plan_free_q   <= 1'b1;
+        req_release_q <= {PK_SLOTS{1'b0}};
+        rsp_release_q <= 1'b0;
+        mgt_release_q <= {PK_SLOTS{1'b0}};
       end else if (flit) begin
         cont_rem_q <= cont_rem_next;
         if (fill_spill) begin
@@ -336,8 +364,16 @@ module dsl_tx_pack_fill (
         plan_req_done_q <= req_done;
         plan_rsp_done_q <= rsp_done;
         plan_rsp_cont_q <= rsp_cont;
+        plan_free_q     <= 1'b0;
+        req_release_q   <= slot_select(fill_start[PK_REQ], head_slot[PK_REQ]);
+        rsp_release_q   <= fill_start[PK_RSP];
+        mgt_release_q   <= slot_select(fill_start[PK_MGT], head_slot[PK_MGT]);
       end else if (advance) begin
-        plan_valid_q <= 1'b0;
+        plan_valid_q  <= 1'b0;
+        plan_free_q   <= 1'b1;
+        req_release_q <= {PK_SLOTS{1'b0}};
+        rsp_release_q <= 1'b0;
+        mgt_release_q <= {PK_SLOTS{1'b0}};
       end
     end
   end
@@ -347,6 +383,10 @@ module dsl_tx_pack_fill (
   assign start_write   = start_write_q;
   assign start_tag     = start_tag_q;
   assign plan_valid    = plan_valid_q;
+  assign plan_free     = plan_free_q;
+  assign plan_req_release = req_release_q;
+  assign plan_rsp_release = rsp_release_q;
+  assign plan_mgt_release = mgt_release_q;
   assign plan_start    = plan_start_q;
   assign plan_pos      = plan_pos_q;
   assign plan_slot     = plan_slot_q;

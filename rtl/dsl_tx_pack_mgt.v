@@ -13,8 +13,7 @@ module dsl_tx_pack_mgt (
     output wire         head_ready,
     output wire         head_slot,
     input  wire         claim,
-    input  wire         release_valid,
-    input  wire         release_slot,
+    input  wire [  1:0] release_slots,
     output wire [319:0] slot0_stream,
     output wire [319:0] slot1_stream,
     output wire         empty
@@ -58,7 +57,7 @@ module dsl_tx_pack_mgt (
       head_ptr_q <= 1'b0;
     end else begin
       for (k = 0; k < PK_SLOTS; k = k + 1) begin
-        if ((state_q[k] == SLOT_CLAIMED) && release_valid && (release_slot == k[0])) begin
+        if ((state_q[k] == SLOT_CLAIMED) && release_slots[k]) begin
           state_q[k] <= SLOT_FREE;
         end
       end

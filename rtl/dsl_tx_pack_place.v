@@ -20,7 +20,7 @@ module dsl_tx_pack_place (
     input  wire [1215:0] mgt_placed,
     input  wire          rsp_staged,
     input  wire          rsp_taken_at_flush,
-    output wire          skid_full,
+    output wire          skid_free,
     output wire          out_valid,
     input  wire          out_ready,
     output wire [ 959:0] out_body,
@@ -85,14 +85,13 @@ module dsl_tx_pack_place (
   reg              out_valid_q;
   reg  [OUT_W-1:0] out_q;
   reg              skid_valid_q;
+  reg              skid_free_q;
   reg  [OUT_W-1:0] skid_q;
   wire [OUT_W-1:0] in_data;
   wire             out_load;
 
-  // The parent forms its own advance from skid_full, so its copy stays off
-  // the fanout tree of the wide enables here
   assign advance   = plan_valid && !skid_valid_q;
-  assign skid_full = skid_valid_q;
+  assign skid_free = skid_free_q;
   assign in_data   = {plan_rsp_done, plan_req_done, plan_ccnt, plan_cvc, body};
   assign out_load  = !out_valid_q || (out_ready && lnk_up);
 
@@ -108,6 +107,19 @@ module dsl_tx_pack_place (
       skid_valid_q <= 1'b0;
     end else if (advance) begin
       skid_valid_q <= 1'b1;
+    end
+  end
+
+  // Copy for the parent's advance and the slot releases, away from the
+  // enable tree of the wide skid and continuation registers. It is kept
+  // inverted so synthesis cannot merge it with skid_valid_q.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_free_q <= 1'b1;
+    end else if (flush || out_load) begin
+      skid_free_q <= 1'b1;
+    end else if (advance) begin
+      skid_free_q <= 1'b0;
     end
   end
 

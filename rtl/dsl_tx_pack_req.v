@@ -25,8 +25,7 @@ module dsl_tx_pack_req (
     output wire [   7:0] head_tag,
     output wire          head_write,
     input  wire          claim,
-    input  wire          release_valid,
-    input  wire          release_slot,
+    input  wire [   1:0] release_slots,
     output wire [2431:0] slot0_stream,
     output wire [2431:0] slot1_stream,
     input  wire          drop_grant,
@@ -161,16 +160,21 @@ module dsl_tx_pack_req (
   // --------------------------------------------------------------------------
   // The head word can come straight from the register file read port, which
   // is too late for the read request ports. The line index and the line flag
-  // of every queued word are therefore also kept in flops, in queue order.
+  // of every queued word are therefore also kept in flops, in queue order,
+  // and the head entry is picked by a one-hot read pointer, so the port
+  // leaves the pointer through one AND-OR level per bit.
   localparam integer SHADOW_W = OWL_IDX_W + 1;
   localparam integer SHADOW_DEPTH = PK_REQ_FIFO;
   localparam [2:0] SHADOW_LAST = SHADOW_DEPTH[2:0] - 3'd1;
+  localparam [SHADOW_DEPTH-1:0] SHADOW_FIRST = {{(SHADOW_DEPTH - 1) {1'b0}}, 1'b1};
 
-  reg  [SHADOW_W-1:0] shadow_q        [0:PK_REQ_FIFO-1];
-  reg  [         2:0] shadow_wr_ptr_q;
-  reg  [         2:0] shadow_rd_ptr_q;
-  wire                shadow_push;
-  wire                shadow_pop;
+  reg     [    SHADOW_W-1:0] shadow_q        [0:PK_REQ_FIFO-1];
+  reg     [             2:0] shadow_wr_ptr_q;
+  reg     [SHADOW_DEPTH-1:0] shadow_rd_sel_q;
+  reg     [    SHADOW_W-1:0] shadow_head;
+  wire                       shadow_push;
+  wire                       shadow_pop;
+  integer                    h;
 
   assign shadow_push = fifo_push_valid && fifo_push_ready;
   assign shadow_pop  = fifo_pop_valid && fifo_pop_ready;
@@ -178,13 +182,15 @@ module dsl_tx_pack_req (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_wr_ptr_q <= 3'd0;
-      shadow_rd_ptr_q <= 3'd0;
+      shadow_rd_sel_q <= SHADOW_FIRST;
     end else begin
       if (shadow_push) begin
         shadow_wr_ptr_q <= (shadow_wr_ptr_q == SHADOW_LAST) ? 3'd0 : shadow_wr_ptr_q + 3'd1;
       end
       if (shadow_pop) begin
-        shadow_rd_ptr_q <= (shadow_rd_ptr_q == SHADOW_LAST) ? 3'd0 : shadow_rd_ptr_q + 3'd1;
+        shadow_rd_sel_q <= {
+          shadow_rd_sel_q[SHADOW_DEPTH-2:0], shadow_rd_sel_q[SHADOW_DEPTH-1]
+        };
       end
     end
   end
@@ -195,8 +201,15 @@ module dsl_tx_pack_req (
     end
   end
 
-  assign fifo_line       = shadow_q[shadow_rd_ptr_q][OWL_IDX_W-1:0];
-  assign fifo_needs_line = shadow_q[shadow_rd_ptr_q][OWL_IDX_W];
+  always @(*) begin
+    shadow_head = {SHADOW_W{1'b0}};
+    for (h = 0; h < SHADOW_DEPTH; h = h + 1) begin
+      shadow_head = shadow_head | (shadow_q[h] & {SHADOW_W{shadow_rd_sel_q[h]}});
+    end
+  end
+
+  assign fifo_line       = shadow_head[OWL_IDX_W-1:0];
+  assign fifo_needs_line = shadow_head[OWL_IDX_W];
 
   // A slot takes a new entry when free or when the assembly stage reads its
   // message for the last time in this cycle
@@ -204,7 +217,7 @@ module dsl_tx_pack_req (
   generate
     for (s = 0; s < PK_SLOTS; s = s + 1) begin : g_loadable
       assign loadable[s] = (state_q[s] == SLOT_FREE) ||
-          ((state_q[s] == SLOT_CLAIMED) && release_valid && (release_slot == s));
+          ((state_q[s] == SLOT_CLAIMED) && release_slots[s]);
     end
   endgenerate
 
@@ -219,10 +232,10 @@ module dsl_tx_pack_req (
     for (s = 0; s < PK_SLOTS; s = s + 1) begin : g_data_owner
       assign holds_data[s] = has_line_q[s] &&
           ((state_q[s] == SLOT_READY) || (state_q[s] == SLOT_CLAIMED));
-      assign leaving[s] = ((state_q[s] == SLOT_CLAIMED) &&
-          (flush || (release_valid && (release_slot == s)))) || (drop_fire && (head_ptr_q == s));
-      assign placed_out[s] = ((state_q[s] == SLOT_CLAIMED) && release_valid &&
-          (release_slot == s)) || (drop_fire && (head_ptr_q == s));
+      assign leaving[s] = ((state_q[s] == SLOT_CLAIMED) && (flush || release_slots[s])) ||
+          (drop_fire && (head_ptr_q == s));
+      assign placed_out[s] = ((state_q[s] == SLOT_CLAIMED) && release_slots[s]) ||
+          (drop_fire && (head_ptr_q == s));
     end
   endgenerate
 
@@ -301,7 +314,7 @@ module dsl_tx_pack_req (
     end else begin
       // Release, then loss flush of claimed slots
       for (k = 0; k < PK_SLOTS; k = k + 1) begin
-        if ((state_q[k] == SLOT_CLAIMED) && (flush || (release_valid && (release_slot == k[0])))) begin
+        if ((state_q[k] == SLOT_CLAIMED) && (flush || release_slots[k])) begin
           state_q[k] <= SLOT_FREE;
         end
       end

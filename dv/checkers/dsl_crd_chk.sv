@@ -5,6 +5,7 @@
 module dsl_crd_chk (
     input logic       clk,
     input logic       rst_n,
+    input logic       lnk_up,
     input logic       lnk_loss,
     input logic       lnk_crd_capture,
     input logic [8:0] crd_lnk_adv_req,
@@ -20,12 +21,13 @@ module dsl_crd_chk (
     input logic       crd_pack_ret_valid,
     input logic [1:0] crd_pack_ret_vc,
     input logic [7:0] crd_pack_ret_cnt,
-    input logic       pack_crd_ret_taken,
+    input logic       pack_crd_ret_ready,
     input logic       unpk_crd_ret_valid,
     input logic [1:0] unpk_crd_ret_vc,
     input logic [7:0] unpk_crd_ret_cnt,
     input logic [2:0] unpk_crd_msg,
     input logic [2:0] free,
+    input logic       design_taken,
     input logic [8:0] tx_count          [3],
     input logic [2:0] some_q,
     input logic [2:0] more_q,
@@ -71,6 +73,9 @@ module dsl_crd_chk (
   int received[3];
   int taken[3];
   bit captured;
+  logic ret_taken;
+
+  assign ret_taken = crd_pack_ret_valid && pack_crd_ret_ready && lnk_up && !lnk_loss;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,7 +113,7 @@ module dsl_crd_chk (
           taken[v]    <= 0;
         end else begin
           received[v] <= received[v] + int'(unpk_crd_msg[v]);
-          if (pack_crd_ret_taken && crd_pack_ret_vc == 2'(v + 1)) begin
+          if (ret_taken && crd_pack_ret_vc == 2'(v + 1)) begin
             taken[v] <= taken[v] + int'(crd_pack_ret_cnt);
           end
         end
@@ -198,8 +203,10 @@ module dsl_crd_chk (
                    {1'b0, crd_pack_ret_cnt} <= pending_offered)
   else $error("dsl_crd: return offered beyond the pending count");
 
-  assert property (@(posedge clk) disable iff (!armed) pack_crd_ret_taken |-> crd_pack_ret_valid)
-  else $error("dsl_crd: return taken while none is offered");
+  // The fill stage takes an offered return while its ready is high and the
+  // link is up without a loss, and nothing else counts as taken
+  assert property (@(posedge clk) disable iff (!armed) design_taken == ret_taken)
+  else $error("dsl_crd: return taken other than by the handshake");
 
   cover property (@(posedge clk) crd_pack_ret_valid && crd_pack_ret_cnt == 8'd255);
   cover property (@(posedge clk) lnk_crd_capture && free != 3'b000);
@@ -236,6 +243,7 @@ endmodule
 bind dsl_crd dsl_crd_chk u_dsl_crd_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .lnk_up            (lnk_up),
     .lnk_loss          (lnk_loss),
     .lnk_crd_capture   (lnk_crd_capture),
     .crd_lnk_adv_req   (crd_lnk_adv_req),
@@ -251,12 +259,13 @@ bind dsl_crd dsl_crd_chk u_dsl_crd_chk (
     .crd_pack_ret_valid(crd_pack_ret_valid),
     .crd_pack_ret_vc   (crd_pack_ret_vc),
     .crd_pack_ret_cnt  (crd_pack_ret_cnt),
-    .pack_crd_ret_taken(pack_crd_ret_taken),
+    .pack_crd_ret_ready(pack_crd_ret_ready),
     .unpk_crd_ret_valid(unpk_crd_ret_valid),
     .unpk_crd_ret_vc   (unpk_crd_ret_vc),
     .unpk_crd_ret_cnt  (unpk_crd_ret_cnt),
     .unpk_crd_msg      (unpk_crd_msg),
     .free              (free),
+    .design_taken      (ret_taken),
     .tx_count          (tx_count_q),
     .some_q            (some_q),
     .more_q            (more_q),

@@ -13,7 +13,7 @@ module dsl_crd_props (
     input logic [8:0] lnk_crd_peer_rsp,
     input logic [8:0] lnk_crd_peer_mgt,
     input logic [2:0] pack_crd_consume,
-    input logic       pack_crd_ret_taken,
+    input logic       pack_crd_ret_ready,
     input logic       unpk_crd_ret_valid,
     input logic [1:0] unpk_crd_ret_vc,
     input logic [7:0] unpk_crd_ret_cnt,
@@ -54,7 +54,7 @@ module dsl_crd_props (
       .crd_pack_ret_valid(crd_pack_ret_valid),
       .crd_pack_ret_vc   (crd_pack_ret_vc),
       .crd_pack_ret_cnt  (crd_pack_ret_cnt),
-      .pack_crd_ret_taken(pack_crd_ret_taken),
+      .pack_crd_ret_ready(pack_crd_ret_ready),
       .unpk_crd_ret_valid(unpk_crd_ret_valid),
       .unpk_crd_ret_vc   (unpk_crd_ret_vc),
       .unpk_crd_ret_cnt  (unpk_crd_ret_cnt),
@@ -118,6 +118,11 @@ module dsl_crd_props (
   logic [9:0] taken      [VCS];
   logic [8:0] adv        [VCS];
   logic [8:0] pending    [VCS];
+  logic       ret_taken;
+
+  // A return offered is taken with the ready while the link is up without a
+  // loss. The ready is free, also with nothing offered and in a loss cycle.
+  assign ret_taken = crd_pack_ret_valid && pack_crd_ret_ready && lnk_up && !lnk_loss;
 
   assign free   = {mgt_crd_free, trk_crd_free, exe_crd_free};
   assign adv[0] = crd_lnk_adv_req;
@@ -135,7 +140,7 @@ module dsl_crd_props (
   for (genvar v = 0; v < VCS; v++) begin : g_rx
     assign pending[v] = u_crd.pending_q[v];
     assign occupied_next[v] = occupied_q[v] + {9'd0, unpk_crd_msg[v]} - {9'd0, free[v]};
-    assign taken[v] = (pack_crd_ret_taken && crd_pack_ret_vc == 2'(v + 1)) ?
+    assign taken[v] = (ret_taken && crd_pack_ret_vc == 2'(v + 1)) ?
         {2'b00, crd_pack_ret_cnt} : 10'd0;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -156,15 +161,13 @@ module dsl_crd_props (
   // --------------------------------------------------------------------------
   // Environment
   // --------------------------------------------------------------------------
-  // The packer starts a VC only while its flag is set and takes only an
-  // offered return. The peer never returns more than a 9-bit counter holds
+  // The packer starts a VC only while its flag is set. The peer never returns more than a 9-bit counter holds
   // and sends a message only against a credit of the current epoch. A slot
   // is freed only while occupied.
   always_comb begin
     if (!started) begin
       assume (!rst_n);
     end
-    assume (!pack_crd_ret_taken || crd_pack_ret_valid);
     for (int v = 0; v < VCS; v++) begin
       assume (!pack_crd_consume[v] || crd_pack_avail[v]);
       assume (held_q[v] + returned[v] <= COUNT_MAX);

@@ -41,9 +41,10 @@ class CrdBench:
         self.take_rate = 0.5
         self.return_rate = 0.3
         self.frees_forced = set()
-        # Scripted consumes and return of the next cycle, None for random
+        # Scripted consumes, return and ready of the next cycle, None for random
         self.consume_forced = None
         self.return_forced = None
+        self.ready_forced = None
         # Peer state
         self.peer_credits = {vc: 0 for vc in VCS}
         self.peer_returns = deque()
@@ -64,7 +65,7 @@ class CrdBench:
             "lnk_crd_peer_rsp",
             "lnk_crd_peer_mgt",
             "pack_crd_consume",
-            "pack_crd_ret_taken",
+            "pack_crd_ret_ready",
             "unpk_crd_ret_valid",
             "unpk_crd_ret_vc",
             "unpk_crd_ret_cnt",
@@ -139,7 +140,13 @@ class CrdBench:
             and (rng.random() < self.free_rate or vc in self.frees_forced)
         }
         self.frees_forced = set()
-        taken = bool(self.lnk_up and expected["offer"] and rng.random() < self.take_rate)
+        # The packer's ready comes from its flops, without looking at the offer
+        # or the link, and the return is taken with the link up and no loss
+        if self.ready_forced is not None:
+            ready = self.ready_forced
+        else:
+            ready = rng.random() < self.take_rate
+        taken = bool(ready and expected["offer"] and self.lnk_up and not self.loss)
 
         peer = self.peer_adv if self.peer_adv is not None else None
         dut.lnk_up.value = self.lnk_up
@@ -157,7 +164,7 @@ class CrdBench:
         dut.unpk_crd_msg.value = sum(1 << (vc - 1) for vc in msgs)
         for vc in VCS:
             getattr(dut, FREE_PORT[vc]).value = int(vc in frees)
-        dut.pack_crd_ret_taken.value = int(taken)
+        dut.pack_crd_ret_ready.value = int(ready)
 
         await ReadOnly()
         self.compare(expected)
@@ -177,6 +184,7 @@ class CrdBench:
         self.peer_adv = None
         self.consume_forced = None
         self.return_forced = None
+        self.ready_forced = None
 
     def compare(self, expected):
         dut = self.dut
@@ -285,6 +293,69 @@ async def capture_rule(dut):
         if bench.model.pending[vc] != 0:
             raise AssertionError("a free after the capture was not returned")
 
+
+
+@watchdog(20000)
+async def return_handshake(dut):
+    """A return is taken only with the ready high, the link up and no loss.
+    One offered in a loss cycle or while the link is down stays pending, and
+    the capture of the next session clears it into the advertisement."""
+    bench = CrdBench(dut, "handshake")
+    await bench.start()
+    bench.take_rate = 0.0
+    bench.msg_rate = 0.0
+    bench.free_rate = 0.0
+    bench.consume_rate = 0.0
+    bench.return_rate = 0.0
+    await bench.link_up()
+    bench.msg_rate = 1.0
+    await bench.cycles(4)
+    bench.msg_rate = 0.0
+    bench.frees_forced = {1, 2, 3}
+    await bench.cycles(2)
+    first = bench.model.offer
+    if first is None:
+        raise AssertionError("no return offered after the frees")
+    pending = dict(bench.model.pending)
+
+    # Ready high in a loss cycle, with the link still up and then down
+    for up in (1, 0):
+        bench.lnk_up = up
+        bench.loss = True
+        bench.ready_forced = True
+        await bench.cycle_once()
+        bench.lnk_up = 1
+        await bench.cycle_once()
+        if bench.model.pending != pending or bench.model.offer != first:
+            raise AssertionError(f"return {first} taken in a loss cycle with lnk_up {up}")
+
+    # Ready high while the link is down without a loss
+    bench.lnk_up = 0
+    bench.ready_forced = True
+    await bench.cycle_once()
+    bench.lnk_up = 1
+    await bench.cycle_once()
+    if bench.model.pending != pending:
+        raise AssertionError("return taken while the link is down")
+
+    # Taken with the ready, the link up and no loss
+    offer = bench.model.offer
+    if offer is None:
+        raise AssertionError("return not offered again with the link up")
+    bench.ready_forced = True
+    await bench.cycle_once()
+    if bench.model.pending[offer[0]] != pending[offer[0]] - offer[1]:
+        raise AssertionError(f"return {offer} not taken with the ready")
+
+    # What is still pending goes into the advertisement at the capture
+    occupied = dict(bench.model.occupied)
+    await bench.link_up()
+    await bench.cycle_once()
+    for vc in VCS:
+        if bench.model.pending[vc] != 0:
+            raise AssertionError(f"{NAMES[vc]} return still pending after the capture")
+        if bench.model.adv[vc] != CAPACITY[vc] - occupied[vc]:
+            raise AssertionError(f"{NAMES[vc]} advertised {bench.model.adv[vc]}")
 
 @watchdog(300000)
 async def random_sessions(dut):

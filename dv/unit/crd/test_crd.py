@@ -11,7 +11,10 @@ from sim import build_and_test
 HERE = Path(__file__).resolve().parent
 
 
-@pytest.mark.parametrize("testcase", ["capture_rule", "random_sessions", "large_returns", "last_credit"])
+@pytest.mark.parametrize(
+    "testcase",
+    ["capture_rule", "random_sessions", "large_returns", "last_credit", "return_handshake"],
+)
 def test_crd(testcase):
     build_and_test(
         toplevel="dsl_crd",
