@@ -21,7 +21,9 @@ module dsl_tx_pack_chk (
     input logic [  2:0] crd_pack_avail,
     input logic [  2:0] pack_crd_consume,
     input logic         crd_pack_ret_valid,
-    input logic         pack_crd_ret_taken,
+    input logic [  1:0] crd_pack_ret_vc,
+    input logic [  7:0] crd_pack_ret_cnt,
+    input logic         pack_crd_ret_ready,
     input logic         pack_trk_start,
     input logic         pack_trk_drop,
     input logic         pack_rply_valid,
@@ -35,6 +37,18 @@ module dsl_tx_pack_chk (
     input logic         plan_valid,
     input logic [  2:0] plan_start,
     input logic [ 11:0] plan_pos,
+    input logic [  2:0] plan_slot,
+    input logic [  1:0] plan_cvc,
+    input logic [  7:0] plan_ccnt,
+    input logic         plan_load,
+    input logic         plan_free,
+    input logic [  1:0] req_release,
+    input logic         rsp_release,
+    input logic [  1:0] mgt_release,
+    input logic         skid_valid,
+    input logic         skid_free,
+    input logic [  1:0] req_claimed,
+    input logic [  5:0] req_shadow_sel,
     input logic         read_pipe1,
     input logic         req_empty,
     input logic         mgt_empty,
@@ -98,11 +112,42 @@ module dsl_tx_pack_chk (
   assert property (@(posedge clk) disable iff (!armed) (pack_crd_consume & ~crd_pack_avail) == 3'b000)
   else $error("dsl_tx_pack: credit consumed on a VC without credit");
 
-  assert property (@(posedge clk) disable iff (!armed) pack_crd_ret_taken |-> crd_pack_ret_valid)
-  else $error("dsl_tx_pack: credit return taken while none is offered");
+  // dsl_crd takes the return with the ready while the link is up without a
+  // loss, and the fill stage puts exactly that return into the plan
+  logic ret_handshake;
+  assign ret_handshake = crd_pack_ret_valid && pack_crd_ret_ready && lnk_up && !lnk_loss;
 
-  assert property (@(posedge clk) disable iff (!armed) !lnk_up || lnk_loss |-> !pack_crd_ret_taken)
+  assert property (@(posedge clk) disable iff (!armed)
+                   ret_handshake |=> plan_valid && plan_cvc == $past(
+      crd_pack_ret_vc
+  ) && plan_ccnt == $past(
+      crd_pack_ret_cnt
+  ))
+  else $error("dsl_tx_pack: credit return taken by dsl_crd but not placed");
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   plan_load && !ret_handshake |=> plan_cvc == 2'd0)
+  else $error("dsl_tx_pack: credit return placed that dsl_crd did not hand over");
+
+  assert property (@(posedge clk) disable iff (!armed) !lnk_up || lnk_loss |-> !plan_load)
   else $error("dsl_tx_pack: fill decision while the link is not up");
+
+  // The release copies follow the plan and skid registers they stand for
+  assert property (@(posedge clk) disable iff (!armed)
+                   plan_free == !plan_valid && skid_free == !skid_valid)
+  else $error("dsl_tx_pack: plan or skid copy differs from its register");
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   req_release == (plan_valid && plan_start[0] ? 2'(1 << plan_slot[0]) : 2'b00) &&
+                   rsp_release == (plan_valid && plan_start[1]) &&
+                   mgt_release == (plan_valid && plan_start[2] ? 2'(1 << plan_slot[2]) : 2'b00))
+  else $error("dsl_tx_pack: slot release copy differs from the plan");
+
+  assert property (@(posedge clk) disable iff (!armed) (req_release & ~req_claimed) == 2'b00)
+  else $error("dsl_tx_pack: release pending for a request slot not claimed");
+
+  assert property (@(posedge clk) disable iff (!armed) $onehot(req_shadow_sel))
+  else $error("dsl_tx_pack: shadow read pointer not one-hot");
 
   // The consume leaves one cycle after its decision
   assert property (@(posedge clk) disable iff (!armed)
@@ -270,7 +315,9 @@ bind dsl_tx_pack dsl_tx_pack_chk u_dsl_tx_pack_chk (
     .crd_pack_avail        (crd_pack_avail),
     .pack_crd_consume      (pack_crd_consume),
     .crd_pack_ret_valid    (crd_pack_ret_valid),
-    .pack_crd_ret_taken    (pack_crd_ret_taken),
+    .crd_pack_ret_vc       (crd_pack_ret_vc),
+    .crd_pack_ret_cnt      (crd_pack_ret_cnt),
+    .pack_crd_ret_ready    (pack_crd_ret_ready),
     .pack_trk_start        (pack_trk_start),
     .pack_trk_drop         (pack_trk_drop),
     .pack_rply_valid       (pack_rply_valid),
@@ -283,6 +330,18 @@ bind dsl_tx_pack dsl_tx_pack_chk u_dsl_tx_pack_chk (
     .plan_valid            (u_fill.plan_valid_q),
     .plan_start            (u_fill.plan_start_q),
     .plan_pos              (u_fill.plan_pos_q),
+    .plan_slot             (u_fill.plan_slot_q),
+    .plan_cvc              (u_fill.plan_cvc_q),
+    .plan_ccnt             (u_fill.plan_ccnt_q),
+    .plan_load             (u_fill.flit),
+    .plan_free             (u_fill.plan_free_q),
+    .req_release           (u_fill.req_release_q),
+    .rsp_release           (u_fill.rsp_release_q),
+    .mgt_release           (u_fill.mgt_release_q),
+    .skid_valid            (u_place.skid_valid_q),
+    .skid_free             (u_place.skid_free_q),
+    .req_claimed           ({u_req.state_q[1] == 2'd3, u_req.state_q[0] == 2'd3}),
+    .req_shadow_sel        (u_req.shadow_rd_sel_q),
     .read_pipe1            (u_req.read_pipe1_q),
     .req_empty             (req_empty),
     .mgt_empty             (mgt_empty),

@@ -108,6 +108,8 @@ class TxPackBench:
         self.offer = None
         self.returns_taken = deque()
         self.returns_seen = 0
+        # Offers with the ready high in a loss cycle, taken by neither side
+        self.returns_refused_at_loss = 0
 
         # Outbound write SRAM
         self.free_lines = deque(range(LINES))
@@ -396,12 +398,18 @@ class TxPackBench:
             for vc in started:
                 self.started_count[vc] += 1
 
-        # Credit return taken
-        if int(dut.pack_crd_ret_taken.value):
-            if self.offer is None or not int(dut.crd_pack_ret_valid.value):
-                self.fail("credit return taken while none was offered")
+        # Credit return taken, by the rule dsl_crd applies to the ready
+        handshake = (
+            int(dut.crd_pack_ret_valid.value)
+            and int(dut.pack_crd_ret_ready.value)
+            and int(dut.lnk_up.value)
+            and not int(dut.lnk_loss.value)
+        )
+        if handshake:
             self.returns_taken.append(self.offer)
             self.offer = None
+        elif int(dut.crd_pack_ret_valid.value) and int(dut.pack_crd_ret_ready.value) and loss:
+            self.returns_refused_at_loss += 1
 
         # Write SRAM reads and line frees
         rd_valid = int(dut.pack_axi_rd_valid.value)

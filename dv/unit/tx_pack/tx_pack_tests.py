@@ -2,6 +2,7 @@
 # tx_pack_tests.py : cocotb tests of dsl_tx_pack
 # ============================================================================
 
+import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from tx_pack_bench import CLOCK_NS, BenchError, TxPackBench, watchdog
@@ -581,6 +582,83 @@ async def loss_every_cycle_of_burst(dut):
     if offsets < 20:
         raise BenchError(f"the burst left after {offsets} cycles, too few loss points")
 
+
+
+@watchdog(400000)
+async def credit_return_at_loss(dut):
+    """A credit return offered in every cycle, with losses at random points:
+    the ready stays high in loss cycles, where neither side takes the return,
+    and every return taken with the link up leaves in exactly one body."""
+    bench = TxPackBench(dut, "return-loss")
+    adv = {VC_REQ: 6, VC_RSP: 9, VC_MGT: 4}
+    await bench.start(dict(adv))
+    bench.rply_ready = 0.7
+    bench.offer_rate = 1.0
+    bench.req.gap, bench.rsp.gap, bench.mgt.gap = 0.3, 0.4, 0.85
+    for _ in range(40):
+        for _ in range(bench.rng.randint(2, 8)):
+            choice = bench.rng.random()
+            if choice < 0.45:
+                bench.add_request()
+            elif choice < 0.85:
+                bench.add_response()
+            else:
+                bench.add_management()
+        await bench.cycles(bench.rng.randint(1, 25))
+        await lose_link(bench, adv)
+    bench.offer_rate = 0.0
+    await bench.wait_idle(8000)
+    bench.final_checks()
+    dut._log.info(
+        "%d returns sent, %d refused in a loss cycle, delivered %s",
+        bench.returns_seen,
+        bench.returns_refused_at_loss,
+        bench.delivered,
+    )
+    if bench.returns_refused_at_loss < 10:
+        raise BenchError(f"only {bench.returns_refused_at_loss} returns met a loss with the ready high")
+
+
+@watchdog(200000)
+async def release_under_backpressure(dut):
+    """dsl_tx_rply stalls for long runs while every VC has messages staged,
+    so the skid register fills and the release of a request slot waits for
+    it to drain. Every message still arrives once and in order."""
+    bench = TxPackBench(dut, "release-stall")
+    await bench.start(PLENTY)
+    bench.rd_ready = 0.8
+    bench.req.gap, bench.rsp.gap, bench.mgt.gap = 0.0, 0.1, 0.5
+    for _ in range(150):
+        bench.add_request()
+        bench.add_response()
+        if bench.rng.random() < 0.3:
+            bench.add_management()
+
+    deferred = 0
+
+    async def count_deferred():
+        nonlocal deferred
+        while True:
+            await RisingEdge(dut.clk)
+            held = int(dut.u_fill.req_release_q.value) or int(dut.u_fill.rsp_release_q.value)
+            if held and not int(dut.u_place.skid_free_q.value):
+                deferred += 1
+
+    counter = cocotb.start_soon(count_deferred())
+    stalls = 0
+    while not bench.idle() and stalls < 200:
+        bench.rply_ready = 0.0
+        await bench.cycles(bench.rng.randint(3, 20))
+        bench.rply_ready = 1.0
+        await bench.cycles(bench.rng.randint(1, 4))
+        stalls += 1
+    bench.rply_ready = 0.8
+    await bench.wait_idle(10000)
+    counter.cancel()
+    bench.final_checks()
+    if deferred < 50:
+        raise BenchError(f"a slot release waited on the skid register in only {deferred} cycles")
+    dut._log.info("%d stalls, delivered %s", stalls, bench.delivered)
 
 @watchdog(400000)
 async def loss_counts_flushed_responses(dut):
