@@ -726,6 +726,13 @@ consume of that cycle. The counter of dsl_crd therefore holds in every cycle the
 registered consume inside dsl_crd gave before, and crd_pack_avail keeps its meaning (credits
 held, after every consume that has left the packer).
 
+The credit return is a ready handshake. The packer drives pack_crd_ret_ready from its drain flag
+and from copies of the plan and skid valid registers, high whenever the plan register can take a
+flit. dsl_crd takes the offered return in a cycle with crd_pack_ret_valid, pack_crd_ret_ready
+and lnk_up high and lnk_loss low. The fill stage is enabled by the same terms, so a return is
+taken by both sides in the same cycle or by neither. A return offered in a loss cycle stays
+pending, and the capture of the next session clears it into the advertisement.
+
 Every port of the packer is timed with the budgets of syn/constraints.sdc. An output must leave
 a flop through little logic, and no path may run from an input to an output. The measures taken
 for the ports are listed in the following table.
@@ -734,23 +741,37 @@ for the ports are listed in the following table.
 Port                   Measure
 =====================  =====================================================================
 pack_crd_consume       Registered start decision, checked against the start in flight.
-exe_pack_rsp_ready     Formed from a registered accept flag and the slot state. A response
-                       taken in the loss cycle is counted as flushed.
+pack_crd_ret_ready     Drain flag and the plan and skid copies. dsl_crd applies lnk_up and
+                       lnk_loss.
+exe_pack_rsp_ready     Formed from a registered accept flag, the slot state and the release
+                       copy. A response taken in the loss cycle is counted as flushed.
 exe_pack_rsp_hdr       The length of a presented response reaches the start decision only
                        from a register, one cycle after it is first presented.
 mgt_pack_ready         Slot state alone, without the release of the same cycle.
 pack_lnk_ready         Registered. dsl_lnk reads it while the link is down, when nothing
                        enters the packer.
-pack_axi_rd_valid,     Driven from the flop shadow of the queued line indices, and without
-pack_axi_rd_line       the loss flush.
+pack_axi_rd_valid,     Driven from the flop shadow of the queued line indices through a
+pack_axi_rd_line       one-hot read pointer, from the release copies, and without the loss
+                       flush.
 =====================  =====================================================================
 
-Two outputs still depend on inputs of the same cycle, because the fix lies in a neighbouring
-unit. pack_rply_valid is gated by lnk_up, since dsl_tx_rply forms its ready from the link state
-of the cycle before and relies on the packer to offer nothing in the loss cycle.
-pack_crd_ret_taken is formed from crd_pack_ret_valid, lnk_up and lnk_loss. Both paths are a flop
-of dsl_lnk or dsl_crd and one or two gates here, and they fail the budgets only because the two
-partition budgets add up to the whole cycle.
+The slot releases do not start at the plan and skid registers, which also drive the rotator
+selects and the enables of the wide skid and continuation registers. The fill stage keeps a
+release flag per staging slot (two request slots, the response slot, two management slots),
+loaded with the plan register and cleared when the plan advances, and the placement stage keeps
+a copy of the skid valid flag. A slot is released when its flag is set and the skid copy is
+empty. The skid copy and the plan room flag are stored inverted, so synthesis cannot merge them
+with the registers they copy. The bound checker asserts that every copy agrees with its
+register.
+
+pack_rply_valid still depends on lnk_up of the same cycle. dsl_tx_rply forms its ready from the
+link state of the cycle before and relies on the packer to offer nothing while lnk_up is low.
+The first cycle with lnk_up low cannot be known a cycle ahead, so a valid from a flop would be
+high in that cycle. A body offered in a loss cycle is dropped by the loss flush of dsl_tx_rply,
+but the unit test retrain_pause also lowers lnk_up without a loss and requires that nothing is
+offered then. The path is a flop of dsl_lnk and one gate here. It can be closed only by a
+registered "up in the next cycle" flag from dsl_lnk or by qualifying the selection in
+dsl_tx_rply with lnk_up.
 
 In the packer, the decision path runs from the plan, skid and slot registers and from the
 credit flags through the slot state of the request queue and the eight-way selection of the
@@ -760,9 +781,10 @@ listed in the following table.
 =============================  ================================================================
 Measure                        Effect
 =============================  ================================================================
-Local advance                  The packer forms its own advance from the plan valid and skid
-                               full registers, so the path does not pass through the fanout
-                               tree of the wide continuation enables inside dsl_tx_pack_place.
+Local advance                  The packer forms its own advance and fill enable from the plan
+                               room and skid copies, so the path does not pass through the
+                               fanout trees of the rotator selects and the wide continuation
+                               enables.
 Head ready without the flush   No claim is made in a loss cycle, so the ready flag of the
                                request head leaves the flush out, and lnk_loss no longer runs
                                through the line copy logic of the request slots.
@@ -778,33 +800,34 @@ later                          claim does not drive its entry enables. The body 
 The stall from dsl_tx_rply reaches only the output register enable, and the continuation and
 plan registers are enabled from the skid valid register.
 
-The worst setup slack of each path class of dsl_tx_pack alone is given in the following table,
-before and after the measures. Both columns were measured with make synth-units and the budgets
-of syn/constraints.sdc, at the slow corner before placement.
+The worst setup slack of each port is given in the following table. The first column is the
+run of dsl_tx_pack alone before the release copies and the return handshake. The second column
+is the run of the placement and control partition (make synth-units
+UNITS=dsl_tx_pack_part_ctl), which holds every port in the table that it names. Both were
+measured with the budgets of syn/constraints.sdc, at the slow corner before placement.
 
 =====================================  ==========  ==========  ====================================
-Path                                   Before      After       Worst path after
+Port                                   Unit        Partition   Worst path now
+                                       before      now
                                        (ps)        (ps)
 =====================================  ==========  ==========  ====================================
-pack_crd_consume                       -944.7      658.5       Start register
-pack_crd_ret_taken                     -176.6      -211.7      lnk_loss and crd_pack_ret_valid
-pack_rply_valid                        -48.9       -48.8       lnk_up
-exe_pack_rsp_ready                     -101.0      339.5       Skid register through the release
-pack_axi_rd_valid                      -316.5      258.7       Skid register through the release
-pack_axi_rd_line                       503.0       438.8       Shadow read pointer
-mgt_pack_ready                         320.8       610.9       Slot state
-pack_lnk_ready                         434.9       above 658   Registered
-Input to register                      137.3       534.6       crd_pack_more to the request slot
-                                                               state
-Register to register                   771.3       847.3       Plan and slot state to the request
-                                                               slot state
+pack_crd_consume                       658.5       638.2       Consume register
+pack_crd_ret_ready (was                -211.7      640.7       Skid copy
+pack_crd_ret_taken)
+pack_rply_valid                        -48.8       -48.8       lnk_up
+mgt_pack_ready                         610.9       595.6       Slot state
+pack_lnk_ready                         above 658   above 684   Registered
+exe_pack_rsp_ready                     339.5       not run     In the response lane partition
+pack_axi_rd_valid                      258.7       not run     In the request slots partition
+pack_axi_rd_line                       438.8       not run     In the request slots partition
 =====================================  ==========  ==========  ====================================
 
-The unit has 10,064 flops (10,006 before) and 143,502 cells (145,551 before). It does not meet
-the rule yet. Besides the two ports above that wait for their neighbours, three outputs are
-below 520 ps. The release of the response and request slots starts at the skid valid register,
-which also enables the 972-bit skid register and reaches the slots through three buffers, and
-the shadow read pointer reaches the six-way selection of the 7-bit entries through two buffers.
+The run of the whole unit with these changes has not been made, so the three ports of the slot
+partitions have no figure for the unit alone yet. Their release now starts at two low-fanout
+flops and one AND gate instead of the skid register and its three buffers, and the line index
+leaves the one-hot pointer through one AND-OR level per bit. The unit has 10,064 flops before the
+changes, and they add seven (the plan room flag, five release flags and the skid copy), with the
+read pointer now six flops instead of three, so the unit stays below the budget of 11,000.
 
 Layout partitions
 =================
@@ -833,8 +856,7 @@ logic.
 
 The response lane keeps the 2,112-bit slot next to its rotator. The request rotator takes the
 two request slots (2 x 2,432 bits) from the request slots partition, and each rotator hands a
-placed stream to the placement partition. The partitions were not laid out, and their timing
-alone with port budgets was not run.
+placed stream to the placement partition. The partitions were not laid out.
 
 The boundaries between these partitions do not meet the port budgets yet. The signals that
 break them are listed in the following table.
@@ -847,23 +869,57 @@ to placement and control              plan position, which is an input from the 
                                       so they run from a partition input to a partition output.
 Placement and control to request      The claim is the start decision itself and leaves the fill
 slots and response lane               stage through its full depth.
-Request slots and response lane to    The head ready flags depend on the release of the same cycle,
-placement and control                 an input from the placement partition.
+Request slots and response lane to    The head ready flags and the input readies depend on the
+placement and control                 release of the same cycle, an input from the placement
+                                      partition.
 ====================================  ==============================================================
 
-The paths through these boundaries were taken from the netlist of make synth-units above. An
-output of a partition must leave its flop by 288 ps after the clock edge to keep 520 ps of
-slack against its budget. The claim leaves the fill stage 940 ps after the edge, a request slot
-stream leaves the request slots 351 ps after the edge and the request rotator 582 ps after it,
-and the response slot state leaves the response lane 379 ps after the edge.
+The first figures were taken from the netlist of the whole unit. An output of a partition must
+leave its flop by 288 ps after the clock edge to keep 520 ps of slack against its budget. The
+claim leaves the fill stage 940 ps after the edge, a request slot stream leaves the request
+slots 351 ps after the edge and the request rotator 582 ps after it, and the response slot state
+leaves the response lane 379 ps after the edge.
 
-A register after the rotators cannot be added within the flop budget as three placed streams
-(7,488 bits). One merged register of a body and its continuation (3,264 bits, replacing the
-2,304-bit continuation register) would cost about 960 flops and one outbound cycle, and the
-partition that holds it with the three rotators would have more than 50,000 cells, because the
-rotators alone have 47,853. Keeping the slot
-state next to the fill stage, with only the slot data in the slot partitions, would keep the
-claim and the head flags inside one partition.
+The placement and control partition was then run alone with its port budgets (make synth-units
+UNITS=dsl_tx_pack_part_ctl). It has 37,834 cells (u_place 22,683, u_fill 1,178 and 13,973 of its
+own logic) and 5,021 flops. The response slot was run alone in the same way from a configuration
+that keeps only u_rsp (27,869 cells). The request slots, response lane and request rotator
+partitions were not run. The boundary paths of these two runs are given in the following table.
+
+=============================================  ==========  =====================================
+Path                                           Slack (ps)  Run
+=============================================  ==========  =====================================
+Request head length to the request claim       -790.0      Placement and control
+Response head length to the response claim     -680.4      Placement and control
+Head flags and lengths to the plan registers   290.3       Placement and control
+Release flags to the slot partitions           647.4       Placement and control
+Release to exe_pack_rsp_ready                  -143.4      u_rsp alone
+Release to the response head ready flag        -147.4      u_rsp alone
+Release and lnk_loss to the flushed-response   -347.7      u_rsp alone
+count
+=============================================  ==========  =====================================
+
+The release copies close the releases as outputs of the control partition, but a slot partition
+still passes the release to its ready port and its head flags in the same cycle. Every remaining
+failure runs through the start decision or a slot release across a partition edge, so a new
+grouping of the present instances cannot close it. Every grouping that keeps each instance
+whole either cuts the fill decision from the slot state or exceeds 50,000 cells, so the
+configurations in syn/parts are unchanged.
+
+The cut should follow the registers instead. The start decision, the slot state of the three
+classes and the release flags form one control partition, so the claim, the head flags and the
+releases stay inside it, and the slot partitions keep the header, line and response data
+registers behind registered load enables. The rotators belong with the registers they feed
+(continuation, skid and output), because their sources are registers of two other partitions.
+The rotators and u_place together have about 70,500 cells, so that placement stage must be split
+in two, for example into the body with the skid and output registers and the continuation with
+its register. Both steps need the RTL to be divided along these lines, which has not been done.
+
+A register after the rotators does not remove that split. As three placed streams (7,488 bits)
+it does not fit the flop budget. One merged register of a body and its continuation (3,264 bits,
+replacing the 2,304-bit continuation register) would cost about 960 flops, which puts the unit
+at about 11,030 flops against the budget of 11,000, adds one outbound cycle, and leaves a
+partition of more than 50,000 cells, because the rotators alone have 47,853.
 
 ===========================================================================
 Link-layer transmit storage

@@ -378,25 +378,25 @@ module dsl_tx_pack_fill (
     end
   end
 
-  assign consume       = consume_q;
-  assign start         = start_q;
-  assign start_write   = start_write_q;
-  assign start_tag     = start_tag_q;
-  assign plan_valid    = plan_valid_q;
-  assign plan_free     = plan_free_q;
+  assign consume          = consume_q;
+  assign start            = start_q;
+  assign start_write      = start_write_q;
+  assign start_tag        = start_tag_q;
+  assign plan_valid       = plan_valid_q;
+  assign plan_free        = plan_free_q;
   assign plan_req_release = req_release_q;
   assign plan_rsp_release = rsp_release_q;
   assign plan_mgt_release = mgt_release_q;
-  assign plan_start    = plan_start_q;
-  assign plan_pos      = plan_pos_q;
-  assign plan_slot     = plan_slot_q;
-  assign plan_spill    = plan_spill_q;
-  assign plan_spill_vc = plan_spill_vc_q;
-  assign plan_cvc      = plan_cvc_q;
-  assign plan_ccnt     = plan_ccnt_q;
-  assign plan_req_done = plan_req_done_q;
-  assign plan_rsp_done = plan_rsp_done_q;
-  assign plan_rsp_cont = plan_rsp_cont_q;
-  assign cont_active   = (cont_rem_q != {REM_W{1'b0}});
+  assign plan_start       = plan_start_q;
+  assign plan_pos         = plan_pos_q;
+  assign plan_slot        = plan_slot_q;
+  assign plan_spill       = plan_spill_q;
+  assign plan_spill_vc    = plan_spill_vc_q;
+  assign plan_cvc         = plan_cvc_q;
+  assign plan_ccnt        = plan_ccnt_q;
+  assign plan_req_done    = plan_req_done_q;
+  assign plan_rsp_done    = plan_rsp_done_q;
+  assign plan_rsp_cont    = plan_rsp_cont_q;
+  assign cont_active      = (cont_rem_q != {REM_W{1'b0}});
 
 endmodule

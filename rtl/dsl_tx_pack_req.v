@@ -188,9 +188,7 @@ module dsl_tx_pack_req (
         shadow_wr_ptr_q <= (shadow_wr_ptr_q == SHADOW_LAST) ? 3'd0 : shadow_wr_ptr_q + 3'd1;
       end
       if (shadow_pop) begin
-        shadow_rd_sel_q <= {
-          shadow_rd_sel_q[SHADOW_DEPTH-2:0], shadow_rd_sel_q[SHADOW_DEPTH-1]
-        };
+        shadow_rd_sel_q <= {shadow_rd_sel_q[SHADOW_DEPTH-2:0], shadow_rd_sel_q[SHADOW_DEPTH-1]};
       end
     end
   end
