@@ -757,12 +757,14 @@ pack_axi_rd_line       one-hot read pointer, from the release copies, and withou
 
 The slot releases do not start at the plan and skid registers, which also drive the rotator
 selects and the enables of the wide skid and continuation registers. The fill stage keeps a
-release flag per staging slot (two request slots, the response slot, two management slots),
-loaded with the plan register and cleared when the plan advances, and the placement stage keeps
-a copy of the skid valid flag. A slot is released when its flag is set and the skid copy is
-empty. The skid copy and the plan room flag are stored inverted, so synthesis cannot merge them
-with the registers they copy. The bound checker asserts that every copy agrees with its
-register.
+pending flag per staging slot (two request slots, the response slot, two management slots),
+loaded with the plan register and cleared when the plan advances. A release flag per slot is
+registered from the next pending flag and the next state of the skid register, so it is high
+exactly in the cycle the plan advances with that slot started, and every slot takes its release
+straight from a flop. The placement stage keeps a copy of the skid valid flag for the packer's
+own advance and fill enable. The skid copy and the plan room flag are stored inverted, so
+synthesis cannot merge them with the registers they copy. The bound checker asserts that every
+copy and flag agrees with the registers it stands for.
 
 pack_rply_valid still depends on lnk_up of the same cycle. dsl_tx_rply forms its ready from the
 link state of the cycle before and relies on the packer to offer nothing while lnk_up is low.
@@ -804,7 +806,10 @@ The worst setup slack of each port is given in the following table. The first co
 run of dsl_tx_pack alone before the release copies and the return handshake. The second column
 is the run of the placement and control partition (make synth-units
 UNITS=dsl_tx_pack_part_ctl), which holds every port in the table that it names. Both were
-measured with the budgets of syn/constraints.sdc, at the slow corner before placement.
+measured with the budgets of syn/constraints.sdc, at the slow corner before placement. The
+partition was run before the release flags took the skid state into their own flops, when each
+release was a pending flag ANDed with the skid copy in the parent. That last change was not
+measured.
 
 =====================================  ==========  ==========  ====================================
 Port                                   Unit        Partition   Worst path now
@@ -823,11 +828,12 @@ pack_axi_rd_line                       438.8       not run     In the request sl
 =====================================  ==========  ==========  ====================================
 
 The run of the whole unit with these changes has not been made, so the three ports of the slot
-partitions have no figure for the unit alone yet. Their release now starts at two low-fanout
-flops and one AND gate instead of the skid register and its three buffers, and the line index
-leaves the one-hot pointer through one AND-OR level per bit. The unit has 10,064 flops before the
-changes, and they add seven (the plan room flag, five release flags and the skid copy), with the
-read pointer now six flops instead of three, so the unit stays below the budget of 11,000.
+partitions have no figure for the unit alone yet. Their release now starts at a low-fanout flop
+instead of the skid register and its three buffers, and the line index
+leaves the one-hot pointer through one AND-OR level per bit. The unit had 10,064 flops before the
+changes. They add twelve (the plan room flag, five pending and five release flags and the skid
+copy), and the read pointer has six flops instead of three, so by count the unit has 10,079,
+below the budget of 11,000.
 
 Layout partitions
 =================
@@ -918,7 +924,7 @@ its register. Both steps need the RTL to be divided along these lines, which has
 A register after the rotators does not remove that split. As three placed streams (7,488 bits)
 it does not fit the flop budget. One merged register of a body and its continuation (3,264 bits,
 replacing the 2,304-bit continuation register) would cost about 960 flops, which puts the unit
-at about 11,030 flops against the budget of 11,000, adds one outbound cycle, and leaves a
+at about 11,040 flops against the budget of 11,000, adds one outbound cycle, and leaves a
 partition of more than 50,000 cells, because the rotators alone have 47,853.
 
 ===========================================================================

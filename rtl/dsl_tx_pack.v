@@ -107,9 +107,7 @@ module dsl_tx_pack (
   wire                    plan_room;
   wire                    plan_free;
   wire                    skid_free;
-  wire [    PK_SLOTS-1:0] plan_req_release;
-  wire                    plan_rsp_release;
-  wire [    PK_SLOTS-1:0] plan_mgt_release;
+  wire                    skid_free_next;
   wire [    PK_SLOTS-1:0] req_release;
   wire                    rsp_release;
   wire [    PK_SLOTS-1:0] mgt_release;
@@ -139,11 +137,6 @@ module dsl_tx_pack (
   // The return ready leaves flops, and dsl_crd applies lnk_up and lnk_loss
   // to it, so a return is taken exactly when the fill stage is enabled
   assign pack_crd_ret_ready = !drain_q && plan_room;
-
-  // Slot releases from the low-fanout copies of the plan and skid registers
-  assign req_release = plan_req_release & {PK_SLOTS{skid_free}};
-  assign rsp_release = plan_rsp_release && skid_free;
-  assign mgt_release = plan_mgt_release & {PK_SLOTS{skid_free}};
   assign sent_pop = (pack_rply_valid && pack_rply_ready && out_req_done) || (drain_q && sent_valid);
 
   always @(posedge clk or negedge rst_n) begin
@@ -289,6 +282,7 @@ module dsl_tx_pack (
       .flush           (lnk_loss),
       .enable          (fill_enable),
       .advance         (advance),
+      .skid_free_next  (skid_free_next),
       .head_ready      (head_ready),
       .avail           (crd_pack_avail),
       .avail_more      (crd_pack_more),
@@ -307,9 +301,9 @@ module dsl_tx_pack (
       .start_tag       (pack_trk_start_tag),
       .plan_valid      (plan_valid),
       .plan_free       (plan_free),
-      .plan_req_release(plan_req_release),
-      .plan_rsp_release(plan_rsp_release),
-      .plan_mgt_release(plan_mgt_release),
+      .plan_req_release(req_release),
+      .plan_rsp_release(rsp_release),
+      .plan_mgt_release(mgt_release),
       .plan_start      (plan_start),
       .plan_pos        (plan_pos),
       .plan_slot       (plan_slot),
@@ -384,6 +378,7 @@ module dsl_tx_pack (
       .rsp_staged        (rsp_staged),
       .rsp_taken_at_flush(rsp_taken_at_flush),
       .skid_free         (skid_free),
+      .skid_free_next    (skid_free_next),
       .out_valid         (pack_rply_valid),
       .out_ready         (pack_rply_ready),
       .out_body          (pack_rply_body),

@@ -8,6 +8,7 @@ module dsl_tx_pack_fill (
     input  wire        flush,
     input  wire        enable,
     input  wire        advance,
+    input  wire        skid_free_next,
     input  wire [ 2:0] head_ready,
     input  wire [ 2:0] avail,
     input  wire [ 2:0] avail_more,
@@ -77,6 +78,9 @@ module dsl_tx_pack_fill (
 
   // Release copies of the plan register
   reg                     plan_free_q;
+  reg  [    PK_SLOTS-1:0] req_pend_q;
+  reg                     rsp_pend_q;
+  reg  [    PK_SLOTS-1:0] mgt_pend_q;
   reg  [    PK_SLOTS-1:0] req_release_q;
   reg                     rsp_release_q;
   reg  [    PK_SLOTS-1:0] mgt_release_q;
@@ -299,8 +303,10 @@ module dsl_tx_pack_fill (
   // --------------------------------------------------------------------------
   // The plan valid, start and slot registers fan out to the rotators. The
   // slot releases and the plan room toward the ports come from copies of
-  // their own, and the room is kept inverted so synthesis cannot merge it
-  // with plan_valid_q.
+  // their own. A release flag is set for the started slot while the plan
+  // holds it and the skid register is empty in the same cycle, so the slot
+  // partitions take the release straight from a flop. The room is kept
+  // inverted so synthesis cannot merge it with plan_valid_q.
   function automatic [PK_SLOTS-1:0] slot_select;
     input started;
     input slot;
@@ -308,6 +314,44 @@ module dsl_tx_pack_fill (
       slot_select = {started && slot, started && !slot};
     end
   endfunction
+
+  reg [PK_SLOTS-1:0] req_pend_next;
+  reg                rsp_pend_next;
+  reg [PK_SLOTS-1:0] mgt_pend_next;
+
+  always @(*) begin
+    if (flush || (advance && !flit)) begin
+      req_pend_next = {PK_SLOTS{1'b0}};
+      rsp_pend_next = 1'b0;
+      mgt_pend_next = {PK_SLOTS{1'b0}};
+    end else if (flit) begin
+      req_pend_next = slot_select(fill_start[PK_REQ], head_slot[PK_REQ]);
+      rsp_pend_next = fill_start[PK_RSP];
+      mgt_pend_next = slot_select(fill_start[PK_MGT], head_slot[PK_MGT]);
+    end else begin
+      req_pend_next = req_pend_q;
+      rsp_pend_next = rsp_pend_q;
+      mgt_pend_next = mgt_pend_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_pend_q    <= {PK_SLOTS{1'b0}};
+      rsp_pend_q    <= 1'b0;
+      mgt_pend_q    <= {PK_SLOTS{1'b0}};
+      req_release_q <= {PK_SLOTS{1'b0}};
+      rsp_release_q <= 1'b0;
+      mgt_release_q <= {PK_SLOTS{1'b0}};
+    end else begin
+      req_pend_q    <= req_pend_next;
+      rsp_pend_q    <= rsp_pend_next;
+      mgt_pend_q    <= mgt_pend_next;
+      req_release_q <= req_pend_next & {PK_SLOTS{skid_free_next}};
+      rsp_release_q <= rsp_pend_next && skid_free_next;
+      mgt_release_q <= mgt_pend_next & {PK_SLOTS{skid_free_next}};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,9 +373,6 @@ module dsl_tx_pack_fill (
       start_write_q   <= 1'b0;
       start_tag_q     <= {TAG_W{1'b0}};
       plan_free_q     <= 1'b1;
-      req_release_q   <= {PK_SLOTS{1'b0}};
-      rsp_release_q   <= 1'b0;
-      mgt_release_q   <= {PK_SLOTS{1'b0}};
     end else begin
       consume_q <= claim;
       start_q   <= claim[PK_REQ];
@@ -341,13 +382,10 @@ module dsl_tx_pack_fill (
       end
 
       if (flush) begin
-        cont_rem_q    <= {REM_W{1'b0}};
-        cont_vc_q     <= VC_NONE;
-        plan_valid_q  <= 1'b0;
-        plan_free_q   <= 1'b1;
-        req_release_q <= {PK_SLOTS{1'b0}};
-        rsp_release_q <= 1'b0;
-        mgt_release_q <= {PK_SLOTS{1'b0}};
+        cont_rem_q   <= {REM_W{1'b0}};
+        cont_vc_q    <= VC_NONE;
+        plan_valid_q <= 1'b0;
+        plan_free_q  <= 1'b1;
       end else if (flit) begin
         cont_rem_q <= cont_rem_next;
         if (fill_spill) begin
@@ -365,15 +403,9 @@ module dsl_tx_pack_fill (
         plan_rsp_done_q <= rsp_done;
         plan_rsp_cont_q <= rsp_cont;
         plan_free_q     <= 1'b0;
-        req_release_q   <= slot_select(fill_start[PK_REQ], head_slot[PK_REQ]);
-        rsp_release_q   <= fill_start[PK_RSP];
-        mgt_release_q   <= slot_select(fill_start[PK_MGT], head_slot[PK_MGT]);
       end else if (advance) begin
-        plan_valid_q  <= 1'b0;
-        plan_free_q   <= 1'b1;
-        req_release_q <= {PK_SLOTS{1'b0}};
-        rsp_release_q <= 1'b0;
-        mgt_release_q <= {PK_SLOTS{1'b0}};
+        plan_valid_q <= 1'b0;
+        plan_free_q  <= 1'b1;
       end
     end
   end

@@ -21,6 +21,7 @@ module dsl_tx_pack_place (
     input  wire          rsp_staged,
     input  wire          rsp_taken_at_flush,
     output wire          skid_free,
+    output wire          skid_free_next,
     output wire          out_valid,
     input  wire          out_ready,
     output wire [ 959:0] out_body,
@@ -113,13 +114,13 @@ module dsl_tx_pack_place (
   // Copy for the parent's advance and the slot releases, away from the
   // enable tree of the wide skid and continuation registers. It is kept
   // inverted so synthesis cannot merge it with skid_valid_q.
+  assign skid_free_next = flush || out_load || (skid_free_q && !advance);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skid_free_q <= 1'b1;
-    end else if (flush || out_load) begin
-      skid_free_q <= 1'b1;
-    end else if (advance) begin
-      skid_free_q <= 1'b0;
+    end else begin
+      skid_free_q <= skid_free_next;
     end
   end
 

@@ -137,11 +137,15 @@ module dsl_tx_pack_chk (
                    plan_free == !plan_valid && skid_free == !skid_valid)
   else $error("dsl_tx_pack: plan or skid copy differs from its register");
 
+  // A slot is released exactly when the plan holds its start and advances
+  logic plan_advance;
+  assign plan_advance = plan_valid && !skid_valid;
+
   assert property (@(posedge clk) disable iff (!armed)
-                   req_release == (plan_valid && plan_start[0] ? 2'(1 << plan_slot[0]) : 2'b00) &&
-                   rsp_release == (plan_valid && plan_start[1]) &&
-                   mgt_release == (plan_valid && plan_start[2] ? 2'(1 << plan_slot[2]) : 2'b00))
-  else $error("dsl_tx_pack: slot release copy differs from the plan");
+                   req_release == (plan_advance && plan_start[0] ? 2'(1 << plan_slot[0]) : 2'b00) &&
+                   rsp_release == (plan_advance && plan_start[1]) &&
+                   mgt_release == (plan_advance && plan_start[2] ? 2'(1 << plan_slot[2]) : 2'b00))
+  else $error("dsl_tx_pack: slot release flag differs from the plan advance");
 
   assert property (@(posedge clk) disable iff (!armed) (req_release & ~req_claimed) == 2'b00)
   else $error("dsl_tx_pack: release pending for a request slot not claimed");

@@ -640,7 +640,7 @@ async def release_under_backpressure(dut):
         nonlocal deferred
         while True:
             await RisingEdge(dut.clk)
-            held = int(dut.u_fill.req_release_q.value) or int(dut.u_fill.rsp_release_q.value)
+            held = int(dut.u_fill.req_pend_q.value) or int(dut.u_fill.rsp_pend_q.value)
             if held and not int(dut.u_place.skid_free_q.value):
                 deferred += 1
 
