@@ -618,8 +618,8 @@ The head word can come straight from the register file read port, which leaves t
 cycle for the read request ports towards dsl_ob_axi. The line index and the line flag of every
 queued word are therefore also kept in a six-entry flop shadow in queue order (7 bits each), and
 pack_axi_rd_valid and pack_axi_rd_line are formed from it. The bound checker asserts that the
-shadow agrees with the head word. The read is also issued without looking at the loss flush, so a
-read that only the flush would let through waits one cycle.
+shadow agrees with the head word. The read is also issued without looking at the loss flush or
+the clean-up drop, so a read that only the flush or a drop would let through waits one cycle.
 
 The queue rules are listed in the following table.
 

@@ -152,6 +152,8 @@ module dsl_tx_pack_req (
   wire                    copy_fire;
   wire                    read_room;
   wire                    copy_kept;
+  wire                    read_kept;
+  wire                    read_loadable;
 
   assign fifo_hdr = fifo_pop_data[REQ_HDR_W-1:0];
 
@@ -243,9 +245,14 @@ module dsl_tx_pack_req (
   assign copy_valid = read_pipe1_q || held_q;
   assign copy_slot = read_pipe1_q ? read_pipe1_slot_q : held_slot_q;
   assign copy_fire = copy_valid && data_free;
-  // The read waits one cycle when only the loss flush frees the line
-  // register, which keeps lnk_loss off the read request port
-  assign read_room = !read_pipe0_q && (!copy_valid || copy_kept);
+
+  // The read waits one cycle when only the loss flush or a drop frees the
+  // line register, which keeps lnk_loss and the drop logic off the read
+  // request port. A release flag implies a claimed slot, so the slot state
+  // compare is left out of that port as well.
+  assign read_kept = ((~holds_data | release_slots) == {PK_SLOTS{1'b1}});
+  assign read_loadable = (state_q[target] == SLOT_FREE) || release_slots[target];
+  assign read_room = !read_pipe0_q && (!copy_valid || read_kept);
 
   // Reads bypass the empty queue
   assign bypass = in_valid && in_ready && fifo_empty && !needs_line(
@@ -256,7 +263,7 @@ module dsl_tx_pack_req (
   assign in_ready = accept_en && fifo_push_ready;
 
   // Queue head to a slot
-  assign rd_valid = fifo_pop_valid && fifo_needs_line && loadable[target] && read_room;
+  assign rd_valid = fifo_pop_valid && fifo_needs_line && read_loadable && read_room;
   assign rd_line = fifo_line;
   assign read_fire = rd_valid && rd_ready;
   assign pop_direct = fifo_pop_valid && !fifo_needs_line && loadable[target];
