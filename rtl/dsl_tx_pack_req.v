@@ -128,6 +128,7 @@ module dsl_tx_pack_req (
   // Line waiting in the SRAM output register of dsl_ob_axi
   reg                     held_q;
   reg                     held_slot_q;
+  reg                     copy_wait_q;
   reg  [    PK_SLOTS-1:0] has_line_q;
 
   wire [    PK_SLOTS-1:0] loadable;
@@ -252,7 +253,7 @@ module dsl_tx_pack_req (
   // compare is left out of that port as well.
   assign read_kept = ((~holds_data | release_slots) == {PK_SLOTS{1'b1}});
   assign read_loadable = (state_q[target] == SLOT_FREE) || release_slots[target];
-  assign read_room = !read_pipe0_q && (!copy_valid || read_kept);
+  assign read_room = !read_pipe0_q && (!copy_wait_q || read_kept);
 
   // Reads bypass the empty queue
   assign bypass = in_valid && in_ready && fifo_empty && !needs_line(
@@ -309,6 +310,7 @@ module dsl_tx_pack_req (
       head_ptr_q        <= 1'b0;
       held_q            <= 1'b0;
       held_slot_q       <= 1'b0;
+      copy_wait_q       <= 1'b0;
       has_line_q        <= {PK_SLOTS{1'b0}};
       read_pipe0_q      <= 1'b0;
       read_pipe0_slot_q <= 1'b0;
@@ -343,6 +345,10 @@ module dsl_tx_pack_req (
       end
 
       held_q <= copy_valid && !copy_fire;
+
+      // Copy of read_pipe1_q || held_q for the read request port alone,
+      // away from the fanout of the read pipeline flag
+      copy_wait_q <= read_pipe0_q || (copy_valid && !copy_fire);
       if (copy_valid) begin
         held_slot_q <= copy_slot;
       end

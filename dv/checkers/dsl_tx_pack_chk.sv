@@ -49,6 +49,7 @@ module dsl_tx_pack_chk (
     input logic         skid_free,
     input logic [  1:0] req_claimed,
     input logic [  5:0] req_shadow_sel,
+    input logic         req_copy_wait,
     input logic         read_pipe1,
     input logic         req_empty,
     input logic         mgt_empty,
@@ -149,6 +150,9 @@ module dsl_tx_pack_chk (
 
   assert property (@(posedge clk) disable iff (!armed) (req_release & ~req_claimed) == 2'b00)
   else $error("dsl_tx_pack: release pending for a request slot not claimed");
+
+  assert property (@(posedge clk) disable iff (!armed) req_copy_wait == (read_pipe1 || req_held))
+  else $error("dsl_tx_pack: line copy flag of the read port differs from the read pipeline");
 
   assert property (@(posedge clk) disable iff (!armed) $onehot(req_shadow_sel))
   else $error("dsl_tx_pack: shadow read pointer not one-hot");
@@ -346,6 +350,7 @@ bind dsl_tx_pack dsl_tx_pack_chk u_dsl_tx_pack_chk (
     .skid_free             (u_place.skid_free_q),
     .req_claimed           ({u_req.state_q[1] == 2'd3, u_req.state_q[0] == 2'd3}),
     .req_shadow_sel        (u_req.shadow_rd_sel_q),
+    .req_copy_wait         (u_req.copy_wait_q),
     .read_pipe1            (u_req.read_pipe1_q),
     .req_empty             (req_empty),
     .mgt_empty             (mgt_empty),
