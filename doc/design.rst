@@ -802,38 +802,32 @@ later                          claim does not drive its entry enables. The body 
 The stall from dsl_tx_rply reaches only the output register enable, and the continuation and
 plan registers are enabled from the skid valid register.
 
-The worst setup slack of each port is given in the following table. The first column is the
-run of dsl_tx_pack alone before the release copies and the return handshake. The second column
-is the run of the placement and control partition (make synth-units
-UNITS=dsl_tx_pack_part_ctl), which holds every port in the table that it names. Both were
-measured with the budgets of syn/constraints.sdc, at the slow corner before placement. The
-partition was run before the release flags took the skid state into their own flops, when each
-release was a pending flag ANDed with the skid copy in the parent. That last change was not
-measured.
+The worst setup slack of each port of dsl_tx_pack alone is given in the following table,
+before and after the release flags, the return handshake and the read port changes. Both columns
+were measured with make synth-units and the budgets of syn/constraints.sdc, at the slow corner
+before placement.
 
 =====================================  ==========  ==========  ====================================
-Port                                   Unit        Partition   Worst path now
-                                       before      now
+Path                                   Before      After       Worst path after
                                        (ps)        (ps)
 =====================================  ==========  ==========  ====================================
 pack_crd_consume                       658.5       638.2       Consume register
-pack_crd_ret_ready (was                -211.7      640.7       Skid copy
+pack_crd_ret_ready (was                -211.7      667.3       Plan room flag
 pack_crd_ret_taken)
 pack_rply_valid                        -48.8       -48.8       lnk_up
-mgt_pack_ready                         610.9       595.6       Slot state
-pack_lnk_ready                         above 658   above 684   Registered
-exe_pack_rsp_ready                     339.5       not run     In the response lane partition
-pack_axi_rd_valid                      258.7       not run     In the request slots partition
-pack_axi_rd_line                       438.8       not run     In the request slots partition
+exe_pack_rsp_ready                     339.5       564.9       Response slot state
+pack_axi_rd_valid                      258.7       558.0       Shadow read pointer
+pack_axi_rd_line                       438.8       532.4       One-hot shadow read pointer
+mgt_pack_ready                         610.9       596.6       Slot state
+pack_lnk_ready                         above 658   above 680   Registered
+Input to register                      534.6       540.0       crd_pack_more to the plan position
 =====================================  ==========  ==========  ====================================
 
-The run of the whole unit with these changes has not been made, so the three ports of the slot
-partitions have no figure for the unit alone yet. Their release now starts at a low-fanout flop
-instead of the skid register and its three buffers, and the line index
-leaves the one-hot pointer through one AND-OR level per bit. The unit had 10,064 flops before the
-changes. They add twelve (the plan room flag, five pending and five release flags and the skid
-copy), and the read pointer has six flops instead of three, so by count the unit has 10,079,
-below the budget of 11,000.
+The unit has 10,080 flops (10,064 before) and 146,416 cells (143,502 before). The changes add
+twelve flops (the plan room flag, five pending and five release flags and the skid copy), the
+one-hot read pointer has three more than the binary one, and the read port has its own copy of
+the pending line copy flag. Every port except pack_rply_valid now keeps 520 ps, and the worst
+input to register path keeps 540 ps.
 
 Layout partitions
 =================
@@ -887,7 +881,8 @@ slots 351 ps after the edge and the request rotator 582 ps after it, and the res
 leaves the response lane 379 ps after the edge.
 
 The placement and control partition was then run alone with its port budgets (make synth-units
-UNITS=dsl_tx_pack_part_ctl). It has 37,834 cells (u_place 22,683, u_fill 1,178 and 13,973 of its
+UNITS=dsl_tx_pack_part_ctl), before the release flags took the skid state into their own flops
+and before the read port changes. It has 37,834 cells (u_place 22,683, u_fill 1,178 and 13,973 of its
 own logic) and 5,021 flops. The response slot was run alone in the same way from a configuration
 that keeps only u_rsp (27,869 cells). The request slots, response lane and request rotator
 partitions were not run. The boundary paths of these two runs are given in the following table.
