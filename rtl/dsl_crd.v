@@ -21,7 +21,7 @@ module dsl_crd (
     output wire       crd_pack_ret_valid,
     output wire [1:0] crd_pack_ret_vc,
     output wire [7:0] crd_pack_ret_cnt,
-    input  wire       pack_crd_ret_taken,
+    input  wire       pack_crd_ret_ready,
     input  wire       unpk_crd_ret_valid,
     input  wire [1:0] unpk_crd_ret_vc,
     input  wire [7:0] unpk_crd_ret_cnt,
@@ -157,6 +157,7 @@ module dsl_crd (
   reg  [CCNT_W-1:0] ret_cnt_q;
   reg  [       1:0] turn_q;
   wire [   VCS-1:0] free;
+  wire              ret_taken;
 
   reg  [ ADV_W-1:0] occupied_next[0:VCS-1];
   reg  [ ADV_W-1:0] pending_keep [0:VCS-1];
@@ -175,8 +176,12 @@ module dsl_crd (
 
   assign free = {mgt_crd_free, trk_crd_free, exe_crd_free};
 
-  // The next offer is formed for both outcomes of pack_crd_ret_taken, which
-  // then only selects the result, so the partition input ends in a mux.
+  // The packer's ready leaves its flops, and the link state of this cycle is
+  // applied here, so a return is taken exactly when the fill stage takes it.
+  // The next offer is formed for both outcomes, which the taken flag then
+  // only selects at the registers.
+  assign ret_taken = ret_valid_q && pack_crd_ret_ready && lnk_up && !lnk_loss;
+
   always @(*) begin
     for (i = 0; i < VCS; i = i + 1) begin
       occupied_next[i] = occupied_q[i];
@@ -201,7 +206,7 @@ module dsl_crd (
           pending_take[i] = pending_take[i] + 1'b1;
         end
       end
-      pending_next[i] = pack_crd_ret_taken ? pending_take[i] : pending_keep[i];
+      pending_next[i] = ret_taken ? pending_take[i] : pending_keep[i];
       has_keep[i]     = (pending_keep[i] != {ADV_W{1'b0}});
       has_take[i]     = (pending_take[i] != {ADV_W{1'b0}});
     end
@@ -237,7 +242,7 @@ module dsl_crd (
         end
       end
 
-      if (pack_crd_ret_taken) begin
+      if (ret_taken) begin
         ret_valid_q <= lnk_up && offer_take_valid;
         ret_vc_q    <= offer_take + 2'd1;
         ret_cnt_q   <= count_take;

@@ -8,6 +8,7 @@ module dsl_tx_pack_fill (
     input  wire        flush,
     input  wire        enable,
     input  wire        advance,
+    input  wire        skid_free_next,
     input  wire [ 2:0] head_ready,
     input  wire [ 2:0] avail,
     input  wire [ 2:0] avail_more,
@@ -21,11 +22,14 @@ module dsl_tx_pack_fill (
     input  wire [ 7:0] ret_cnt,
     output wire [ 2:0] claim,
     output wire [ 2:0] consume,
-    output wire        ret_taken,
     output wire        start,
     output wire        start_write,
     output wire [ 7:0] start_tag,
     output wire        plan_valid,
+    output wire        plan_free,
+    output wire [ 1:0] plan_req_release,
+    output wire        plan_rsp_release,
+    output wire [ 1:0] plan_mgt_release,
     output wire [ 2:0] plan_start,
     output wire [11:0] plan_pos,
     output wire [ 2:0] plan_slot,
@@ -71,6 +75,15 @@ module dsl_tx_pack_fill (
   reg                     start_q;
   reg                     start_write_q;
   reg  [       TAG_W-1:0] start_tag_q;
+
+  // Release copies of the plan register
+  reg                     plan_free_q;
+  reg  [    PK_SLOTS-1:0] req_pend_q;
+  reg                     rsp_pend_q;
+  reg  [    PK_SLOTS-1:0] mgt_pend_q;
+  reg  [    PK_SLOTS-1:0] req_release_q;
+  reg                     rsp_release_q;
+  reg  [    PK_SLOTS-1:0] mgt_release_q;
 
   wire [      QLEN_W-1:0] len             [0:PK_VCS-1];
   wire [      QPOS_W-1:0] fit_last        [0:PK_VCS-1];
@@ -274,7 +287,6 @@ module dsl_tx_pack_fill (
   assign has_content = (cont_rem_q != {REM_W{1'b0}}) || (fill_start != {PK_VCS{1'b0}});
   assign flit = enable && (has_content || ret_valid);
   assign claim = enable ? fill_start : {PK_VCS{1'b0}};
-  assign ret_taken = enable && ret_valid;
 
   // At most one request completes in a body
   assign req_done = cont_done[PK_REQ] ||
@@ -289,6 +301,58 @@ module dsl_tx_pack_fill (
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
+  // The plan valid, start and slot registers fan out to the rotators. The
+  // slot releases and the plan room toward the ports come from copies of
+  // their own. A release flag is set for the started slot while the plan
+  // holds it and the skid register is empty in the same cycle, so the slot
+  // partitions take the release straight from a flop. The room is kept
+  // inverted so synthesis cannot merge it with plan_valid_q.
+  function automatic [PK_SLOTS-1:0] slot_select;
+    input started;
+    input slot;
+    begin
+      slot_select = {started && slot, started && !slot};
+    end
+  endfunction
+
+  reg [PK_SLOTS-1:0] req_pend_next;
+  reg                rsp_pend_next;
+  reg [PK_SLOTS-1:0] mgt_pend_next;
+
+  always @(*) begin
+    if (flush || (advance && !flit)) begin
+      req_pend_next = {PK_SLOTS{1'b0}};
+      rsp_pend_next = 1'b0;
+      mgt_pend_next = {PK_SLOTS{1'b0}};
+    end else if (flit) begin
+      req_pend_next = slot_select(fill_start[PK_REQ], head_slot[PK_REQ]);
+      rsp_pend_next = fill_start[PK_RSP];
+      mgt_pend_next = slot_select(fill_start[PK_MGT], head_slot[PK_MGT]);
+    end else begin
+      req_pend_next = req_pend_q;
+      rsp_pend_next = rsp_pend_q;
+      mgt_pend_next = mgt_pend_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_pend_q    <= {PK_SLOTS{1'b0}};
+      rsp_pend_q    <= 1'b0;
+      mgt_pend_q    <= {PK_SLOTS{1'b0}};
+      req_release_q <= {PK_SLOTS{1'b0}};
+      rsp_release_q <= 1'b0;
+      mgt_release_q <= {PK_SLOTS{1'b0}};
+    end else begin
+      req_pend_q    <= req_pend_next;
+      rsp_pend_q    <= rsp_pend_next;
+      mgt_pend_q    <= mgt_pend_next;
+      req_release_q <= req_pend_next & {PK_SLOTS{skid_free_next}};
+      rsp_release_q <= rsp_pend_next && skid_free_next;
+      mgt_release_q <= mgt_pend_next & {PK_SLOTS{skid_free_next}};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cont_rem_q      <= {REM_W{1'b0}};
@@ -308,6 +372,7 @@ module dsl_tx_pack_fill (
       start_q         <= 1'b0;
       start_write_q   <= 1'b0;
       start_tag_q     <= {TAG_W{1'b0}};
+      plan_free_q     <= 1'b1;
     end else begin
       consume_q <= claim;
       start_q   <= claim[PK_REQ];
@@ -320,6 +385,7 @@ module dsl_tx_pack_fill (
         cont_rem_q   <= {REM_W{1'b0}};
         cont_vc_q    <= VC_NONE;
         plan_valid_q <= 1'b0;
+        plan_free_q  <= 1'b1;
       end else if (flit) begin
         cont_rem_q <= cont_rem_next;
         if (fill_spill) begin
@@ -336,27 +402,33 @@ module dsl_tx_pack_fill (
         plan_req_done_q <= req_done;
         plan_rsp_done_q <= rsp_done;
         plan_rsp_cont_q <= rsp_cont;
+        plan_free_q     <= 1'b0;
       end else if (advance) begin
         plan_valid_q <= 1'b0;
+        plan_free_q  <= 1'b1;
       end
     end
   end
 
-  assign consume       = consume_q;
-  assign start         = start_q;
-  assign start_write   = start_write_q;
-  assign start_tag     = start_tag_q;
-  assign plan_valid    = plan_valid_q;
-  assign plan_start    = plan_start_q;
-  assign plan_pos      = plan_pos_q;
-  assign plan_slot     = plan_slot_q;
-  assign plan_spill    = plan_spill_q;
-  assign plan_spill_vc = plan_spill_vc_q;
-  assign plan_cvc      = plan_cvc_q;
-  assign plan_ccnt     = plan_ccnt_q;
-  assign plan_req_done = plan_req_done_q;
-  assign plan_rsp_done = plan_rsp_done_q;
-  assign plan_rsp_cont = plan_rsp_cont_q;
-  assign cont_active   = (cont_rem_q != {REM_W{1'b0}});
+  assign consume          = consume_q;
+  assign start            = start_q;
+  assign start_write      = start_write_q;
+  assign start_tag        = start_tag_q;
+  assign plan_valid       = plan_valid_q;
+  assign plan_free        = plan_free_q;
+  assign plan_req_release = req_release_q;
+  assign plan_rsp_release = rsp_release_q;
+  assign plan_mgt_release = mgt_release_q;
+  assign plan_start       = plan_start_q;
+  assign plan_pos         = plan_pos_q;
+  assign plan_slot        = plan_slot_q;
+  assign plan_spill       = plan_spill_q;
+  assign plan_spill_vc    = plan_spill_vc_q;
+  assign plan_cvc         = plan_cvc_q;
+  assign plan_ccnt        = plan_ccnt_q;
+  assign plan_req_done    = plan_req_done_q;
+  assign plan_rsp_done    = plan_rsp_done_q;
+  assign plan_rsp_cont    = plan_rsp_cont_q;
+  assign cont_active      = (cont_rem_q != {REM_W{1'b0}});
 
 endmodule

@@ -12,7 +12,15 @@ HERE = Path(__file__).resolve().parent
 
 
 @pytest.mark.parametrize(
-    "testcase", ["capture_rule", "random_sessions", "large_returns", "last_credit", "take_with_free"]
+    "testcase",
+    [
+        "capture_rule",
+        "random_sessions",
+        "large_returns",
+        "last_credit",
+        "take_with_free",
+        "return_handshake",
+    ],
 )
 def test_crd(testcase):
     build_and_test(
