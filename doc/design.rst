@@ -51,7 +51,7 @@ Unit                 Budget    Flops     Cells     Slack (ps)
 ===================  ========  ========  ========  ============
 dsl_ob_axi              9,000     8,856    50,386         586.2
 dsl_ob_trk             12,000    11,950  see note  see note
-dsl_tx_pack            11,000    10,064   143,502        -211.7
+dsl_tx_pack            11,000    10,080   146,416         -48.8
 dsl_tx_rply             8,000     6,533    41,467         571.5
 dsl_rx_chk              4,500     4,388    23,280         684.0
 dsl_rx_unpk             7,000     6,975   110,642         690.5
@@ -59,7 +59,7 @@ dsl_ib_exe             12,000    11,907    68,586         507.2
 dsl_mgt                 2,500     1,838     9,690         518.8
 dsl_csr                 8,000     7,777    72,556         652.5
 dsl_lnk and dsl_crd     1,000       317     3,668         529.6
-Sum of the units       75,000    70,605
+Sum of the units       75,000    70,621
 ===================  ========  ========  ========  ============
 
 The sections below give the storage of each reworked unit: what is kept where, how the read

@@ -127,7 +127,7 @@ the partition port work and were not run again.
 |---|---|---|---|---|---|
 | dsl_ob_axi | 9,000 | 8,856 | 50,386 | 586.2 | `make synth-units` |
 | dsl_ob_trk | 12,000 | 11,950 | see partitions | see partitions | `make synth-units` |
-| dsl_tx_pack | 11,000 | 10,064 | 143,502 | -211.7 | `make synth-units` |
+| dsl_tx_pack | 11,000 | 10,080 | 146,416 | -48.8 | `make synth-units` |
 | dsl_tx_rply | 8,000 | 6,533 | 41,467 | 571.5 | `make synth-units` |
 | dsl_rx_chk | 4,500 | 4,388 | 23,280 | 684.0 | `make synth-units` |
 | dsl_rx_unpk | 7,000 | 6,975 | 110,642 | 690.5 | `make synth-units` |
@@ -135,7 +135,7 @@ the partition port work and were not run again.
 | dsl_mgt | 2,500 | 1,838 | 9,690 | 518.8 | `make synth-units` |
 | dsl_csr | 8,000 | 7,777 | 72,556 | 652.5 | `make synth-units` |
 | dsl_lnk and dsl_crd | 1,000 | 317 | 3,668 | 529.6 (dsl_crd), 626.4 (dsl_lnk) | `make synth-units` |
-| Sum of the units | 75,000 | 70,605 | | | |
+| Sum of the units | 75,000 | 70,621 | | | |
 
 The partitions that were timed alone with their budgets are given below. Each figure is the
 worst setup slack before placement at the slow corner.
@@ -199,7 +199,7 @@ found by review, with its reason.
 | Item | Status and reason |
 |---|---|
 | Layout not complete | LAYOUT_ROW |
-| Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each partition alone with its port budgets (`make synth-units`). Missed after two rounds of pipeline work: dsl_tx_pack -211.7 ps (`pack_crd_ret_taken`, and its internal partition boundaries, where the rotators still run from a partition input to a partition output), dsl_ob_trk_tags 207.0 ps (`alloc_tag` and `alloc_gen` leave through the tag source multiplexer) and 436.1 ps (`dlv_tag`), dsl_ob_trk_part_core 384.9 ps (`pre_id`), the dsl_ib_exe contexts partition -13.4 ps (same-cycle list append into the done queue), dsl_ib_exe 507.2 ps (`exe_csr_fw_rdata`, whose register would add a cycle to the firewall access bound of the specification), the dsl_rx_unpk line assembler 424.3 ps (`cont_dend` into the line register) and dsl_mgt 518.8 ps (measured before its last change). |
+| Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each partition alone with its port budgets (`make synth-units`). Missed after two rounds of pipeline work: dsl_tx_pack -48.8 ps (`pack_rply_valid`, which must fall in the first cycle of a loss and so cannot leave a flop without a change in dsl_lnk or dsl_tx_rply) and its internal partition boundaries (the claim leaves the control partition at -790.0 ps, and the rotators still run from a partition input to a partition output; no regrouping of the present instances closes them within about 50,000 cells per partition), dsl_ob_trk_tags 207.0 ps (`alloc_tag` and `alloc_gen` leave through the tag source multiplexer) and 436.1 ps (`dlv_tag`), dsl_ob_trk_part_core 384.9 ps (`pre_id`), the dsl_ib_exe contexts partition -13.4 ps (same-cycle list append into the done queue), dsl_ib_exe 507.2 ps (`exe_csr_fw_rdata`, whose register would add a cycle to the firewall access bound of the specification), the dsl_rx_unpk line assembler 424.3 ps (`cont_dend` into the line register) and dsl_mgt 518.8 ps (measured before its last change). |
 | dsl_csr Registers partition above the partition size | 52,594 cells against about 50,000, after the outbound window read multiplexers moved into it. |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
 | Read tags may use the atomic reserve during quarantine | While a quarantined read tag is ready, a plain read may take one of the four read tags kept for data atomics, so an atomic can then wait behind plain reads. Without it, plain reads deadlocked once every read tag was quarantined. |
@@ -214,6 +214,6 @@ found by review, with its reason.
 | Ack coalescing registers rarely act | Every flit carries the current ack, so ACK_COAL can only place an ack-only flit ahead of new DATA after a cycle with no flit selected. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
 | Netlist test and two unit proofs open | `make netlist-xreset` passes on the 595,494-cell netlist of the whole design (RTL before the partition port work), but `make netlist-test` has no result, because Verilator passes 10 GB on the netlist, also one unit at a time (dsl_tx_pack alone passed 11 GB). `make equiv` leaves dsl_rx_chk and dsl_tx_rply, the two units with the flit CRC-32, undecided. |
-| Whole-design synthesis not repeated | `make synth` was last run on the RTL before the partition port work (69,870 flops, 675.9 ps). The units were synthesized again alone (`make synth-units`), and their flops sum to 70,605. |
+| Whole-design synthesis not repeated | `make synth` was last run on the RTL before the partition port work (69,870 flops, 675.9 ps). The units were synthesized again alone (`make synth-units`), and their flops sum to 70,621. |
 | Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 202 s on a loaded machine, and a variant of the handshake model once reached the five-minute limit under load. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
 | cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream; with its default depth of 2 the stream measured 66.7%. |
