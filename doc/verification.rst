@@ -593,6 +593,8 @@ c_change_in_round                                                   mgt_ntf     
 c_irq_{attach,detach,retrain,fw_done,timeout,denied,nowin,dstmis}   csr               The interrupt status bit of the class is set
 c_irq_{malformed,mgt_bad,axi_err,crc,ntf_tmo,abort,stale}           csr               The interrupt status bit of the class is set
 c_apb_first_cycle                                                   csr               An APB access is presented in the first cycle after reset
+c_ctrl_withdrawn                                                    lnk               A waiting CTRL body is withdrawn at a loss
+c_{req,rsp}_start_meets_cont                                        rx_unpk           A message start and a continuation meet in one line shift
 ==================================================================  ================  ==============================================================
 
 The specification allows a FIXED burst of one beat only, which lies in one 256-byte block, so

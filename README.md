@@ -112,7 +112,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | pass, variants fail as expected; the slowest model 202 s on a loaded machine | `make model` |
 | Mutants (deliberate one-line faults) | every one killed, at most two waived | 45 rows: 43 killed, 2 waived | `make mutants` (in `make ci`) |
-| Layout of every unit or partition | routed, no DRC, no negative setup slack at WC or hold slack at BC | not met: one attempt (dsl_tx_rply), stopped in clock tree synthesis, see below | `make pnr` |
+| Layout of every unit or partition | routed, no DRC, no negative setup slack at WC or hold slack at BC | not met: dsl_tx_rply attempted three times, the third globally routed with 255.3 ps setup slack at WC and -0.08 ps hold slack at BC, detailed routing not finished; no other partition run (see below) | `make pnr` |
 
 The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
 before the measurement window opens.
@@ -170,15 +170,21 @@ and SRAM or register-file macros, in square micrometres rounded to 100.
 | Whole design | 76,700 | 91,300 | 168,000 | `make synth` |
 
 The layout attempts are given in the following table. The replay partition (dsl_tx_rply) was
-run first because it holds the replay SRAM.
+run first because it holds the replay SRAM. Its RTL has not changed since these runs. Setup is
+judged at the slow corner (WC) and hold at the fast corner (BC).
 
 | Partition | Cells | Macros | Result | Run time | Target |
 |---|---|---|---|---|---|
-| dsl_tx_rply, attempt 1 | 41,298 | 4 x fakeram7_256x256 | Stopped in clock tree synthesis: hold repair reached its buffer limit after 9,571 buffers, with -376 ps of hold slack left on the replay SRAM write data. The ports were then timed from an ideal clock while the macro clock pins were reached about 530 ps (WC) after the clock root, and the unit's two ready outputs ran from inputs without a flop. Both are fixed since (port clock latency in `syn/constraints.sdc`, registered readies), and the partition is rerun next. | 56 min of flow steps to the stop | `make pnr UNITS=dsl_tx_rply` |
+| dsl_tx_rply, attempt 1 | 41,298 | 4 x fakeram7_256x256 | Stopped in clock tree synthesis: hold repair reached its buffer limit after 9,571 buffers, with -376 ps of hold slack on the replay SRAM write data. The ports were timed from an ideal clock while the macro clock pins were reached about 530 ps (WC) after the clock root, and the two ready outputs ran from inputs without a flop. Both are fixed since (port clock latency in `syn/constraints.sdc`, registered readies). | 56 min to the stop | `make pnr` |
+| dsl_tx_rply, attempt 2 | 41,467 | 4 x fakeram7_256x256 | Stopped in the power grid: with a macro halo of 2 um the macro placer left a 1.1 um channel between two replay SRAMs that the grid could not repair (PDN-0179). The halo is 5 um since. | 8 min to the stop | `make pnr` |
+| dsl_tx_rply, attempt 3 | 58,048 after global route (8,057 hold buffers in clock tree synthesis, 777 after global route) | 4 x fakeram7_256x256 | Placed, clock tree built and globally routed. After global route: worst setup slack 255.3 ps at WC with no negative path (period limit 1,513.9 ps), worst hold slack -0.08 ps at BC on one `pcs_tx_flit` output, standard-cell area 18,362 um2. Detailed routing left 10,439 violations after its first iteration and had not finished when the run was stopped at the end of the working period, so no routed result, DRC count or final slack exists. | RUNTIME3 from the floorplan on (synthesis of attempt 2 reused), on a machine shared with eight other jobs; the router peaked at 20.3 GB | `make pnr` (the flow's `finish` target in the same folder, macro halo 5 um) |
 
-No other unit or partition has been laid out. The proposed partitions of the five large units
-(each under about 50,000 cells) are listed in the Design Description, and their configurations
-are not written yet.
+No other partition has been laid out. The configurations of all 20 partitions are in
+`syn/units` and `syn/parts` and are listed in `PARTITIONS` of the Makefile (section Partition
+configurations of the Design Description). The partitions of the five larger units were not run
+because they miss the pre-placement rule (known issues); dsl_ob_axi, dsl_rx_chk, dsl_mgt, dsl_lnk
+and dsl_crd meet it or come within 2 ps of it, but were not run, because one layout at a time
+fits the memory of this machine and dsl_tx_rply held it for the whole working period.
 
 The unit tests of every unit, the pure-Python model tests and the top-level tests in `dv/top`
 run under `make coverage` in CI and under `make test`. A top-level test that fails is listed in
@@ -198,7 +204,7 @@ found by review, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout not complete | LAYOUT_ROW |
+| Layout not complete | dsl_tx_rply, the replay partition, was attempted three times and has no routed result (best: globally routed, setup 255.3 ps at WC, hold -0.08 ps at BC, detailed routing unfinished with 10,439 violations after its first iteration). The other 19 partitions were not run: the partitions of the five larger units miss the pre-placement rule, and the units laid out whole wait for a machine that can hold more than one layout at a time (the router took 20 GB of 23). |
 | Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each partition alone with its port budgets (`make synth-units`). Missed after two rounds of pipeline work: dsl_tx_pack -48.8 ps (`pack_rply_valid`, which must fall in the first cycle of a loss and so cannot leave a flop without a change in dsl_lnk or dsl_tx_rply) and its internal partition boundaries (the claim leaves the control partition at -790.0 ps, and the rotators still run from a partition input to a partition output; no regrouping of the present instances closes them within about 50,000 cells per partition), dsl_ob_trk_tags 207.0 ps (`alloc_tag` and `alloc_gen` leave through the tag source multiplexer) and 436.1 ps (`dlv_tag`), dsl_ob_trk_part_core 384.9 ps (`pre_id`), the dsl_ib_exe contexts partition -13.4 ps (same-cycle list append into the done queue), dsl_ib_exe 507.2 ps (`exe_csr_fw_rdata`, whose register would add a cycle to the firewall access bound of the specification), the dsl_rx_unpk line assembler 424.3 ps (`cont_dend` into the line register) and dsl_mgt 518.8 ps (measured before its last change). |
 | dsl_csr Registers partition above the partition size | 52,594 cells against about 50,000, after the outbound window read multiplexers moved into it. |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
