@@ -814,8 +814,8 @@ Results
 
 The results below are those of the instrumented run of make coverage in make ci on the
 integrated design, which runs the unit tests, the model tests and the top-level suite with
-coverage on. The run passed 383 tests, with quarantine_ring_full as the one expected failure, in
-945 s on 8 cores. The top-level results are listed in the following table.
+coverage on. The run passed 412 tests with no expected failure, in 1,454 s on 8 cores shared
+with a layout run. The top-level results are listed in the following table.
 
 ==========================  ====================================================================
 Test                        Result
@@ -859,15 +859,22 @@ ntf_entry_change_resend     Pass
 apb_first_cycle             Pass
 inbound_error_statuses      Pass
 loss_during_replay          Pass
-quarantine_ring_full        Expected failure (dv/top/status.py)
+quarantine_ring_full        Pass
 stray_notification          Pass
+ntf_behind_stall            Pass
+regmap_apb_reset_access     Pass
+fault_modes_seeded          Pass
+ntf_timeout_under_faults    Pass
+reset_side_direct_abort     Pass
+replay_run_limit            Pass
+window_change_reads         Pass
+inbound_window_change       Pass
 ==========================  ====================================================================
 
 Tests that are expected to fail are held in dv/top/status.py, and pytest runs them as strict
-expected failures. An entry whose test passes fails the run, so the list stays current. It
-holds quarantine_ring_full, whose failure is listed in the README's known issues, and
-window_change_reads, in which a read accepted one cycle before the write that enables its
-window takes effect is answered with the peer's data instead of DECERR.
+expected failures. An entry whose test passes fails the run, so the list stays current. The list
+is empty. quarantine_ring_full and window_change_reads failed before their fixes in dsl_ob_trk
+and dsl_ob_axi.
 
 The units with a testbench of their own have their tests in the folders of the following table,
 each run by pytest through make test.
@@ -895,7 +902,7 @@ Target                                             Measured    Limit     Result
 =================================================  ==========  ========  =====================
 Idle latency, AR to the first flit on pcs_tx       13 cycles   14        Met
 Idle latency, last inbound flit to local AR        12 cycles   14        Met
-256-byte reads at a 1.2 us peer round trip, share  86.3%       80%       Met
+256-byte reads at a 1.2 us peer round trip, share  86.4%       80%       Met
 of the 120-byte body bandwidth
 256-byte write stream, payload share               88.0%       85%       Met
 =================================================  ==========  ========  =====================
@@ -903,35 +910,33 @@ of the 120-byte body bandwidth
 The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
 before the measurement window opens. The formal proofs (make formal) are reported in their own
 section. Place and route (make pnr) was attempted for dsl_tx_rply only, as the README states.
+The firewall software access took 3 cycles, idle and under the read stream.
 
 make coverage ran inside make ci on the integrated design, with eight pytest workers and four
-compile jobs per build on 8 cores. The tests took 945 s. 383 tests passed, the model tests
-included, and quarantine_ring_full failed as listed in dv/top/status.py (dsl_ob_trk_chk reports a
-request to tx_pack dropped or changed while stalled). The line and branch coverage per group is
-given in the following table.
+compile jobs per build on 8 cores. The tests took 1,454 s, and 412 tests passed, the model tests
+included. The line and branch coverage per group is given in the following table.
 
 =========  ====================  ====================  ======
 Group      Lines                 Branches              Result
 =========  ====================  ====================  ======
 common     127 of 127, 100.0%    60 of 60, 100.0%      Pass
-crd        87 of 87, 100.0%      35 of 35, 100.0%      Pass
-csr        453 of 455, 99.6%     190 of 192, 99.0%     Pass
-ib_exe     495 of 495, 100.0%    255 of 259, 98.5%     Pass
-lnk        224 of 234, 95.7%     89 of 97, 91.8%       Pass
-mgt        157 of 157, 100.0%    61 of 61, 100.0%      Pass
-ob_axi     253 of 253, 100.0%    107 of 107, 100.0%    Pass
-ob_trk     490 of 490, 100.0%    240 of 240, 100.0%    Pass
+crd        100 of 100, 100.0%    37 of 37, 100.0%      Pass
+csr        445 of 446, 99.8%     191 of 192, 99.5%     Pass
+ib_exe     508 of 508, 100.0%    257 of 259, 99.2%     Pass
+lnk        226 of 236, 95.8%     90 of 98, 91.8%       Pass
+mgt        160 of 160, 100.0%    63 of 63, 100.0%      Pass
+ob_axi     255 of 255, 100.0%    111 of 111, 100.0%    Pass
+ob_trk     580 of 580, 100.0%    290 of 290, 100.0%    Pass
 rx_chk     55 of 55, 100.0%      12 of 12, 100.0%      Pass
-rx_unpk    171 of 171, 100.0%    130 of 131, 99.2%     Pass
-tx_pack    334 of 334, 100.0%    161 of 161, 100.0%    Pass
-tx_rply    176 of 176, 100.0%    93 of 96, 96.9%       Pass
-Design     3022 of 3034, 99.6%   1433 of 1451, 98.8%   Pass
+rx_unpk    181 of 181, 100.0%    141 of 142, 99.3%     Pass
+tx_pack    403 of 403, 100.0%    178 of 178, 100.0%    Pass
+tx_rply    176 of 176, 100.0%    94 of 96, 97.9%       Pass
+Design     3216 of 3227, 99.7%   1524 of 1538, 99.1%   Pass
 =========  ====================  ====================  ======
 
-dsl_top.v and dsl_csr_win.v hold only instances and wiring, so they have no coverage point. No
-code is excluded. Of the 167 cover points, 166 were hit, and c_ntf_behind_stall, listed among
-the points not hit, was not. All 24 unlabelled cover properties of the checkers were hit. make
-xreset passed with 400 cycles checked.
+dsl_top.v and dsl_rx_unpk.v hold only instances and wiring, so they have no coverage point. No
+code is excluded. All 170 cover points of the plan were hit, and all 24 unlabelled cover
+properties of the checkers. make xreset passed with 400 cycles checked.
 
 The following are not yet tested at the top level:
 

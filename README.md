@@ -100,14 +100,14 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 
 | Figure | Requirement | Measured | Target that measured it |
 |---|---|---|---|
-| Idle latency, AXI AR to first flit at the PCS | at most 14 cycles | 13 cycles | `make test` (`target_idle_latency`) |
-| Idle latency, inbound flit to local AR | at most 14 cycles | 12 cycles | `make test` (`target_idle_latency`) |
-| Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make test` (`target_write_stream`) |
-| 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.3% | `make test` (`target_read_stream`) |
+| Idle latency, AXI AR to first flit at the PCS | at most 14 cycles | 13 cycles | `make coverage` (`target_idle_latency`) |
+| Idle latency, inbound flit to local AR | at most 14 cycles | 12 cycles | `make coverage` (`target_idle_latency`) |
+| Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make coverage` (`target_write_stream`) |
+| 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.4% | `make coverage` (`target_read_stream`) |
 | Flip-flops outside SRAM macros, whole design | at most 85,000 | 69,870 (595,494 cells) | `make synth` |
 | Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 675.9 ps (dsl_rx_unpk parse position into its malformed-message flag); the credit loop leaves 924.8 ps | `make synth` |
-| RTL lines and branches covered, whole design and every unit | at least 90% | 99.6% of lines and 98.8% of branches; every unit at least 95.7% of lines and 91.8% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
-| Cover points of the test plan | every one hit | COVER_FIG | `make coverage` |
+| RTL lines and branches covered, whole design and every unit | at least 90% | 99.7% of lines and 99.1% of branches; every unit at least 95.8% of lines and 91.8% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
+| Cover points of the test plan | every one hit | 170 of 170 hit | `make coverage` |
 | Formal proofs | every one passes, bounded ones state their depth | 13 jobs pass: 8 unbounded (among them the completion of every tag marked at a loss, per tag class), 4 bounded (link 21 cycles, link between two ends 20, tags 10 from reset, dsl_ib_exe as a unit 11 from reset), 1 reachability job | `make formal` (in `make ci`) |
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | pass, variants fail as expected; the slowest model 202 s on a loaded machine | `make model` |
