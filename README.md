@@ -110,6 +110,9 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Cover points of the test plan | every one hit | 170 of 170 hit | `make coverage` |
 | Formal proofs | every one passes, bounded ones state their depth | 13 jobs pass: 8 unbounded (among them the completion of every tag marked at a loss, per tag class), 4 bounded (link 21 cycles, link between two ends 20, tags 10 from reset, dsl_ib_exe as a unit 11 from reset), 1 reachability job | `make formal` (in `make ci`) |
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
+| Control outputs after reset from X, synthesized netlist in Icarus | all known | all 16 known for 2,600 cycles on the 595,494-cell netlist of the whole design (RTL before the partition port work); the run without reset fails at cycle 0 as required; 42 min, 6.5 GB peak | `make netlist-xreset` |
+| rw_directed with the synthesized netlist as instance a | passes | no result: the Verilator build passes 10 GB, also one unit at a time (dsl_tx_pack alone passed 11 GB) | `make netlist-test` |
+| Netlist of each unit laid out whole equal to its RTL | proved | on netlists of the RTL before this release's unit changes: proved for dsl_lnk, dsl_crd, dsl_mgt and dsl_ob_axi, each with a changed netlist found different; undecided: dsl_rx_chk (769 s, 1,806 of 8,776 flops left), dsl_tx_rply (not finished in 1,500 s) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | pass, variants fail as expected; the slowest model 202 s on a loaded machine | `make model` |
 | Mutants (deliberate one-line faults) | every one killed, at most two waived | 45 rows: 43 killed, 2 waived | `make mutants` (in `make ci`) |
 | Layout of every unit or partition | routed, no DRC, no negative setup slack at WC or hold slack at BC | not met: dsl_tx_rply attempted three times, the third globally routed with 255.3 ps setup slack at WC and -0.08 ps hold slack at BC, detailed routing not finished; no other partition run (see below) | `make pnr` |
