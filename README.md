@@ -180,14 +180,14 @@ judged at the slow corner (WC) and hold at the fast corner (BC).
 |---|---|---|---|---|---|
 | dsl_tx_rply, attempt 1 | 41,298 | 4 x fakeram7_256x256 | Stopped in clock tree synthesis: hold repair reached its buffer limit after 9,571 buffers, with -376 ps of hold slack on the replay SRAM write data. The ports were timed from an ideal clock while the macro clock pins were reached about 530 ps (WC) after the clock root, and the two ready outputs ran from inputs without a flop. Both are fixed since (port clock latency in `syn/constraints.sdc`, registered readies). | 56 min to the stop | `make pnr` |
 | dsl_tx_rply, attempt 2 | 41,467 | 4 x fakeram7_256x256 | Stopped in the power grid: with a macro halo of 2 um the macro placer left a 1.1 um channel between two replay SRAMs that the grid could not repair (PDN-0179). The halo is 5 um since. | 8 min to the stop | `make pnr` |
-| dsl_tx_rply, attempt 3 | 58,048 after global route (8,057 hold buffers in clock tree synthesis, 777 after global route) | 4 x fakeram7_256x256 | Placed, clock tree built and globally routed. After global route: worst setup slack 255.3 ps at WC with no negative path (period limit 1,513.9 ps), worst hold slack -0.08 ps at BC on one `pcs_tx_flit` output, standard-cell area 18,362 um2. Detailed routing left 10,439 violations after its first iteration and had not finished when the run was stopped at the end of the working period, so no routed result, DRC count or final slack exists. | 3 h 40 min from the floorplan on (synthesis of attempt 2 reused), on a machine shared with eight other jobs; the router peaked at 20.3 GB | `make pnr` (the flow's `finish` target in the same folder, macro halo 5 um) |
+| dsl_tx_rply, attempt 3 | 58,048 after global route (8,057 hold buffers in clock tree synthesis, 777 after global route) | 4 x fakeram7_256x256 | Placed, clock tree built and globally routed. After global route: worst setup slack 255.3 ps at WC with no negative path (period limit 1,513.9 ps), worst hold slack -0.08 ps at BC on one `pcs_tx_flit` output, standard-cell area 18,362 um2. Detailed routing left 10,439 violations after its first iteration and had not finished when the run was stopped, so no routed result, DRC count or final slack exists. | 3 h 40 min from the floorplan on (synthesis of attempt 2 reused), on a machine shared with eight other jobs; the router peaked at 20.3 GB | `make pnr` (the flow's `finish` target in the same folder, macro halo 5 um) |
 
 No other partition has been laid out. The configurations of all 20 partitions are in
 `syn/units` and `syn/parts` and are listed in `PARTITIONS` of the Makefile (section Partition
 configurations of the Design Description). The partitions of the five larger units were not run
 because they miss the pre-placement rule (known issues); dsl_ob_axi, dsl_rx_chk, dsl_mgt, dsl_lnk
 and dsl_crd meet it or come within 2 ps of it, but were not run, because one layout at a time
-fits the memory of this machine and dsl_tx_rply held it for the whole working period.
+fits the memory of this machine and the dsl_tx_rply run held it throughout.
 
 The unit tests of every unit, the pure-Python model tests and the top-level tests in `dv/top`
 run under `make coverage` in CI and under `make test`. A top-level test that fails is listed in
