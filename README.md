@@ -114,7 +114,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | rw_directed with the synthesized netlist as instance a | passes | no result: the Verilator build passes 10 GB, also one unit at a time (dsl_tx_pack alone passed 11 GB) | `make netlist-test` |
 | Netlist of each unit laid out whole equal to its RTL | proved | on netlists of the RTL before this release's unit changes: proved for dsl_lnk, dsl_crd, dsl_mgt and dsl_ob_axi, each with a changed netlist found different; undecided: dsl_rx_chk (769 s, 1,806 of 8,776 flops left), dsl_tx_rply (not finished in 1,500 s) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | pass, variants fail as expected; the slowest model 202 s on a loaded machine | `make model` |
-| Mutants (deliberate one-line faults) | every one killed, at most two waived | 45 rows: 43 killed, 2 waived | `make mutants` (in `make ci`) |
+| Mutants (deliberate one-line faults) | every one killed, at most two waived | 44 rows: 42 killed, 2 waived (M008 left the table with its line) | `make mutants` (in `make ci`) |
 | Layout of every unit or partition | routed, no DRC, no negative setup slack at WC or hold slack at BC | not met: dsl_tx_rply attempted three times, the third globally routed with 255.3 ps setup slack at WC and -0.08 ps hold slack at BC, detailed routing not finished; no other partition run (see below) | `make pnr` |
 
 The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
