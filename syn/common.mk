@@ -57,6 +57,15 @@ export GDS_ALLOW_EMPTY  = fake.*
 # of dsl_tx_rply that the power grid could not repair (PDN-0179)
 export MACRO_PLACE_HALO = 5 5
 
+# The port clock latency follows the built clock tree, and the timing repair
+# of the clock tree step runs after it (syn/cts_latency.tcl)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(DSL_ROOT)/syn/cts_latency.tcl
+
+# Hold is repaired on estimated wires. Detailed routing lowered the hold slack
+# of dsl_lnk and dsl_crd outputs by up to 17 ps, so the repair aims 30 ps past zero.
+export HOLD_SLACK_MARGIN      = 30
+
 # Setup at WC and hold at BC are reported apart after the final report
 export POST_FINAL_REPORT_TCL = $(DSL_ROOT)/syn/pnr_corners.tcl
 

@@ -30,10 +30,10 @@ set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 # The flops on the far side of every port hang on the same clock tree. Port
 # delays are taken from a virtual clock whose source latency stands for that
 # tree, and the ideal clock gets the same latency until the tree is built.
-# 350 ps lies between the insertion delays of a laid-out unit at the fast and
-# slow corners (about 400 ps and 530 ps to the replay macros of dsl_tx_rply).
-# With no latency here, every port into a macro needed about 500 ps of hold
-# buffers once the tree was built.
+# 350 ps is a placeholder for synthesis and placement. Once the tree is built,
+# syn/cts_latency.tcl replaces it with the partition's own insertion delay at
+# each corner. With no latency at all, every port into a macro needed about
+# 500 ps of hold buffers once the tree was built.
 create_clock -name io_clk -period $clock_period
 set_clock_latency -source $io_clock_latency [get_clocks io_clk]
 set_clock_latency $io_clock_latency [get_clocks clk]
