@@ -27,18 +27,23 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
 set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 
-# The flops on the far side of every port hang on the same clock tree. Port
-# delays are taken from a virtual clock whose source latency stands for that
-# tree, and the ideal clock gets the same latency until the tree is built.
-# 350 ps is a placeholder for synthesis and placement. Once the tree is built,
-# syn/cts_latency.tcl replaces it with the partition's own insertion delay at
-# each corner. With no latency at all, every port into a macro needed about
-# 500 ps of hold buffers once the tree was built.
-create_clock -name io_clk -period $clock_period
-set_clock_latency -source $io_clock_latency [get_clocks io_clk]
-set_clock_latency $io_clock_latency [get_clocks clk]
-set_clock_uncertainty -setup $setup_uncertainty [get_clocks io_clk]
-set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks io_clk]
+# The flops on the far side of every port hang on the same clock tree. Until
+# that tree is built, port delays are taken from a virtual clock whose source
+# latency stands for it, and the ideal clock gets the same latency. Once it is
+# built, syn/cts_latency.tcl reads this file again with dsl_port_reference set
+# to the clock pin of one flop of the partition, and every port delay is then
+# taken from the clock as it arrives at that pin, at each corner.
+if {[info exists ::dsl_port_reference]} {
+  set_propagated_clock [get_clocks clk]
+  set port_clock [list -clock clk -reference_pin $::dsl_port_reference]
+} else {
+  create_clock -name io_clk -period $clock_period
+  set_clock_latency -source $io_clock_latency [get_clocks io_clk]
+  set_clock_latency $io_clock_latency [get_clocks clk]
+  set_clock_uncertainty -setup $setup_uncertainty [get_clocks io_clk]
+  set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks io_clk]
+  set port_clock [list -clock io_clk]
+}
 
 # ----------------------------------------------------------------------------
 # Port budgets
@@ -70,20 +75,20 @@ foreach port [all_outputs] {
 }
 
 if {[llength $chip_inputs] > 0} {
-  set_input_delay -max $chip_input_max -clock io_clk $chip_inputs
-  set_input_delay -min $chip_input_min -clock io_clk $chip_inputs
+  set_input_delay -max $chip_input_max {*}$port_clock $chip_inputs
+  set_input_delay -min $chip_input_min {*}$port_clock $chip_inputs
 }
 if {[llength $part_inputs] > 0} {
-  set_input_delay -max $part_input_max -clock io_clk $part_inputs
-  set_input_delay -min $part_input_min -clock io_clk $part_inputs
+  set_input_delay -max $part_input_max {*}$port_clock $part_inputs
+  set_input_delay -min $part_input_min {*}$port_clock $part_inputs
 }
 if {[llength $chip_outputs] > 0} {
-  set_output_delay -max $chip_output_max -clock io_clk $chip_outputs
-  set_output_delay -min $chip_output_min -clock io_clk $chip_outputs
+  set_output_delay -max $chip_output_max {*}$port_clock $chip_outputs
+  set_output_delay -min $chip_output_min {*}$port_clock $chip_outputs
 }
 if {[llength $part_outputs] > 0} {
-  set_output_delay -max $part_output_max -clock io_clk $part_outputs
-  set_output_delay -min $part_output_min -clock io_clk $part_outputs
+  set_output_delay -max $part_output_max {*}$port_clock $part_outputs
+  set_output_delay -min $part_output_min {*}$port_clock $part_outputs
 }
 
 # ----------------------------------------------------------------------------

@@ -1,41 +1,33 @@
 # ============================================================================
-# cts_latency.tcl : port clock latency from the built clock tree
+# cts_latency.tcl : port delays from the built clock tree
 # ============================================================================
 # Sourced by the flow right after clock tree synthesis (POST_CTS_TCL), with
 # the flow's own timing repair of that step skipped (SKIP_CTS_REPAIR_TIMING).
 #
-# The flops beyond every port hang on the same balanced clock tree, so the
-# virtual port clock takes the mean clock arrival at this partition's own
-# flops: the early arrival for hold analysis and the late one for setup
-# analysis. Macro clock pins are left out, because every port leaves or
-# enters a flop. The 350 ps placeholder of constraints.sdc made a small
-# partition, whose tree is about 100 ps deep, repair over 200 ps of false
-# hold on every output port.
+# The flops beyond every port hang on the same balanced clock tree, so each
+# port delay is taken from the clock as it arrives at one flop of this
+# partition, at each corner. The virtual clock used before the tree existed
+# has one latency for both corners, and a partition whose tree is 80 ps deep
+# at BC and 140 ps at WC then saw over 140 ps of false hold on every output
+# port (dsl_rx_chk ran out of hold buffers). Macro clock pins are not used as
+# the reference, because every port leaves or enters a flop.
 
-proc dsl_flop_clock_arrival {property} {
-  set sum   0.0
-  set count 0
-  foreach pin [all_registers -clock_pins -edge_triggered] {
-    set cell [get_cells -of_objects $pin]
-    if {[string match fake* [get_property [get_lib_cells -of_objects $cell] name]]} {
-      continue
-    }
-    set sum [expr {$sum + [get_property $pin $property]}]
-    incr count
+set constraints [file join [file dirname [file normalize [info script]]] constraints.sdc]
+set ::dsl_port_reference {}
+foreach pin [all_registers -clock_pins -edge_triggered] {
+  set cell [get_cells -of_objects $pin]
+  if {![string match fake* [get_property [get_lib_cells -of_objects $cell] name]]} {
+    set ::dsl_port_reference $pin
+    break
   }
-  if {$count == 0} {
-    error "cts_latency: no flop clock pin"
-  }
-  return [expr {$sum / $count}]
+}
+if {$::dsl_port_reference eq {}} {
+  error "cts_latency: no flop clock pin to take the port delays from"
 }
 
-set_propagated_clock [get_clocks clk]
-set setup_latency [dsl_flop_clock_arrival arrival_max_rise]
-set hold_latency  [dsl_flop_clock_arrival arrival_min_rise]
-set_clock_latency -source -max $setup_latency [get_clocks io_clk]
-set_clock_latency -source -min $hold_latency  [get_clocks io_clk]
-puts [format "cts_latency: io_clk source latency %.1f ps for setup, %.1f ps for hold" \
-  $setup_latency $hold_latency]
+delete_clock [get_clocks io_clk]
+source $constraints
+puts "cts_latency: port delays taken from [get_full_name $::dsl_port_reference]"
 
 # ----------------------------------------------------------------------------
 # Repair skipped in the clock tree step
