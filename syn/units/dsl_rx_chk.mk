@@ -6,9 +6,9 @@ export DESIGN_NAME      = dsl_rx_chk
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY    = 0.65
 
-# With the flow's clusters of up to 50 um the clock arrival at BC spread over
-# about 100 ps, more than the 40 ps of hold budget that a port has, and hold
-# repair ran out of buffers on the 1,024-bit flit ports
+# Leaf clusters of at most 16 sinks within 15 um. The routed layout was made
+# with them; the flow's own clusters (30 sinks within 50 um) gave the same
+# clock skew of about 7 ps at BC.
 export CTS_CLUSTER_SIZE     = 16
 export CTS_CLUSTER_DIAMETER = 15
 
