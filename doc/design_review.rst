@@ -180,8 +180,8 @@ mutants) checks that the unit tests catch faults in every unit.
      - A stream of small inbound reads takes the firewall memory port every cycle, so software
        never reaches it.
      - Minor
-     - A software access takes the port in the first cycle it asks and completes within three
-       cycles. The lookups that wait meanwhile are absorbed by the lookup queue.
+     - A software access takes the port in the first cycle it asks and completes within four
+       cycles, the last of them for the registered read data. The lookups that wait meanwhile are absorbed by the lookup queue.
      - Unit test_ib_exe.py firewall_under_reads and firewall_bound_saturating. Top-level
        firewall_under_reads.
 

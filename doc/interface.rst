@@ -1141,13 +1141,14 @@ The lowest-numbered hitting window is used. The firewall holds one 64-bit row pe
 allows writes. Software reads and writes rows through the indirect firewall registers.
 
 A software access (csr_exe_fw_req) takes the firewall memory ahead of every lookup in the first
-cycle in which it is seen, and exe_csr_fw_done is asserted in the next cycle. Two cycles must
-pass after exe_csr_fw_done before the next software access is granted, and none is granted
-during the clear sweep after reset. exe_csr_fw_done is therefore asserted no more than three
-cycles after csr_exe_fw_req rises outside the sweep, whatever the inbound traffic. A lookup that
-finds the memory taken waits in a lookup queue of 64 entries and is performed later in arrival
-order, so the receive path never stalls. The gap between software accesses, and the header
-memory cycle that every arrival and every issue needs, keep that queue below 45 entries.
+cycle in which it is seen, and exe_csr_fw_done is asserted three cycles later, with
+exe_csr_fw_rdata from a register. No other software access is granted before the cycle after
+exe_csr_fw_done, and none is granted during the clear sweep after reset. exe_csr_fw_done is
+asserted no more than four cycles after csr_exe_fw_req rises outside the sweep, whatever the
+inbound traffic. A lookup that finds the memory taken waits in a lookup queue of 64 entries and
+is performed later in arrival order, so the receive path never stalls. The gap between software
+accesses, and the header memory cycle that every arrival and every issue needs, keep that queue
+below 45 entries.
 
 Every request whose header can be parsed is answered, except at a link loss (section 4.10). RD
 is answered by RD_RSP, WR, WRP, AtomicStore and an ATM whose atop[5:4] is 00 by WR_RSP, and the

@@ -591,7 +591,7 @@ exe_csr_fw_rdata. While BUSY is 1 a write to FW_ROW, FW_DATA_LO, FW_DATA_HI or
 FW_CMD is refused (PSLVERR, or FAILED for a management write) and changes
 nothing, which keeps the request stable. Reads complete normally, and FW_DATA
 holds its previous value until a read access completes. Software polls
-FW_STATUS or waits for the interrupt. An access completes no more than three
+FW_STATUS or waits for the interrupt. An access completes no more than four
 cycles after csr_exe_fw_req rises, under any inbound traffic (Dardanelles-SUL
 Interface Specification, section Inbound execution). dsl_ib_exe clears every
 row after reset and serves software accesses only after that, so an access

@@ -323,14 +323,16 @@ module dsl_ib_exe (
 
   // An atomic waits for every earlier write of its bucket, and later writes
   // of the bucket wait for the atomic's B. Writes in issue stages 1 and 2 are
-  // not in the lists yet.
+  // not in the lists yet, nor a plain write in the append register of u_ctx.
+  reg i3_write_q;
   wire i2_any_write = i2_valid_q & i2_any_write_q;
   wire i2_atm_write = i2_valid_q & i2_atm_write_q;
   wire [JOB_COUNT_W:0] job_held = {1'b0, job_count} + {{JOB_COUNT_W{1'b0}}, i1_any_write} +
       {{JOB_COUNT_W{1'b0}}, i2_any_write};
   wire job_room = (job_held < JOB_LIMIT);
   wire write_clear = wq_atomic ?
-      (~aw_busy[wq_bucket] & ~atm_pending[wq_bucket] & ~i1_any_write & ~i2_any_write) :
+      (~aw_busy[wq_bucket] & ~atm_pending[wq_bucket] & ~i1_any_write & ~i2_any_write &
+       ~i3_write_q) :
       (~atm_pending[wq_bucket] & ~i1_atm_write & ~i2_atm_write);
 
   wire i1_error = i1_slot_done & ~i1_read_ok;
@@ -499,9 +501,10 @@ module dsl_ib_exe (
   // ==========================================================================
   // Issue stage 2: context fill
   // ==========================================================================
-  // The context record, lists and flags are written a cycle after the AR or
-  // AW is queued. The fill is then driven from flops, and it still lands
-  // before the earliest R or B of the request.
+  // The context record and flags are written a cycle after the AR or AW is
+  // queued, and the lists a cycle later from the append register of u_ctx.
+  // The fill is then driven from flops, and the list append still lands no
+  // later than the earliest R or B of the request.
   reg [6:0] i2_ctx_q;
   reg [9:0] i2_src_q;
   reg [7:0] i2_tag_q;
@@ -523,8 +526,10 @@ module dsl_ib_exe (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       i2_valid_q <= 1'b0;
+      i3_write_q <= 1'b0;
     end else begin
       i2_valid_q <= i1_valid_q;
+      i3_write_q <= i2_valid_q & i2_write_q;
     end
   end
 

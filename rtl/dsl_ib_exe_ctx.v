@@ -99,8 +99,8 @@ module dsl_ib_exe_ctx (
 
   localparam integer STRAY_OWED_W = 3;
 
-  // Appends come two cycles after the issue check of pend_busy
-  localparam integer LIST_PEND_SLOTS = 3;
+  // Appends come three cycles after the issue check of pend_busy
+  localparam integer LIST_PEND_SLOTS = 4;
   localparam integer ERR_DEPTH = 3;
 
   function automatic [1:0] worst;
@@ -129,6 +129,41 @@ module dsl_ib_exe_ctx (
   assign atm_pending = atm_pending_q;
 
   // ==========================================================================
+  // List append register
+  // ==========================================================================
+  // The append reaches the lists one cycle after the fill. The same-cycle
+  // pop bypass of a list then starts from these flops and not from the fill
+  // ports. The earliest R of a read comes in the append cycle, which the list
+  // covers through its head write forwarding.
+  reg       app_read_q;
+  reg       app_write_q;
+  reg [6:0] app_bucket_q;
+  reg [6:0] app_ctx_q;
+  reg [7:0] app_second_q;
+  reg [2:0] app_size_q;
+  reg [6:0] app_tail_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      app_read_q  <= 1'b0;
+      app_write_q <= 1'b0;
+    end else begin
+      app_read_q  <= fill_valid & fill_read;
+      app_write_q <= fill_valid & fill_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_valid) begin
+      app_bucket_q <= fill_bucket;
+      app_ctx_q    <= fill_ctx;
+      app_second_q <= fill_second;
+      app_size_q   <= fill_size;
+      app_tail_q   <= fill_write ? tail_word[6:0] : tail_word[13:7];
+    end
+  end
+
+  // ==========================================================================
   // Per-ID lists
   // ==========================================================================
   wire                  b_fire;
@@ -150,10 +185,10 @@ module dsl_ib_exe_ctx (
   ) u_aw_list (
       .clk       (clk),
       .rst_n     (rst_n),
-      .app_valid (fill_valid & fill_write),
-      .app_id    (fill_bucket),
-      .app_entry (fill_ctx),
-      .app_tail  (tail_word[6:0]),
+      .app_valid (app_write_q),
+      .app_id    (app_bucket_q),
+      .app_entry (app_ctx_q),
+      .app_tail  (app_tail_q),
       .pend_busy (aw_pend_busy),
       .list_valid(aw_busy),
       .beat_valid(b_fire & ~m_axi_bid[7]),
@@ -171,10 +206,10 @@ module dsl_ib_exe_ctx (
   ) u_ar_list (
       .clk       (clk),
       .rst_n     (rst_n),
-      .app_valid (fill_valid & fill_read),
-      .app_id    (fill_bucket),
-      .app_entry ({fill_size, fill_second, fill_ctx}),
-      .app_tail  (tail_word[13:7]),
+      .app_valid (app_read_q),
+      .app_id    (app_bucket_q),
+      .app_entry ({app_size_q, app_second_q, app_ctx_q}),
+      .app_tail  (app_tail_q),
       .pend_busy (ar_pend_busy),
       .list_valid(ar_valid),
       .beat_valid(r_fire & ~m_axi_rid[7]),

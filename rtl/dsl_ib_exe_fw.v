@@ -59,14 +59,15 @@ module dsl_ib_exe_fw (
   localparam integer LK_SRC_LSB = 7;
   localparam integer LK_ERR = 17;
   localparam integer LK_DST_OK = 18;
-  localparam integer LK_HIT_LSB = 19;
-  localparam integer LK_ANY = 51;
-  localparam integer LK_NEED_RD = 52;
-  localparam integer LK_NEED_WR = 53;
-  localparam integer LK_WRITE = 54;
-  localparam integer LK_ATOMIC = 55;
-  localparam integer LK_W = 56;
+  localparam integer LK_WIN_LSB = 19;
+  localparam integer LK_ANY = 24;
+  localparam integer LK_NEED_RD = 25;
+  localparam integer LK_NEED_WR = 26;
+  localparam integer LK_WRITE = 27;
+  localparam integer LK_ATOMIC = 28;
+  localparam integer LK_W = 29;
   localparam [9:0] LAST_ROW = 10'd1023;
+  localparam integer WIN_INDEX_W = 5;
 
   // --------------------------------------------------------------------------
   // Window match at arrival
@@ -78,8 +79,6 @@ module dsl_ib_exe_fw (
   wire                  arr_is_rd = (arr_opcode == OPC_RD);
   wire                  arr_is_atm = (arr_opcode == OPC_ATM);
   wire [NUM_IB_WIN-1:0] arr_hit;
-  wire [NUM_IB_WIN-1:0] arr_first;
-  reg  [NUM_IB_WIN-1:0] below                                           [0:5];
 
   genvar w;
   generate
@@ -89,23 +88,30 @@ module dsl_ib_exe_fw (
     end
   endgenerate
 
-  // Lowest hitting window, log-depth prefix OR
+  // Lowest hitting window as an index, a tree of pairs. Node n of a level
+  // takes nodes 2n and 2n+1 of the level below, in place.
+  reg [NUM_IB_WIN-1:0] pair_hit;
+  reg [WIN_INDEX_W*NUM_IB_WIN-1:0] pair_index;
+  reg [WIN_INDEX_W-1:0] level_bit;
   integer level;
-  integer bit_index;
+  integer node;
   always @(*) begin
-    below[0] = arr_hit;
-    for (level = 0; level < 5; level = level + 1) begin
-      for (bit_index = 0; bit_index < NUM_IB_WIN; bit_index = bit_index + 1) begin
-        if (bit_index >= (1 << level)) begin
-          below[level+1][bit_index] = below[level][bit_index] | below[level][bit_index-(1<<level)];
+    pair_hit   = arr_hit;
+    pair_index = {WIN_INDEX_W * NUM_IB_WIN{1'b0}};
+    level_bit  = {{(WIN_INDEX_W - 1) {1'b0}}, 1'b1};
+    for (level = 0; level < WIN_INDEX_W; level = level + 1) begin
+      for (node = 0; node < (NUM_IB_WIN >> (level + 1)); node = node + 1) begin
+        if (pair_hit[2*node]) begin
+          pair_index[node*WIN_INDEX_W+:WIN_INDEX_W] = pair_index[2*node*WIN_INDEX_W+:WIN_INDEX_W];
         end else begin
-          below[level+1][bit_index] = below[level][bit_index];
+          pair_index[node*WIN_INDEX_W+:WIN_INDEX_W] =
+              pair_index[(2*node+1)*WIN_INDEX_W+:WIN_INDEX_W] | level_bit;
         end
+        pair_hit[node] = pair_hit[2*node] | pair_hit[2*node+1];
       end
+      level_bit = level_bit << 1;
     end
   end
-
-  assign arr_first = arr_hit & ~{below[5][NUM_IB_WIN-2:0], 1'b0};
 
   // --------------------------------------------------------------------------
   // Lookup queue
@@ -121,16 +127,16 @@ module dsl_ib_exe_fw (
   wire                  lk_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign lk_push_data[LK_SLOT_LSB+:IB_SLOT_W] = arr_slot;
-  assign lk_push_data[LK_SRC_LSB+:NODE_W]     = arr_src;
-  assign lk_push_data[LK_ERR]                 = arr_err;
-  assign lk_push_data[LK_DST_OK]              = cfg_id_set & (arr_dst == cfg_node_id);
-  assign lk_push_data[LK_HIT_LSB+:NUM_IB_WIN] = arr_first;
-  assign lk_push_data[LK_ANY]                 = |arr_hit;
-  assign lk_push_data[LK_NEED_RD]             = ~(arr_opcode == OPC_WR || arr_opcode == OPC_WRP);
-  assign lk_push_data[LK_NEED_WR]             = ~arr_is_rd;
-  assign lk_push_data[LK_WRITE]               = ~arr_is_rd;
-  assign lk_push_data[LK_ATOMIC]              = arr_is_atm;
+  assign lk_push_data[LK_SLOT_LSB+:IB_SLOT_W]  = arr_slot;
+  assign lk_push_data[LK_SRC_LSB+:NODE_W]      = arr_src;
+  assign lk_push_data[LK_ERR]                  = arr_err;
+  assign lk_push_data[LK_DST_OK]               = cfg_id_set & (arr_dst == cfg_node_id);
+  assign lk_push_data[LK_WIN_LSB+:WIN_INDEX_W] = pair_index[WIN_INDEX_W-1:0];
+  assign lk_push_data[LK_ANY]                  = pair_hit[0];
+  assign lk_push_data[LK_NEED_RD]              = ~(arr_opcode == OPC_WR || arr_opcode == OPC_WRP);
+  assign lk_push_data[LK_NEED_WR]              = ~arr_is_rd;
+  assign lk_push_data[LK_WRITE]                = ~arr_is_rd;
+  assign lk_push_data[LK_ATOMIC]               = arr_is_atm;
 
   dsl_ib_exe_rfq #(
       .WIDTH(LK_W),
@@ -153,12 +159,14 @@ module dsl_ib_exe_fw (
   // --------------------------------------------------------------------------
   // The choice is registered and drives the memory in the next cycle, so
   // the memory inputs leave flops. Software is served in the first cycle it
-  // asks, and two cycles pass behind each access before the next. The gap
+  // asks, and three cycles pass behind each access before the next. The gap
   // bounds how fast lookups can back up.
   reg         sweep_active_q;
   reg  [ 9:0] sweep_row_q;
   reg         sw_busy_q;
+  reg         sw_read_q;
   reg         sw_done_q;
+  reg  [63:0] sw_rdata_q;
   wire        sw_grant;
   wire        lk_idle;
   wire        arr_direct;
@@ -172,7 +180,7 @@ module dsl_ib_exe_fw (
   reg  [ 9:0] fw_addr_q;
   wire [63:0] fw_rdata;
 
-  assign sw_grant   = csr_exe_fw_req & ~sweep_active_q & ~sw_busy_q & ~sw_done_q;
+  assign sw_grant   = csr_exe_fw_req & ~sweep_active_q & ~sw_busy_q & ~sw_read_q & ~sw_done_q;
   assign lk_idle    = (lk_count == {LK_COUNT_W{1'b0}});
   assign lk_pop     = lk_valid & ~sweep_active_q & ~sw_grant;
   assign arr_direct = arr_valid & lk_idle & ~sweep_active_q & ~sw_grant;
@@ -205,6 +213,7 @@ module dsl_ib_exe_fw (
       sweep_active_q <= 1'b1;
       sweep_row_q    <= 10'd0;
       sw_busy_q      <= 1'b0;
+      sw_read_q      <= 1'b0;
       sw_done_q      <= 1'b0;
       fw_en_q        <= 1'b0;
       fw_we_q        <= 1'b0;
@@ -215,7 +224,8 @@ module dsl_ib_exe_fw (
         sweep_active_q <= (sweep_row_q != LAST_ROW);
       end
       sw_busy_q  <= sw_grant;
-      sw_done_q  <= sw_busy_q;
+      sw_read_q  <= sw_busy_q;
+      sw_done_q  <= sw_read_q;
       fw_en_q    <= fw_en;
       fw_we_q    <= fw_we;
       fw_clear_q <= sweep_active_q;
@@ -243,23 +253,28 @@ module dsl_ib_exe_fw (
       .rdata (fw_rdata)
   );
 
+  // Software read data leave a flop, one cycle after the memory output
+  always @(posedge clk) begin
+    if (sw_read_q) begin
+      sw_rdata_q <= fw_rdata;
+    end
+  end
+
   assign exe_csr_fw_done  = sw_done_q;
-  assign exe_csr_fw_rdata = fw_rdata;
+  assign exe_csr_fw_rdata = sw_rdata_q;
   assign sweep_done       = ~sweep_active_q;
 
   // --------------------------------------------------------------------------
   // Decision, two cycles after the choice
   // --------------------------------------------------------------------------
-  reg                   s0_valid_q;
-  reg  [      LK_W-1:0] s0_q;
-  reg                   s1_valid_q;
-  reg  [      LK_W-1:0] s1_q;
-  wire [NUM_IB_WIN-1:0] perm_read;
-  wire [NUM_IB_WIN-1:0] perm_write;
-  wire [NUM_IB_WIN-1:0] perm_need;
-  wire                  granted;
-  reg  [           1:0] status;
-  wire [    NODE_W-1:0] s1_src = s1_q[LK_SRC_LSB+:NODE_W];
+  reg               s0_valid_q;
+  reg  [  LK_W-1:0] s0_q;
+  reg               s1_valid_q;
+  reg  [  LK_W-1:0] s1_q;
+  wire [       1:0] perm;
+  wire              granted;
+  reg  [       1:0] status;
+  wire [NODE_W-1:0] s1_src = s1_q[LK_SRC_LSB+:NODE_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,16 +297,9 @@ module dsl_ib_exe_fw (
     end
   end
 
-  generate
-    for (w = 0; w < NUM_IB_WIN; w = w + 1) begin : g_perm
-      assign perm_read[w]  = fw_rdata[2*w];
-      assign perm_write[w] = fw_rdata[2*w+1];
-    end
-  endgenerate
-
-  assign perm_need = (perm_read | {NUM_IB_WIN{~s1_q[LK_NEED_RD]}}) &
-      (perm_write | {NUM_IB_WIN{~s1_q[LK_NEED_WR]}});
-  assign granted = |(s1_q[LK_HIT_LSB+:NUM_IB_WIN] & perm_need);
+  // Read and write bits of the lowest hitting window
+  assign perm    = fw_rdata[{s1_q[LK_WIN_LSB+:WIN_INDEX_W], 1'b0}+:2];
+  assign granted = (perm[0] | ~s1_q[LK_NEED_RD]) & (perm[1] | ~s1_q[LK_NEED_WR]);
 
   // Destination, then message, then window, then permission
   always @(*) begin

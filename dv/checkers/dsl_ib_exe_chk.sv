@@ -43,6 +43,8 @@ module dsl_ib_exe_chk (
     input logic       aw_append_start,
     input logic       ctx_fill_read,
     input logic       ctx_fill_write,
+    input logic       list_append_read,
+    input logic       list_append_write,
     input logic       i1_valid,
     input logic [6:0] i1_bucket,
     input logic [9:0] i1_hdr_src,
@@ -210,23 +212,46 @@ module dsl_ib_exe_chk (
   // A context is filled a cycle after its AR or AW is queued. The fill must
   // land no later than the cycle the address is taken, so that no R or B can
   // find its context missing.
+  // The list append follows the fill by one cycle and must land no later
+  // than the cycle after the address is taken, the earliest R or B cycle.
   int unsigned read_fills;
   int unsigned ar_taken;
   int unsigned write_fills;
   int unsigned aw_taken;
+  int unsigned read_appends;
+  int unsigned write_appends;
+  int unsigned plain_aw_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_fills  = 0;
-      ar_taken    = 0;
-      write_fills = 0;
-      aw_taken    = 0;
+      read_fills     = 0;
+      ar_taken       = 0;
+      write_fills    = 0;
+      aw_taken       = 0;
+      read_appends   = 0;
+      write_appends  = 0;
+      plain_aw_taken = 0;
     end else begin
+      if (checking) begin
+        assert (ar_taken <= read_appends + 32'(list_append_read))
+        else $error("ib_exe: read list append later than the cycle after its AR");
+        assert (plain_aw_taken <= write_appends + 32'(list_append_write))
+        else $error("ib_exe: write list append later than the cycle after its AW");
+      end
       if (ctx_fill_read) begin
         read_fills++;
       end
       if (ctx_fill_write) begin
         write_fills++;
+      end
+      if (list_append_read) begin
+        read_appends++;
+      end
+      if (list_append_write) begin
+        write_appends++;
+      end
+      if (m_axi_awvalid && m_axi_awready && m_axi_awatop == 6'd0) begin
+        plain_aw_taken++;
       end
       if (m_axi_arvalid && m_axi_arready) begin
         ar_taken++;
@@ -271,10 +296,9 @@ module dsl_ib_exe_chk (
   assert property (@(posedge clk) disable iff (!checking) err_push |-> err_ready)
   else $error("ib_exe: error queue overflow");
 
-  // Software access answered within three cycles after the sweep. A request
-  // raised at once after the previous done waits two cycles for the gap.
+  // Software access answered within four cycles after the sweep
   assert property (@(posedge clk) disable iff (!checking)
-                   csr_exe_fw_req && sweep_done && !exe_csr_fw_done |-> ##[1:3] exe_csr_fw_done)
+                   csr_exe_fw_req && sweep_done && !exe_csr_fw_done |-> ##[1:4] exe_csr_fw_done)
   else $error("ib_exe: software firewall access not served within its bound");
 
   // ==========================================================================
@@ -524,6 +548,8 @@ bind dsl_ib_exe dsl_ib_exe_chk u_dsl_ib_exe_chk (
     .aw_append_start   (tail_rd_valid && pick_write),
     .ctx_fill_read     (u_ctx.fill_valid && u_ctx.fill_read),
     .ctx_fill_write    (u_ctx.fill_valid && (u_ctx.fill_write || u_ctx.fill_atomic)),
+    .list_append_read  (u_ctx.app_read_q),
+    .list_append_write (u_ctx.app_write_q),
     .i1_valid          (i1_valid_q),
     .i1_bucket         (i1_bucket_q),
     .i1_hdr_src        (h_src),

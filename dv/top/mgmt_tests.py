@@ -56,9 +56,9 @@ IRQ_NAMES = {
 IRQ_RISE_LIMIT = 6
 SETTLE = 24
 
-# exe_csr_fw_done follows csr_exe_fw_req by at most three cycles, under any
+# exe_csr_fw_done follows csr_exe_fw_req by at most four cycles, under any
 # inbound traffic
-FW_ACCESS_LIMIT = 3
+FW_ACCESS_LIMIT = 4
 
 
 def top_test(**kwargs):

@@ -21,6 +21,10 @@ OKAY, SLVERR, DECERR = 0, 2, 3
 NUM_WINDOWS = 32
 PAGE_BITS = 36
 
+# exe_csr_fw_done follows csr_exe_fw_req by at most four cycles, under any
+# inbound traffic
+FW_ACCESS_LIMIT = 4
+
 # Encodings for atomics, AWATOP
 ATOP_STORE_ADD = 0b010000
 ATOP_LOAD_ADD = 0b100000

@@ -475,6 +475,32 @@ async def list_two_stage_appends(dut):
 
 
 @cocotb.test()
+async def list_three_stage_appends(dut):
+    """Appends three cycles after the pend_busy check, as the append register
+    of the contexts makes them, and bursts from the cycle of the append
+    itself, the earliest R of a read. Pops hold the head port, so appends to
+    empty lists park while three more are already on their way."""
+    rng = random.Random(36)
+    await start(dut, LIST_INPUTS)
+    drv = ListDriver(dut, rng, [9, 10, 11, 12], append_delay=3, burst_gap=0)
+    await drv.run(3000, 1.0, 1.0, stray_p=0.0, max_beats=1)
+    await drv.run(3000, 0.8, 1.0, stray_p=0.05, max_beats=2)
+    drv.ids = list(range(0, 128, 9))
+    await drv.run(3000, 1.0, 1.0, stray_p=0.02, max_beats=1)
+    await drv.drain()
+    dut._log.info(
+        "%d lookups, %d pops met an append, %d cycles with a head write waiting, %d with every slot taken",
+        drv.lookups,
+        drv.pop_meets_append,
+        drv.pend_seen,
+        drv.pend_full,
+    )
+    assert drv.known > 3000
+    assert drv.pop_meets_append > 20, "too few pops met an append after their tail"
+    assert drv.pend_full > 0, "no cycle had every pending slot taken"
+
+
+@cocotb.test()
 async def list_full_empty(dut):
     """Every context in a list, then all popped, then only strays."""
     rng = random.Random(33)

@@ -13,6 +13,7 @@ from ib_exe_model import (
     ATOP_STORE_ADD,
     ATOP_SWAP,
     DECERR,
+    FW_ACCESS_LIMIT,
     OKAY,
     SLVERR,
     D,
@@ -405,7 +406,7 @@ async def firewall_under_reads(dut):
             _, waited = await bench.fw_access(row, False)
         waits.append(waited)
     dut._log.info("software access waits under reads: %s", waits)
-    assert max(waits) <= 3, f"software firewall access waited {max(waits)} cycles"
+    assert max(waits) <= FW_ACCESS_LIMIT, f"software firewall access waited {max(waits)} cycles"
 
     # Revoke the reads mid-stream: later requests must be denied. The software
     # accesses end before the first reads are answered, so wait for some.
@@ -431,7 +432,7 @@ async def firewall_under_reads(dut):
 @watchdog(80000)
 async def firewall_bound_saturating(dut):
     """Under a saturating stream of small reads from several sources, every
-    software access completes within three cycles of its request, reads
+    software access completes within the bound of its request, reads
     return the row last written, and every lookup still finds its own row."""
     bench = Bench(dut, "fwbound")
     configure(bench)
@@ -474,7 +475,7 @@ async def firewall_bound_saturating(dut):
         sorted(set(waits)),
         lookups_waited,
     )
-    assert max(waits) <= 3, f"software firewall access waited {max(waits)} cycles"
+    assert max(waits) <= FW_ACCESS_LIMIT, f"software firewall access waited {max(waits)} cycles"
     assert lookups_waited > 10, "the stream never made lookups wait behind software"
     await bench.drain()
     bench.finish()
@@ -990,4 +991,169 @@ async def response_stall_context_reuse(dut):
             await FallingEdge(dut.clk)
     bench.rsp_ready_p = 0.8
     await bench.drain()
+    bench.finish()
+
+
+@watchdog(80000)
+async def list_append_next_to_pop(dut):
+    """Single-beat reads and writes of two sources that share a bucket,
+    answered one cycle after the address. The list append, one cycle behind
+    the fill, then meets pops of its own bucket in the same and in adjacent
+    cycles, and the first R of a read arrives in the cycle of its own append.
+    Every response must still find its context."""
+    bench = Bench(dut, "appendpop")
+    configure(bench)
+    await bench.reset()
+    rng = bench.rng
+    tags = Tags()
+    first, second = 40, 169
+    assert bucket(first) == bucket(second)
+    shared = bucket(first)
+    await grant_all(bench, [first, second])
+    for name in ["aw_ready_p", "w_ready_p", "ar_ready_p", "r_valid_p", "b_valid_p"]:
+        setattr(bench.mem, name, 1.0)
+    bench.mem.latency = (1, 1)
+    bench.rsp_ready_p = 1.0
+
+    seen = {"same": 0, "pop_then_append": 0, "append_then_pop": 0, "r_in_append": 0}
+
+    # Only flops are sampled, so every value belongs to the cycle that ends
+    # at the next rising edge. A first R beat shows as a stage-1 lookup one
+    # cycle after its handshake.
+    async def watch():
+        last = {"ar": (False, False), "aw": (False, False)}
+        fresh_head = False
+        while True:
+            await FallingEdge(dut.clk)
+            for name, lst in (("ar", dut.u_ctx.u_ar_list), ("aw", dut.u_ctx.u_aw_list)):
+                append = int(lst.app_valid.value) and int(lst.app_id.value) == shared
+                pop = int(lst.s2_valid_q.value) and int(lst.s2_id_q.value) == shared
+                if append and pop:
+                    seen["same"] += 1
+                if append and last[name][1]:
+                    seen["pop_then_append"] += 1
+                if pop and last[name][0]:
+                    seen["append_then_pop"] += 1
+                last[name] = (append, pop)
+            ar_list = dut.u_ctx.u_ar_list
+            look = (
+                int(ar_list.s1_valid_q.value)
+                and int(ar_list.s1_first_q.value)
+                and int(ar_list.s1_id_q.value) == shared
+            )
+            if look and fresh_head:
+                seen["r_in_append"] += 1
+            fresh_head = last["ar"][0] and not (int(ar_list.valid_q.value) >> shared) & 1
+
+    watcher = cocotb.start_soon(watch())
+    for _ in range(30):
+        for _ in range(rng.randint(1, 12)):
+            src = rng.choice([first, second])
+            page = WRITE_BASE + (src % 64) * 0x1000
+            if rng.random() < 0.6:
+                req = read_req(tags, src, READ_BASE + rng.randrange(0, 0x4000, 8), 8, size=3)
+            else:
+                req = write_req(tags, rng, src, page + rng.randrange(0, 0x1000, 8), 8, size=3)
+            bench.submit(req)
+        await bench.drain()
+    watcher.kill()
+    dut._log.info("append and pop of one bucket: %s", seen)
+    assert seen["same"] > 5, "no append in the cycle of a pop of its bucket"
+    assert seen["pop_then_append"] > 5, "no append in the cycle after a pop of its bucket"
+    assert seen["append_then_pop"] > 5, "no pop in the cycle after an append to its bucket"
+    assert seen["r_in_append"] > 5, "no first R beat in the cycle of its own append"
+    bench.finish()
+
+
+@watchdog(80000)
+async def firewall_read_racing_lookups(dut):
+    """Software reads of rows with known contents while lookups take the
+    firewall memory in the cycles right behind each grant. The read data
+    leave a register loaded from the software access, so each must return
+    its own row and not the row of the lookup behind it."""
+    bench = Bench(dut, "fwrace")
+    configure(bench)
+    await bench.reset()
+    sources = [50, 51, 52, 53]
+    await grant_all(bench, sources)
+    rng = bench.rng
+    tags = Tags()
+    bench.mem.ar_ready_p = 1.0
+    bench.mem.r_valid_p = 1.0
+    bench.mem.latency = (1, 2)
+    bench.rsp_ready_p = 1.0
+    rows = {row: rng.getrandbits(64) for row in (600, 601, 602, 603)}
+    for row, value in rows.items():
+        await bench.fw_access(row, True, value)
+    for _ in range(1200):
+        src = rng.choice(sources)
+        bench.submit(read_req(tags, src, READ_BASE + rng.randrange(0, 0x1000, 8), 8, size=3))
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+
+    racing = {"count": 0}
+
+    async def watch():
+        fw = dut.u_fw
+        while True:
+            await FallingEdge(dut.clk)
+            # A lookup chosen in the cycle behind a grant is read while the
+            # software row is captured
+            if int(fw.sw_busy_q.value) and int(fw.fw_en.value):
+                racing["count"] += 1
+
+    watcher = cocotb.start_soon(watch())
+    waits = []
+    for _ in range(80):
+        row = rng.choice(list(rows) + sources)
+        data, waited = await bench.fw_access(row, False)
+        expected = rows.get(row, bench.model.firewall.get(row, 0))
+        assert data == expected, f"row {row} read {data:#x}, expected {expected:#x}"
+        waits.append(waited)
+        for _ in range(rng.randrange(0, 3)):
+            await FallingEdge(dut.clk)
+    watcher.kill()
+    dut._log.info("software waits %s, lookups behind a grant %d", sorted(set(waits)), racing["count"])
+    assert max(waits) <= FW_ACCESS_LIMIT, f"software firewall access waited {max(waits)} cycles"
+    assert racing["count"] > 20, "lookups never took the memory right behind a software grant"
+    await bench.drain()
+    bench.finish()
+
+
+@watchdog(30000)
+async def lowest_window_index(dut):
+    """Nested inbound windows 3, 17 and 31 with different rights for one
+    source. Each request is checked against the lowest window that holds
+    its address, including the highest window index."""
+    bench = Bench(dut, "lowwin")
+    model = bench.model
+    region = 0x0000_5000_0000
+    model.set_window(31, True, region, 20)
+    model.set_window(17, True, region, 16)
+    model.set_window(3, True, region, 13)
+    model.set_window(1, True, READ_BASE, 16)
+    bench.apply_config()
+    await bench.reset()
+    rng = bench.rng
+    tags = Tags()
+    src = 77
+    model.grant(src, 31, True, True)
+    model.grant(src, 17, True, False)
+    model.grant(src, 3, False, False)
+    await bench.fw_access(src, True, model.firewall[src])
+    # Reads and writes use separate blocks, so the AR and AW order does not
+    # matter to the read data
+    cases = []
+    for offset in (0x0, 0x1F00, 0x2000, 0xFF00, 0x10000, 0xFFF00):
+        cases.append(read_req(tags, src, region + offset, 64))
+        cases.append(write_req(tags, rng, src, region + offset + 0x80, 64))
+    for req in cases:
+        bench.submit(req)
+    await bench.drain()
+    statuses = [req.status for req in cases]
+    dut._log.info("statuses %s", statuses)
+    # Window 3 denies, window 17 reads only, window 31 allows both
+    assert statuses[0:4] == [SLVERR] * 4
+    assert statuses[4:8] == [OKAY, SLVERR, OKAY, SLVERR]
+    assert statuses[8:12] == [OKAY] * 4
     bench.finish()

@@ -45,6 +45,9 @@ TESTS = [
     "same_bucket_consecutive_fills",
     "write_jobs_full_from_stage2",
     "response_stall_context_reuse",
+    "list_append_next_to_pop",
+    "firewall_read_racing_lookups",
+    "lowest_window_index",
 ]
 
 

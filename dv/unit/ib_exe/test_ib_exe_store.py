@@ -66,6 +66,19 @@ def test_list_two_stage(build):
 
 
 @pytest.mark.parametrize("build", ["model", "macros"])
+def test_list_three_stage(build):
+    build_and_test(
+        toplevel="dsl_ib_exe_list",
+        sources=sources_for(build, ["rtl/common/dsl_rf_1r1w.v", "rtl/dsl_ib_exe_list.v"]),
+        test_module="ib_exe_store_tests",
+        test_dir=HERE,
+        parameters={"ENTRY_W": 18, "PEND_SLOTS": 4},
+        defines={"SYNTHESIS": 1} if build == "macros" else None,
+        testcase="list_three_stage_appends",
+    )
+
+
+@pytest.mark.parametrize("build", ["model", "macros"])
 @pytest.mark.parametrize("testcase", LIST_TESTS)
 def test_list(testcase, build):
     build_and_test(
