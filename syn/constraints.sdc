@@ -97,9 +97,10 @@ if {[llength $part_outputs] > 0} {
 # A partition cut from its parent can pass a net from one neighbour straight
 # to another, through one buffer at most. That net belongs to the paths of
 # the two neighbours, whose budgets already add up to one cycle, so it is not
-# timed again here. The clock pin of a cut instance is such a net too, and is
-# fed from the clock tree of the whole design.
-set pass_sources [concat $part_inputs [get_ports clk]]
+# timed again here. A chip input passed on to a neighbour is timed there with
+# the later input budget between partitions. The clock pin of a cut instance
+# is such a net too, and is fed from the clock tree of the whole design.
+set pass_sources [concat $part_inputs $chip_inputs [get_ports clk]]
 foreach port $part_outputs {
   set net [get_nets -quiet [get_full_name $port]]
   if {[llength $net] == 0} {
