@@ -131,6 +131,7 @@ module dsl_ob_trk (
   localparam integer RD_LOW_W = PC_ATOP_LSB;
   localparam integer RD_MID_W = PC_LINE_LSB - PC_WRAP_LSB;
   localparam integer WR_W = PC_W - 1;
+  localparam integer RD_ID_LSB = RD_W - AXI_SID_W;
   localparam [TAG_W:0] ALL_TAGS = NUM_RTAGS[TAG_W:0];
   localparam [TAG_W:0] ATOMIC_RTAGS = 9'd4;
 
@@ -611,7 +612,11 @@ module dsl_ob_trk (
   wire [          8:0] wlook_extra;
   wire                 w_quar_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [AXI_SID_W-1:0] pre_id = s1[PC_ID_LSB+:AXI_SID_W];
+  // The tag tables pick the ID for their tail read from the slice outputs
+  // by the rule of the piece choice, so no ID runs through the fan-out of
+  // the slice multiplexer to a tag partition
+  wire [AXI_SID_W-1:0] pre_rd_id = rd[RD_ID_LSB+:AXI_SID_W];
+  wire [AXI_SID_W-1:0] pre_wr_id = wr[PC_ID_LSB+:AXI_SID_W];
   wire                 rcmp_valid;
   wire [    TAG_W-1:0] rcmp_tag;
   wire                 wcmp_valid;
@@ -665,7 +670,11 @@ module dsl_ob_trk (
       .alloc_src       (s2_dst_q),
       .alloc_extra     ({s2_needs_w_q, w_alloc_tag}),
       .pre_land        (s2_land_q),
-      .pre_id          (pre_id),
+      .pre_rd_ok       (rd_ok),
+      .pre_rd_id       (pre_rd_id),
+      .pre_wr_ok       (wr_ok),
+      .pre_wr_id       (pre_wr_id),
+      .pre_prefer_write(prefer_write_q),
       .rsp_valid       (unpk_trk_valid),
       .rsp_tag         (unpk_trk_hdr[RS_TAG_LSB+:TAG_W]),
       .drop_valid      (drop_head_valid),
@@ -722,7 +731,11 @@ module dsl_ob_trk (
       .alloc_src       (s2_dst_q),
       .alloc_extra     (9'd0),
       .pre_land        (s2_land_q),
-      .pre_id          (pre_id),
+      .pre_rd_ok       (rd_ok),
+      .pre_rd_id       (pre_rd_id),
+      .pre_wr_ok       (wr_ok),
+      .pre_wr_id       (pre_wr_id),
+      .pre_prefer_write(prefer_write_q),
       .rsp_valid       (unpk_trk_valid),
       .rsp_tag         (unpk_trk_hdr[RS_TAG_LSB+:TAG_W]),
       .drop_valid      (drop_head_valid),

@@ -19,7 +19,11 @@ module dsl_ob_trk_ring #(
     // Pop
     output wire             pop_valid,
     input  wire             pop_ready,
-    output wire [WIDTH-1:0] pop_data
+    output wire [WIDTH-1:0] pop_data,
+
+    // Head after this edge
+    output wire             next_valid,
+    output wire [WIDTH-1:0] next_data
 );
 
   localparam integer BUF_DEPTH = 3;
@@ -97,8 +101,13 @@ module dsl_ob_trk_ring #(
     end
   end
 
-  assign pop_valid = (buf_count_q != 2'd0);
-  assign pop_data  = buf_q[0];
+  assign pop_valid  = (buf_count_q != 2'd0);
+  assign pop_data   = buf_q[0];
+
+  // Head look-ahead, so a user can register the head it offers in the next
+  // cycle. It follows the shift above for entry 0.
+  assign next_valid = (buf_kept != 2'd0) | buf_load;
+  assign next_data  = (buf_load && (buf_kept == 2'd0)) ? buf_in : (pop ? buf_q[1] : buf_q[0]);
 
   // --------------------------------------------------------------------------
   // Storage

@@ -22,9 +22,14 @@ module dsl_ob_trk_tags #(
     input  wire [        9:0] alloc_src,
     input  wire [EXTRA_W-1:0] alloc_extra,
 
-    // Tail read for the piece in front of the allocation stage
+    // Tail read for the piece in front of the allocation stage, chosen from
+    // the two slice outputs by the core's rule
     input wire       pre_land,
-    input wire [7:0] pre_id,
+    input wire       pre_rd_ok,
+    input wire [7:0] pre_rd_id,
+    input wire       pre_wr_ok,
+    input wire [7:0] pre_wr_id,
+    input wire       pre_prefer_write,
 
     // Record lookup for a response, a drop or this class's sweep request.
     // Record and generation follow one cycle after the tag.
@@ -146,9 +151,24 @@ module dsl_ob_trk_tags #(
   // Fresh tags after reset
   reg                    fresh_active_q;
   reg     [   TAG_W-1:0] fresh_tag_q;
+  wire                   fresh_step;
+  wire                   fresh_active_next;
+  wire    [   TAG_W-1:0] fresh_tag_next;
+
+  // Offered tag, inside and at the port
+  wire                   offer_valid;
+  wire    [   TAG_W-1:0] offer_tag;
+  wire    [   GEN_W-1:0] offer_gen;
+  reg                    alloc_valid_q;
+  reg     [   TAG_W-1:0] alloc_tag_q;
+  reg     [   GEN_W-1:0] alloc_gen_q;
+  reg                    alloc_quar_q;
+  wire                   quar_ready_next;
 
   // Tail read
   wire                   alloc_fire;
+  wire                   pre_pick_write;
+  wire    [   TAG_W-1:0] pre_id;
   reg                    pre_fwd_q;
   reg     [   TAG_W-1:0] pre_fwd_tag_q;
   reg     [   TAG_W-1:0] tail_hold_q;
@@ -162,7 +182,6 @@ module dsl_ob_trk_tags #(
   reg                    prom_valid_q;
   reg     [   TAG_W-1:0] prom_tag_q;
   reg                    prom_fwd_q;
-  reg     [   TAG_W-1:0] prom_fwd_tag_q;
   wire    [   TAG_W-1:0] next_rdata;
   wire                   prom_has_next;
   wire    [   TAG_W-1:0] prom_next;
@@ -177,6 +196,9 @@ module dsl_ob_trk_tags #(
   wire                   free_head_valid;
   wire    [   TAG_W-1:0] free_head;
   wire    [   GEN_W-1:0] free_head_gen;
+  wire                   free_next_valid;
+  wire    [   TAG_W-1:0] free_next;
+  wire    [   GEN_W-1:0] free_next_gen;
   wire                   quar_head_valid;
   wire    [   TAG_W-1:0] quar_head;
   wire    [   GEN_W-1:0] quar_head_gen;
@@ -196,12 +218,35 @@ module dsl_ob_trk_tags #(
   wire                   prom_head_valid;
   wire    [   TAG_W-1:0] prom_head;
   wire    [         1:0] prom_head_status;
+  // A quarantined tag is offered only from a valid head
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   quar_next_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [   TAG_W-1:0] quar_next;
+  wire    [   GEN_W-1:0] quar_next_gen;
+  wire                   done_next_valid;
+  wire    [   TAG_W-1:0] done_next;
+  wire    [         1:0] done_next_status;
+  wire                   prom_ring_next_valid;
+  wire    [   TAG_W-1:0] prom_ring_next;
+  wire    [         1:0] prom_ring_next_status;
 
   // Completion and delivery
   wire                   cmp_push;
   reg                    dlv_turn_q;
+  wire                   dlv_turn_next;
   wire                   pick_prom;
+  wire                   pick_prom_next;
+  wire                   deliver_valid;
+  wire    [   TAG_W-1:0] deliver_tag;
+  // Compared with the port register by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [         1:0] deliver_status;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                   dlv_fire;
+  reg                    dlv_valid_q;
+  reg     [   TAG_W-1:0] dlv_tag_q;
+  reg     [         1:0] dlv_status_q;
 
   // Timeout sweep
   reg     [   TAG_W-1:0] sweep_q;
@@ -232,28 +277,61 @@ module dsl_ob_trk_tags #(
   // credited only after it has been taken.
   assign take_quar   = quar_ready_q;
   assign take_fresh  = ~quar_ready_q & fresh_active_q;
-  assign alloc_valid = quar_ready_q | fresh_active_q | free_head_valid;
-  assign alloc_tag   = take_quar ? quar_head : (take_fresh ? fresh_tag_q : free_head);
-  assign alloc_gen   = take_quar ? quar_head_gen : (take_fresh ? {GEN_W{1'b0}} : free_head_gen);
-  assign alloc_quar  = quar_ready_q;
+  assign offer_valid = quar_ready_q | fresh_active_q | free_head_valid;
+  assign offer_tag   = take_quar ? quar_head : (take_fresh ? fresh_tag_q : free_head);
+  assign offer_gen   = take_quar ? quar_head_gen : (take_fresh ? {GEN_W{1'b0}} : free_head_gen);
 
   // The allocation stage takes its tags by the same rule from the same
   // signals, so neither side passes a port straight on to another port
-  assign alloc_fire  = alloc_want & alloc_valid & (~alloc_peer_need | alloc_peer_valid);
+  assign alloc_fire  = alloc_want & offer_valid & (~alloc_peer_need | alloc_peer_valid);
 
   // A tag offered to a waiting piece and refused by the packer must be
   // offered again, so a quarantined tag is not made ready behind it
-  assign offer_held  = alloc_wait & alloc_valid & ~alloc_fire;
+  assign offer_held  = alloc_wait & offer_valid & ~alloc_fire;
+
+  assign fresh_step = alloc_fire & take_fresh;
+  assign fresh_active_next = fresh_step ? (fresh_tag_q != LAST_TAG) : fresh_active_q;
+  assign fresh_tag_next = fresh_step ? fresh_tag_q + 1'b1 : fresh_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_active_q <= 1'b1;
       fresh_tag_q    <= {TAG_W{1'b0}};
-    end else if (alloc_fire && take_fresh) begin
-      fresh_tag_q    <= fresh_tag_q + 1'b1;
-      fresh_active_q <= (fresh_tag_q != LAST_TAG);
+    end else begin
+      fresh_active_q <= fresh_active_next;
+      fresh_tag_q    <= fresh_tag_next;
     end
   end
+
+  // The offer of the next cycle is formed from the next state of its sources
+  // and registered, so the ports leave flops and the source multiplexer with
+  // its fan-out into the tag decoders stays inside
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_valid_q <= 1'b1;
+      alloc_tag_q   <= {TAG_W{1'b0}};
+      alloc_gen_q   <= {GEN_W{1'b0}};
+      alloc_quar_q  <= 1'b0;
+    end else begin
+      alloc_valid_q <= quar_ready_next | fresh_active_next | free_next_valid;
+      alloc_quar_q  <= quar_ready_next;
+      if (quar_ready_next) begin
+        alloc_tag_q <= quar_next;
+        alloc_gen_q <= quar_next_gen;
+      end else if (fresh_active_next) begin
+        alloc_tag_q <= fresh_tag_next;
+        alloc_gen_q <= {GEN_W{1'b0}};
+      end else begin
+        alloc_tag_q <= free_next;
+        alloc_gen_q <= free_next_gen;
+      end
+    end
+  end
+
+  assign alloc_valid = alloc_valid_q;
+  assign alloc_tag   = alloc_tag_q;
+  assign alloc_gen   = alloc_gen_q;
+  assign alloc_quar  = alloc_quar_q;
 
   // --------------------------------------------------------------------------
   // Per-ID tail
@@ -262,9 +340,12 @@ module dsl_ob_trk_tags #(
   // cycle. pre_land marks the cycle after that piece entered the stage, when
   // the read data belongs to it. An allocation of the same ID in the read
   // cycle writes the file, so its tag is forwarded.
+  assign pre_pick_write = pre_wr_ok & (~pre_rd_ok | pre_prefer_write);
+  assign pre_id = pre_pick_write ? pre_wr_id : pre_rd_id;
+
   always @(posedge clk) begin
     pre_fwd_q     <= alloc_fire & (alloc_id == pre_id);
-    pre_fwd_tag_q <= alloc_tag;
+    pre_fwd_tag_q <= offer_tag;
     if (pre_land) begin
       tail_hold_q <= app_tail;
     end
@@ -281,7 +362,7 @@ module dsl_ob_trk_tags #(
       .we   (alloc_fire),
       .waddr(alloc_id),
       .wmask({TAG_W{1'b1}}),
-      .wdata(alloc_tag),
+      .wdata(offer_tag),
       .re   (1'b1),
       .raddr(pre_id),
       .rdata(tail_rdata)
@@ -324,14 +405,15 @@ module dsl_ob_trk_tags #(
 
   always @(posedge clk) begin
     if (dlv_fire) begin
-      prom_tag_q     <= dlv_tag;
-      prom_fwd_q     <= alloc_fire & app_link & (app_tail == dlv_tag);
-      prom_fwd_tag_q <= alloc_tag;
+      prom_tag_q <= deliver_tag;
+      prom_fwd_q <= alloc_fire & app_link & (app_tail == deliver_tag);
     end
   end
 
+  // The forwarded successor is the tag allocated in the pop cycle, which the
+  // tail forward register holds in the promotion cycle
   assign prom_has_next = prom_valid_q & ~tail_live_q[prom_tag_q];
-  assign prom_next = prom_fwd_q ? prom_fwd_tag_q : next_rdata;
+  assign prom_next = prom_fwd_q ? pre_fwd_tag_q : next_rdata;
   assign prom_push = prom_has_next & is_done(state_q[prom_next]);
 
   // A completion in this very cycle pushes from the completion side
@@ -346,9 +428,9 @@ module dsl_ob_trk_tags #(
       .we   (alloc_fire & app_link),
       .waddr(app_tail),
       .wmask({TAG_W{1'b1}}),
-      .wdata(alloc_tag),
+      .wdata(offer_tag),
       .re   (dlv_fire),
-      .raddr(dlv_tag),
+      .raddr(deliver_tag),
       .rdata(next_rdata)
   );
 
@@ -371,9 +453,9 @@ module dsl_ob_trk_tags #(
   ) u_rec_file (
       .clk  (clk),
       .we   (alloc_fire),
-      .waddr(alloc_tag),
+      .waddr(offer_tag),
       .wmask({REC_W{1'b1}}),
-      .wdata({alloc_gen, alloc_extra, alloc_src}),
+      .wdata({offer_gen, alloc_extra, alloc_src}),
       .re   (look_valid),
       .raddr(look_tag),
       .rdata(rec_rdata)
@@ -393,9 +475,9 @@ module dsl_ob_trk_tags #(
   ) u_gen_file (
       .clk  (clk),
       .we   (alloc_fire),
-      .waddr(alloc_tag),
+      .waddr(offer_tag),
       .wmask({GEN_W{1'b1}}),
-      .wdata(alloc_gen + 1'b1),
+      .wdata(offer_gen + 1'b1),
       .re   (free_valid),
       .raddr(free_tag),
       .rdata(rel_gen)
@@ -440,13 +522,13 @@ module dsl_ob_trk_tags #(
   assign avail_free = rel_valid_q & ~rel_quar_q;
   assign avail_quar = avail_quar_q;
 
+  assign quar_ready_next = quar_ready_q ? ~(alloc_fire & take_quar) : quar_arm;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quar_ready_q <= 1'b0;
-    end else if (alloc_fire && take_quar) begin
-      quar_ready_q <= 1'b0;
-    end else if (quar_arm) begin
-      quar_ready_q <= 1'b1;
+    end else begin
+      quar_ready_q <= quar_ready_next;
     end
   end
 
@@ -459,7 +541,9 @@ module dsl_ob_trk_tags #(
       .push_data ({rel_gen, rel_tag_q}),
       .pop_valid (free_head_valid),
       .pop_ready (alloc_fire & ~take_fresh & ~take_quar),
-      .pop_data  ({free_head_gen, free_head})
+      .pop_data  ({free_head_gen, free_head}),
+      .next_valid(free_next_valid),
+      .next_data ({free_next_gen, free_next})
   );
 
   dsl_ob_trk_ring #(
@@ -471,7 +555,9 @@ module dsl_ob_trk_tags #(
       .push_data ({rel_gen, rel_tag_q}),
       .pop_valid (quar_head_valid),
       .pop_ready (alloc_fire & take_quar),
-      .pop_data  ({quar_head_gen, quar_head})
+      .pop_data  ({quar_head_gen, quar_head}),
+      .next_valid(quar_next_valid),
+      .next_data ({quar_next_gen, quar_next})
   );
 
   // Delivery rings carry the status, so delivery needs no state lookup
@@ -484,7 +570,9 @@ module dsl_ob_trk_tags #(
       .push_data ({done_code(cmp_status), cmp_tag}),
       .pop_valid (done_head_valid),
       .pop_ready (dlv_fire & ~pick_prom),
-      .pop_data  ({done_head_status, done_head})
+      .pop_data  ({done_head_status, done_head}),
+      .next_valid(done_next_valid),
+      .next_data ({done_next_status, done_next})
   );
 
   dsl_ob_trk_ring #(
@@ -496,25 +584,47 @@ module dsl_ob_trk_tags #(
       .push_data ({state_q[prom_next][1:0], prom_next}),
       .pop_valid (prom_head_valid),
       .pop_ready (dlv_fire & pick_prom),
-      .pop_data  ({prom_head_status, prom_head})
+      .pop_data  ({prom_head_status, prom_head}),
+      .next_valid(prom_ring_next_valid),
+      .next_data ({prom_ring_next_status, prom_ring_next})
   );
 
   // --------------------------------------------------------------------------
   // Delivery pick, alternating between the two deliverable rings
   // --------------------------------------------------------------------------
   assign pick_prom = prom_head_valid & (~done_head_valid | dlv_turn_q);
-  assign dlv_valid = done_head_valid | prom_head_valid;
-  assign dlv_tag = pick_prom ? prom_head : done_head;
-  assign dlv_status = pick_prom ? prom_head_status : done_head_status;
-  assign dlv_fire = dlv_valid & dlv_ready;
+  assign deliver_valid = done_head_valid | prom_head_valid;
+  assign deliver_tag = pick_prom ? prom_head : done_head;
+  assign deliver_status = pick_prom ? prom_head_status : done_head_status;
+  assign dlv_fire = deliver_valid & dlv_ready;
+  assign dlv_turn_next = dlv_fire ? ~pick_prom : dlv_turn_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dlv_turn_q <= 1'b0;
-    end else if (dlv_fire) begin
-      dlv_turn_q <= ~pick_prom;
+    end else begin
+      dlv_turn_q <= dlv_turn_next;
     end
   end
+
+  // Port copy of the delivery, picked from the ring heads after this edge
+  assign pick_prom_next = prom_ring_next_valid & (~done_next_valid | dlv_turn_next);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dlv_valid_q  <= 1'b0;
+      dlv_tag_q    <= {TAG_W{1'b0}};
+      dlv_status_q <= 2'b00;
+    end else begin
+      dlv_valid_q  <= done_next_valid | prom_ring_next_valid;
+      dlv_tag_q    <= pick_prom_next ? prom_ring_next : done_next;
+      dlv_status_q <= pick_prom_next ? prom_ring_next_status : done_next_status;
+    end
+  end
+
+  assign dlv_valid  = dlv_valid_q;
+  assign dlv_tag    = dlv_tag_q;
+  assign dlv_status = dlv_status_q;
 
   // --------------------------------------------------------------------------
   // Tag state
@@ -582,11 +692,11 @@ module dsl_ob_trk_tags #(
 
       // Append
       if (alloc_fire) begin
-        state_q[alloc_tag]     <= TS_NEW;
-        age_q[alloc_tag]       <= {AGE_W{1'b0}};
-        tail_live_q[alloc_tag] <= 1'b1;
-        last_q[alloc_tag]      <= 1'b1;
-        is_head_q[alloc_tag]   <= ~app_link;
+        state_q[offer_tag]     <= TS_NEW;
+        age_q[offer_tag]       <= {AGE_W{1'b0}};
+        tail_live_q[offer_tag] <= 1'b1;
+        last_q[offer_tag]      <= 1'b1;
+        is_head_q[offer_tag]   <= ~app_link;
         if (app_link) begin
           tail_live_q[app_tail] <= 1'b0;
         end

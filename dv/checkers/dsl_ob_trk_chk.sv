@@ -29,6 +29,10 @@ module dsl_ob_trk_chk (
     input logic          w_alloc_fire,
     input logic [  11:0] w_alloc,
     input logic          s1_take,
+    input logic          s1_valid,
+    input logic [   7:0] s1_id,
+    input logic [   7:0] r_pre_id,
+    input logic [   7:0] w_pre_id,
     input logic          pick_write,
     input logic          trk_pack_req_valid,
     input logic          trk_pack_req_ready,
@@ -178,6 +182,11 @@ module dsl_ob_trk_chk (
   ))
   else $error("ob_trk: offered write tag changed before it was taken");
 
+  // Both tag tables read the tail of the piece that the core offers
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s1_valid |-> r_pre_id == s1_id && w_pre_id == s1_id)
+  else $error("ob_trk: tail read ID of the tag tables differs from the chosen piece");
+
   // The tag tables take a tag exactly when the allocation stage does
   assert property (@(posedge clk) disable iff (!rst_n)
                    r_tags_fire == r_alloc_fire && w_tags_fire == w_alloc_fire)
@@ -238,6 +247,10 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .w_alloc_fire        (w_alloc_fire),
     .w_alloc             ({w_alloc_gen, w_alloc_tag}),
     .s1_take             (s1_take),
+    .s1_valid            (s1_valid),
+    .s1_id               (s1[PC_ID_LSB+:8]),
+    .r_pre_id            (u_rtags.pre_id),
+    .w_pre_id            (u_wtags.pre_id),
     .pick_write          (pick_write),
     .trk_pack_req_valid  (trk_pack_req_valid),
     .trk_pack_req_ready  (trk_pack_req_ready),
@@ -376,7 +389,17 @@ module dsl_ob_trk_tags_chk (
     input logic [9:0] quar_count,
     input logic [7:0] alloc_tag,
     input logic [7:0] alloc_id,
-    input logic [7:0] dlv_tag
+    input logic [7:0] dlv_tag,
+    // Registered port copies and the values they stand for
+    input logic [3:0] alloc_gen,
+    input logic       alloc_quar,
+    input logic       offer_valid,
+    input logic [7:0] offer_tag,
+    input logic [3:0] offer_gen,
+    input logic       quar_ready,
+    input logic       deliver_valid,
+    input logic [7:0] deliver_tag,
+    input logic [1:0] deliver_status
 );
 
   localparam logic [2:0] TS_FREE = 3'd0;
@@ -392,6 +415,17 @@ module dsl_ob_trk_tags_chk (
   function automatic logic is_done(logic [2:0] state);
     return state inside {3'd4, 3'd6, 3'd7};
   endfunction
+
+  // The offer and delivery ports leave registers loaded with the next value
+  // of their source multiplexers, and match them in every cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_valid == offer_valid && alloc_quar == quar_ready &&
+                   (!offer_valid || (alloc_tag == offer_tag && alloc_gen == offer_gen)))
+  else $error("ob_trk tags: offered tag register differs from its sources");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dlv_valid == deliver_valid &&
+                   (!deliver_valid || (dlv_tag == deliver_tag && dlv_status == deliver_status)))
+  else $error("ob_trk tags: delivery register differs from the ring heads");
 
   // Tag life cycle FREE -> outstanding -> DONE -> FREE. Completion only of an
   // outstanding tag is what makes every generation complete at most once.
@@ -487,7 +521,16 @@ bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
                      {8'd0, u_quar_ring.buf_count_q}),
     .alloc_tag      (alloc_tag),
     .alloc_id       (alloc_id),
-    .dlv_tag        (dlv_tag)
+    .dlv_tag        (dlv_tag),
+    .alloc_gen      (alloc_gen),
+    .alloc_quar     (alloc_quar),
+    .offer_valid    (offer_valid),
+    .offer_tag      (offer_tag),
+    .offer_gen      (offer_gen),
+    .quar_ready     (quar_ready_q),
+    .deliver_valid  (deliver_valid),
+    .deliver_tag    (deliver_tag),
+    .deliver_status (deliver_status)
 );
 
 // ----------------------------------------------------------------------------

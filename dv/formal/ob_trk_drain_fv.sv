@@ -18,7 +18,11 @@ module ob_trk_drain_fv #(
     input logic [  7:0] alloc_id,
     input logic [  8:0] alloc_extra,
     input logic         pre_land,
-    input logic [  7:0] pre_id,
+    input logic         pre_rd_ok,
+    input logic [  7:0] pre_rd_id,
+    input logic         pre_wr_ok,
+    input logic [  7:0] pre_wr_id,
+    input logic         pre_prefer_write,
     input logic         dlv_ready,
     input logic         ret_valid,
     input logic [  7:0] ret_tag,
@@ -144,7 +148,11 @@ module ob_trk_drain_fv #(
       .alloc_src       (10'd0),
       .alloc_extra     (alloc_extra),
       .pre_land        (pre_land),
-      .pre_id          (pre_id),
+      .pre_rd_ok       (pre_rd_ok),
+      .pre_rd_id       (pre_rd_id),
+      .pre_wr_ok       (pre_wr_ok),
+      .pre_wr_id       (pre_wr_id),
+      .pre_prefer_write(pre_prefer_write),
       .rsp_valid       (rsp_valid),
       .rsp_tag         (rsp_hdr[39:32]),
       .drop_valid      (drop_head_valid),
@@ -353,6 +361,10 @@ module ob_trk_drain_fv #(
     if (rst_n) begin
       // The tag table grants its sweep exactly when the arbiter selects it
       assert (tmo_grant == sel_own);
+
+      // The registered offer and delivery ports follow their sources
+      assert (alloc_valid == u_tags.offer_valid && alloc_tag == u_tags.offer_tag);
+      assert (dlv_valid == u_tags.deliver_valid && (!dlv_valid || dlv_tag == u_tags.deliver_tag));
 
       // The arbiter's outstanding map follows the tag state
       assert (out_x == is_out(state_x));

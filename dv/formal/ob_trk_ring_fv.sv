@@ -30,6 +30,8 @@ module ob_trk_ring_fv #(
   // ==========================================================================
   logic             pop_valid;
   logic [WIDTH-1:0] pop_data;
+  logic             next_valid;
+  logic [WIDTH-1:0] next_data;
 
   dsl_ob_trk_ring #(
       .WIDTH(WIDTH),
@@ -42,7 +44,9 @@ module ob_trk_ring_fv #(
       .push_data (push_data),
       .pop_valid (pop_valid),
       .pop_ready (pop_ready),
-      .pop_data  (pop_data)
+      .pop_data  (pop_data),
+      .next_valid(next_valid),
+      .next_data (next_data)
   );
 
   // ==========================================================================
@@ -84,6 +88,17 @@ module ob_trk_ring_fv #(
     end
   end
 
+  // Head look-ahead of the previous cycle
+  logic             next_valid_q;
+  logic [WIDTH-1:0] next_data_q;
+  logic             ahead_ok_q;
+
+  always_ff @(posedge clk) begin
+    next_valid_q <= next_valid;
+    next_data_q  <= next_data;
+    ahead_ok_q   <= rst_n;
+  end
+
   // The ring is never offered more tags than it holds
   always_comb begin
     if (rst_n) begin
@@ -102,6 +117,10 @@ module ob_trk_ring_fv #(
       end
       if (tracked_q && pop && ahead_q == '0) begin
         assert (pop_data == data_q);
+      end
+      if (ahead_ok_q) begin
+        assert (pop_valid == next_valid_q);
+        assert (!pop_valid || pop_data == next_data_q);
       end
     end
   end

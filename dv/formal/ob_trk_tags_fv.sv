@@ -8,7 +8,11 @@ module ob_trk_tags_fv (
     input logic       alloc_peer_need,
     input logic       alloc_peer_valid,
     input logic       pre_valid,
-    input logic [7:0] pre_id,
+    input logic       pre_rd_ok,
+    input logic [7:0] pre_rd_id,
+    input logic       pre_wr_ok,
+    input logic [7:0] pre_wr_id,
+    input logic       pre_prefer_write,
     input logic       rsp_valid,
     input logic [7:0] rsp_tag,
     input logic       drop_valid,
@@ -63,6 +67,11 @@ module ob_trk_tags_fv (
   logic       piece_q;
   logic [7:0] piece_id_q;
   logic       pre_land_q;
+  logic [7:0] pre_id;
+
+  // The piece in front of the stage is a write when a write may go and no
+  // read may, or both may and writes have the turn
+  assign pre_id = (pre_wr_ok && (!pre_rd_ok || pre_prefer_write)) ? pre_wr_id : pre_rd_id;
 
   // The allocation stage's own take, decided by the same rule
   assign alloc_fire = dut.alloc_fire;
@@ -84,7 +93,11 @@ module ob_trk_tags_fv (
       .alloc_src       (10'd0),
       .alloc_extra     (9'd0),
       .pre_land        (pre_land_q),
-      .pre_id          (pre_id),
+      .pre_rd_ok       (pre_rd_ok),
+      .pre_rd_id       (pre_rd_id),
+      .pre_wr_ok       (pre_wr_ok),
+      .pre_wr_id       (pre_wr_id),
+      .pre_prefer_write(pre_prefer_write),
       .rsp_valid       (rsp_valid),
       .rsp_tag         (rsp_tag),
       .drop_valid      (drop_valid),
@@ -285,6 +298,10 @@ module ob_trk_tags_fv (
 
   always_comb begin
     if (rst_n) begin
+      // The registered offer and delivery ports follow their sources
+      assert (alloc_valid == dut.offer_valid && alloc_tag == dut.offer_tag);
+      assert (dlv_valid == dut.deliver_valid && (!dlv_valid || dlv_tag == dut.deliver_tag));
+
       // A tag is handed out only while no request holds it
       if (alloc_fire) begin
         assert (!held_q[alloc_tag]);

@@ -1177,3 +1177,239 @@ async def sweep_inspection_race(dut):
     assert bench.timeout_seen == len(bench.lost) - committed, (
         f"{bench.timeout_seen} timeouts for {len(bench.lost) - committed} timed-out tags"
     )
+
+
+# ----------------------------------------------------------------------------
+# Registered offer and delivery ports
+# ----------------------------------------------------------------------------
+def check_generations(bench):
+    """Each use of a tag carries one generation more than its last use,
+    starting at 0 after reset. Only valid while every tag that is taken also
+    shows up as a request (no local failures, no data atomics)."""
+    uses = {}
+    for request in bench.taken:
+        key = (request.read_tag, request.tag)
+        count = uses.get(key, 0)
+        assert request.gen == count % 16, (
+            f"{'read' if request.read_tag else 'write'} tag {request.tag} use {count} "
+            f"with generation {request.gen}, expected {count % 16}"
+        )
+        uses[key] = count + 1
+
+
+def back_to_back(requests):
+    return sum(1 for a, b in zip(requests, requests[1:]) if b.cycle == a.cycle + 1)
+
+
+def fast_bench(dut, salt):
+    bench = Bench(dut, salt)
+    bench.piece_prob = 1.0
+    bench.req_ready_prob = 1.0
+    bench.r_ready_prob = 1.0
+    bench.b_ready_prob = 1.0
+    bench.rsp_prob = 1.0
+    bench.rsp_delay = (1, 6)
+    bench.error_status_prob = 0.0
+    return bench
+
+
+def plain_feeder(bench, depth=4):
+    """One-piece reads and writes of many IDs, no errors, with `depth` pieces
+    of each kind kept waiting."""
+    made = [0]
+
+    def feed():
+        for write in (False, True):
+            waiting = sum(1 for piece, _ in bench.pending_pieces if bool(piece.write) == write)
+            while waiting < depth and bench.lines_needed(2):
+                k = made[0]
+                bench.add(bench.maker.burst(write, IDS_MANY[k % len(IDS_MANY)], DSTS[k % 4], 7,
+                                            1, line_source=bench.take_line))
+                made[0] += 1
+                waiting += 1
+
+    return feed
+
+
+@watchdog(60000)
+async def free_ring_refill(dut):
+    """Every tag of both classes is taken while pieces keep waiting. When the
+    responses return, each freed tag passes through the free ring and is
+    handed out again at once, so allocation runs in back-to-back cycles while
+    the ring runs empty and refills. Three rounds, each from an idle tracker,
+    the later ones with every tag on the free ring."""
+    bench = fast_bench(dut, "refill")
+    await bench.start()
+    feed = plain_feeder(bench)
+    for round_index in range(3):
+        if round_index:
+            await bench.drain()
+        bench.hold_responses = True
+        last, still = -1, 0
+        while still < 60:
+            feed()
+            await bench.step()
+            still = still + 1 if bench.requests == last else 0
+            last = bench.requests
+        held_reads = len(bench.outstanding[True])
+        held_writes = len(bench.outstanding[False])
+        assert (held_reads, held_writes) == (PLAIN_READ_TAGS, NUM_TAGS), (
+            f"round {round_index}: {held_reads} read and {held_writes} write tags held"
+        )
+        bench.hold_responses = False
+        first = len(bench.taken)
+        for _ in range(700):
+            feed()
+            await bench.step()
+        released = bench.taken[first:]
+        pairs = back_to_back(released)
+        cocotb.log.info("round %d: %d requests after the release, %d back to back",
+                        round_index, len(released), pairs)
+        assert len(released) > 250, f"round {round_index}: only {len(released)} requests"
+        assert pairs > 150, f"round {round_index}: only {pairs} requests back to back"
+    check_generations(bench)
+    await bench.drain()
+    check_generations(bench)
+
+
+@watchdog(60000)
+async def quarantine_at_offer_load(dut):
+    """Timed-out tags leave quarantine while allocation takes a tag in almost
+    every cycle, so a quarantined tag becomes ready in the cycle the offer
+    register is loaded with another tag. The ready tag is handed out next,
+    never before QUARANTINE cycles, and with the next generation."""
+    tick = 10
+    quarantine_cycles = 60
+    bench = fast_bench(dut, "qload")
+    bench.start_prob = 1.0
+    await bench.start(tmo_tick=tick, quarantine=quarantine_cycles)
+    rng = bench.rng
+    feed = plain_feeder(bench)
+    completed = {}
+    seen = [0]
+    reused = [0]
+    races = {True: 0, False: 0}
+    quar_takes = {True: 0, False: 0}
+
+    def watch():
+        for read_tag, tags in ((True, dut.u_rtags), (False, dut.u_wtags)):
+            if int(tags.cmp_valid.value) and int(tags.cmp_quar.value):
+                completed[(read_tag, int(tags.cmp_tag.value))] = bench.cycle
+            fire = int(tags.alloc_fire.value)
+            if fire and int(tags.quar_arm.value):
+                races[read_tag] += 1
+            if fire and int(tags.quar_ready_q.value):
+                quar_takes[read_tag] += 1
+        for request in bench.taken[seen[0]:]:
+            key = (request.read_tag, request.tag)
+            if key in completed:
+                gap = request.cycle - completed.pop(key)
+                assert gap >= quarantine_cycles, f"tag {key} reused {gap} cycles after its timeout"
+                reused[0] += 1
+        seen[0] = len(bench.taken)
+
+    for _ in range(6000):
+        feed()
+        bench.lose_next = rng.random() < 0.08
+        await bench.step()
+        watch()
+    bench.lose_next = False
+    cocotb.log.info("quarantine ready at an allocation %s, quarantined tags taken %s, reused %d",
+                    races, quar_takes, reused[0])
+    assert races[True] > 5 and races[False] > 5, f"quarantine ready at an allocation: {races}"
+    assert quar_takes[True] > 20 and quar_takes[False] > 20, f"quarantined takes {quar_takes}"
+    assert reused[0] > 40, f"only {reused[0]} timed-out tags were reused"
+    check_generations(bench)
+    await bench.drain()
+    check_generations(bench)
+
+
+@watchdog(20000)
+async def reset_quarantine_burst(dut):
+    """Reads and writes wait at the end of the reset quarantine. The first
+    request leaves in the cycle the specification gives, each class hands
+    out tags 0, 1, 2 and so on with generation 0, and the first requests
+    leave in consecutive cycles."""
+    quarantine_cycles = 100
+    count = 48
+    bench = fast_bench(dut, "rq-burst")
+    await bench.start(quarantine=quarantine_cycles)
+    for k in range(count):
+        bench.add(bench.maker.burst(k % 2 == 1, IDS_MANY[k % len(IDS_MANY)], DSTS[k % 4], 7, 1,
+                                    line_source=bench.take_line))
+    end = reset_first_request(lambda m: quarantine_cycles)
+    while len(bench.taken) < count:
+        await bench.step()
+        assert bench.cycle < end + 400, f"only {len(bench.taken)} of {count} requests"
+    first = bench.taken[0].cycle
+    assert first == end, f"first request in cycle {first}, expected {end}"
+    for read_tag in (True, False):
+        handed = [(r.tag, r.gen) for r in bench.taken if r.read_tag == read_tag]
+        expect = [(k, 0) for k in range(len(handed))]
+        assert handed == expect, f"{'read' if read_tag else 'write'} tags {handed}"
+    cycles = [r.cycle for r in bench.taken[:8]]
+    assert cycles == list(range(end, end + 8)), f"first requests in cycles {cycles}"
+    await bench.drain()
+
+
+@watchdog(30000)
+async def tail_pick_reserve(dut):
+    """Plain reads hold every read tag but the four kept for data atomics, so
+    the read slice waits while data atomics and writes pass it from the write
+    slice. The tag tables must read the list tail of the write slice's ID for
+    them, and every response keeps its ID's order."""
+    bench = fast_bench(dut, "pick")
+    bench.hold_responses = True
+    await bench.start()
+    for k in range(NUM_TAGS):
+        bench.add(bench.maker.burst(False, 1 + k % 3, DSTS[k % 4], 7, 1))
+    for _ in range(600):
+        await bench.step()
+    assert bench.requests == PLAIN_READ_TAGS, f"{bench.requests} plain reads went out"
+    for k in range(24):
+        if k % 6 == 5:
+            bench.add(bench.maker.atomic(k, DSTS[k % 4], 0x20, 3, line_source=bench.take_line))
+        else:
+            bench.add(bench.maker.burst(True, 1 + k % 3, DSTS[k % 4], 7, 1,
+                                        line_source=bench.take_line))
+    for _ in range(300):
+        await bench.step()
+    reads = len(bench.outstanding[True])
+    writes = len(bench.outstanding[False])
+    assert (reads, writes) == (NUM_TAGS, 20), f"{reads} read and {writes} write requests held"
+    await bench.drain()
+    assert bench.requests == NUM_TAGS + 24
+
+
+@watchdog(40000)
+async def delivery_bypass(dut):
+    """Few IDs, responses in random order and R and B ready at random, so
+    completed tags are pushed into empty done and promoted rings in the cycle
+    the delivery port register takes the head of the other ring or of the
+    same one. Every response keeps its ID's order."""
+    bench = Bench(dut, "dlv")
+    bench.piece_prob = 1.0
+    bench.req_ready_prob = 1.0
+    bench.rsp_prob = 1.0
+    bench.rsp_delay = (1, 12)
+    bench.r_ready_prob = 0.7
+    bench.b_ready_prob = 0.7
+    await bench.start()
+    bypass_fire = {"done": 0, "promoted": 0}
+
+    def watch():
+        for tags in (dut.u_rtags, dut.u_wtags):
+            if not int(tags.dlv_fire.value):
+                continue
+            bypass_fire["done"] += int(tags.u_done_ring.bypass.value)
+            bypass_fire["promoted"] += int(tags.u_prom_ring.bypass.value)
+
+    feed, made = feeder(bench, 1500, ids=[1, 2, 3], dsts=DSTS, atomic_prob=0.0)
+    while made[0] < 1500:
+        feed()
+        await bench.step()
+        watch()
+        assert bench.cycle < 30000, f"only {made[0]} transactions"
+    cocotb.log.info("pushes into an empty ring during a delivery %s", bypass_fire)
+    assert bypass_fire["done"] > 50 and bypass_fire["promoted"] > 50, bypass_fire
+    await bench.drain()

@@ -46,6 +46,9 @@ TESTS = [
     "stale_at_release",
     "quarantine_stall_write",
     "quarantine_stall_read",
+    "free_ring_refill",
+    "reset_quarantine_burst",
+    "tail_pick_reserve",
 ]
 
 
@@ -63,7 +66,15 @@ def test_ob_trk(testcase):
 # Sweep requests and completions are watched inside the tag tables to place
 # races exactly
 @pytest.mark.parametrize(
-    "testcase", ["completion_race", "abort_commit_race", "quarantine", "sweep_inspection_race"]
+    "testcase",
+    [
+        "completion_race",
+        "abort_commit_race",
+        "quarantine",
+        "sweep_inspection_race",
+        "quarantine_at_offer_load",
+        "delivery_bypass",
+    ],
 )
 def test_ob_trk_internal(testcase):
     build_and_test(
