@@ -1730,10 +1730,16 @@ Port budgets
 ============
 
 Every partition is laid out from one configuration per partition, built on syn/common.mk, and
-from the one constraint file syn/constraints.sdc. Port delays are taken from a virtual clock
-whose source latency (350 ps) stands for the clock tree of the flops on the far side, and the
-ideal clock carries the same latency until the tree is built. The budgets are given in the
-following table.
+from the one constraint file syn/constraints.sdc. Until the clock tree is built, port delays
+are taken from a virtual clock whose source latency (350 ps) stands for the clock tree of the
+flops on the far side, and the ideal clock carries the same latency. Right after clock tree
+synthesis, syn/cts_latency.tcl reads the constraint file again with the clock pin of one flop
+of the partition as the reference pin of every port delay, so each port is timed from the
+clock as it arrives at that flop, at each corner. The far side hangs on the same balanced tree,
+so this is the arrival its flops see. The flow's timing repair of the clock tree step runs
+after that, and hold is repaired to 30 ps past zero, because detailed routing lowered the hold
+slack of the first routed partitions by up to 17 ps. The budgets are given in the following
+table.
 
 ===================================  ============  ============  ===========================
 Port                                 Max (ps)      Min (ps)      Time left to the partition
@@ -1748,6 +1754,17 @@ A path between two partitions leaves the driver within 2/5 of the cycle and reac
 within the remaining 3/5, so the budgets of two neighbours add up to one cycle and each side is
 closed alone. A partition output therefore leaves a flop through little logic, and no path runs
 from a partition input to a partition output without a flop.
+
+One virtual clock cannot stand for the tree at both corners. The insertion delay of dsl_rx_chk
+is about 80 ps at BC and 140 ps at WC, and the latency of a virtual clock applies to both
+corners, with its late value on the capture side of a hold check. With the virtual clock kept
+after the tree was built, hold repair of dsl_rx_chk saw more than 140 ps of hold violation on
+every flit output and ran out of buffers, and the clock tree step of dsl_tx_rply inserted 8,057
+hold buffers. With the reference pin, the clock tree step of dsl_rx_chk inserts 1,059 hold
+buffers and that of dsl_tx_rply 4,504. Most of the latter sit on the write data pins of the
+replay SRAMs, which pack_rply_body reaches from the partition input without a flop. The macro
+has a hold time of 50 ps and its clock pin is reached about 11 ps after the reference flop at
+BC, against the 20 ps minimum input delay of a port.
 
 Units laid out whole
 ====================

@@ -359,7 +359,7 @@ interrupts                Every interrupt class of the register map: irq stays l
                           when it is enabled, rises for an enabled event and falls within two
                           cycles of the write-one-to-clear
 firewall_under_reads      Indirect firewall reads and writes while peers stream 256-byte and
-                          8-byte reads into one node, each access within three cycles of its
+                          8-byte reads into one node, each access within four cycles of its
                           command (seen through irq), one peer's row toggled and every
                           response checked against the rows in force at its lookup
 resume_missed_echo        Direct mode. One side goes UP from RETRAIN while the other loses
@@ -910,7 +910,7 @@ of the 120-byte body bandwidth
 The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
 before the measurement window opens. The formal proofs (make formal) are reported in their own
 section. Place and route (make pnr) was attempted for dsl_tx_rply only, as the README states.
-The firewall software access took 3 cycles, idle and under the read stream.
+The firewall software access took 4 cycles, idle and under the read stream.
 
 make coverage ran inside make ci on the integrated design, with eight pytest workers and four
 compile jobs per build on 8 cores. The tests took 1,454 s, and 412 tests passed, the model tests
