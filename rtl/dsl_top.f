@@ -29,13 +29,17 @@ rtl/dsl_ob_trk_cmp.v
 rtl/dsl_ob_trk_rgen.v
 rtl/dsl_ob_trk_bgen.v
 rtl/dsl_tx_pack.v
+rtl/dsl_tx_pack_ctl.v
 rtl/dsl_tx_pack_req.v
 rtl/dsl_tx_pack_queue.v
 rtl/dsl_tx_pack_rsp.v
 rtl/dsl_tx_pack_mgt.v
 rtl/dsl_tx_pack_fill.v
+rtl/dsl_tx_pack_line.v
+rtl/dsl_tx_pack_rsp_data.v
 rtl/dsl_tx_pack_rot.v
-rtl/dsl_tx_pack_place.v
+rtl/dsl_tx_pack_cont.v
+rtl/dsl_tx_pack_body.v
 rtl/dsl_rx_unpk.v
 rtl/dsl_rx_unpk_parse.v
 rtl/dsl_rx_unpk_pos.v

@@ -28,6 +28,7 @@ module dsl_tx_pack_fill (
     output wire        plan_valid,
     output wire        plan_free,
     output wire [ 1:0] plan_req_release,
+    output wire [ 1:0] plan_req_release_next,
     output wire        plan_rsp_release,
     output wire [ 1:0] plan_mgt_release,
     output wire [ 2:0] plan_start,
@@ -347,7 +348,7 @@ module dsl_tx_pack_fill (
       req_pend_q    <= req_pend_next;
       rsp_pend_q    <= rsp_pend_next;
       mgt_pend_q    <= mgt_pend_next;
-      req_release_q <= req_pend_next & {PK_SLOTS{skid_free_next}};
+      req_release_q <= plan_req_release_next;
       rsp_release_q <= rsp_pend_next && skid_free_next;
       mgt_release_q <= mgt_pend_next & {PK_SLOTS{skid_free_next}};
     end
@@ -417,6 +418,7 @@ module dsl_tx_pack_fill (
   assign plan_valid       = plan_valid_q;
   assign plan_free        = plan_free_q;
   assign plan_req_release = req_release_q;
+  assign plan_req_release_next = req_pend_next & {PK_SLOTS{skid_free_next}};
   assign plan_rsp_release = rsp_release_q;
   assign plan_mgt_release = mgt_release_q;
   assign plan_start       = plan_start_q;

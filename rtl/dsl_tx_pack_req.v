@@ -1,5 +1,5 @@
 // ============================================================================
-// dsl_tx_pack_req.v : request queue, line reads and staging slots
+// dsl_tx_pack_req.v : request queue, line reads and slot control
 // ============================================================================
 
 module dsl_tx_pack_req (
@@ -16,7 +16,6 @@ module dsl_tx_pack_req (
     input  wire          rd_ready,
     output wire [   5:0] rd_line,
     input  wire          rd_data_valid,
-    input  wire [2303:0] rd_data,
     output wire          line_free,
     output wire [   5:0] line_idx,
     output wire          head_ready,
@@ -26,8 +25,14 @@ module dsl_tx_pack_req (
     output wire          head_write,
     input  wire          claim,
     input  wire [   1:0] release_slots,
-    output wire [2431:0] slot0_stream,
-    output wire [2431:0] slot1_stream,
+    input  wire [   1:0] release_next,
+    output wire [ 127:0] slot0_hdr,
+    output wire [ 127:0] slot1_hdr,
+    output wire [   1:0] slot_has_line,
+    output wire          copy_load,
+    output wire          copy_partial,
+    output wire [   5:0] copy_quanta,
+    output wire [   4:0] copy_offset,
     input  wire          drop_grant,
     output wire          drop_valid,
     output wire [   7:0] drop_tag,
@@ -42,7 +47,6 @@ module dsl_tx_pack_req (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ENTRY_W = REQ_HDR_W + OWL_IDX_W;
-  localparam integer DATA_W = REQ_DATA_Q * QUANT_W;
   localparam integer FIFO_COUNT_W = $clog2(PK_REQ_FIFO + 1);
 
   // --------------------------------------------------------------------------
@@ -62,33 +66,6 @@ module dsl_tx_pack_req (
     begin
       is_write = (opcode == OPC_WR) || (opcode == OPC_WRP) ||
           ((opcode == OPC_ATM) && (atop_class == ATOP_STORE));
-    end
-  endfunction
-
-  // Data quanta from the line at addr[7:3], then the WRP mask, then zeros
-  function automatic [DATA_W-1:0] linearize;
-    input [MQ_OPC_W-1:0] opcode;
-    input [QLEN_W-1:0] len;
-    input [4:0] offset;
-    input [LINE_MASK_W-1:0] line;
-    reg partial;
-    reg [QLEN_W-1:0] data_quanta;
-    reg [4:0] index;
-    reg [DATA_W-1:0] data_part;
-    reg [DATA_W-1:0] mask_part;
-    integer i;
-    begin
-      partial     = (opcode == OPC_WRP);
-      data_quanta = partial ? len - 6'd6 : len - 6'd2;
-      data_part   = {DATA_W{1'b0}};
-      for (i = 0; i < LINE_QUANTA; i = i + 1) begin
-        index = offset + i[4:0];
-        if (i < data_quanta) begin
-          data_part[i*QUANT_W+:QUANT_W] = line[index*QUANT_W+:QUANT_W];
-        end
-      end
-      mask_part = {{(DATA_W - MASK_W) {1'b0}}, line[LINE_W+:MASK_W]} << (data_quanta * QUANT_W);
-      linearize = partial ? (data_part | mask_part) : data_part;
     end
   endfunction
 
@@ -129,6 +106,10 @@ module dsl_tx_pack_req (
   reg                     held_q;
   reg                     held_slot_q;
   reg                     copy_wait_q;
+  reg                     copy_load_q;
+  reg                     copy_partial_q;
+  reg  [      QLEN_W-1:0] copy_quanta_q;
+  reg  [             4:0] copy_offset_q;
   reg  [    PK_SLOTS-1:0] has_line_q;
 
   wire [    PK_SLOTS-1:0] loadable;
@@ -145,15 +126,14 @@ module dsl_tx_pack_req (
   wire                    claim_fire;
   wire [    PK_SLOTS-1:0] holds_data;
   wire [    PK_SLOTS-1:0] leaving;
-  wire [    PK_SLOTS-1:0] placed_out;
-  wire                    head_copy;
-  wire                    data_free;
+  wire [    PK_SLOTS-1:0] holds_next;
+  wire                    copy_valid_next;
+  wire                    copy_slot_next;
+  wire                    copy_next;
   wire                    copy_valid;
   wire                    copy_slot;
   wire                    copy_fire;
   wire                    read_room;
-  wire                    copy_kept;
-  wire                    read_kept;
   wire                    read_loadable;
 
   assign fifo_hdr = fifo_pop_data[REQ_HDR_W-1:0];
@@ -224,36 +204,37 @@ module dsl_tx_pack_req (
 
   assign target = load_ptr_q;
 
-  // One line register in flops, with the SRAM output register of dsl_ob_axi
-  // as the stage before it. A line is copied when the slot that holds the
-  // register leaves, and the next read is issued once the output register
-  // is copied or empty. The copy can wait, because the output register only
-  // loads on a read issued here.
+  // One line register in dsl_tx_pack_line, with the SRAM output register of
+  // dsl_ob_axi as the stage before it. A line is copied when the slot that
+  // holds the register leaves, and the next read is issued once the output
+  // register is copied or empty. The copy can wait, because the output
+  // register only loads on a read issued here.
   generate
     for (s = 0; s < PK_SLOTS; s = s + 1) begin : g_data_owner
       assign holds_data[s] = has_line_q[s] &&
           ((state_q[s] == SLOT_READY) || (state_q[s] == SLOT_CLAIMED));
       assign leaving[s] = ((state_q[s] == SLOT_CLAIMED) && (flush || release_slots[s])) ||
           (drop_fire && (head_ptr_q == s));
-      assign placed_out[s] = ((state_q[s] == SLOT_CLAIMED) && release_slots[s]) ||
-          (drop_fire && (head_ptr_q == s));
+      assign holds_next[s] = (holds_data[s] && !leaving[s]) || (copy_fire && (copy_slot == s));
     end
   endgenerate
 
-  assign data_free = ((~holds_data | leaving) == {PK_SLOTS{1'b1}});
-  assign copy_kept = ((~holds_data | placed_out) == {PK_SLOTS{1'b1}});
-  assign head_copy = copy_valid && copy_kept;
+  // The copy is decided one cycle ahead and registered, so the line
+  // partition loads from a flop. The release of the next cycle is known now
+  // from the fill stage, and only a release frees the register for the
+  // decision ahead. A holder freed by the loss flush or a drop gives up the
+  // register one cycle later.
   assign copy_valid = read_pipe1_q || held_q;
   assign copy_slot = read_pipe1_q ? read_pipe1_slot_q : held_slot_q;
-  assign copy_fire = copy_valid && data_free;
+  assign copy_valid_next = read_pipe0_q || (copy_valid && !copy_fire);
+  assign copy_slot_next = read_pipe0_q ? read_pipe0_slot_q : copy_slot;
+  assign copy_next = copy_valid_next && ((~holds_next | release_next) == {PK_SLOTS{1'b1}});
+  assign copy_fire = copy_load_q;
 
-  // The read waits one cycle when only the loss flush or a drop frees the
-  // line register, which keeps lnk_loss and the drop logic off the read
-  // request port. A release flag implies a claimed slot, so the slot state
-  // compare is left out of that port as well.
-  assign read_kept = ((~holds_data | release_slots) == {PK_SLOTS{1'b1}});
+  // The read waits for the copy of the line before it, which is registered
+  // here, so the release and the flush stay off the read request port
   assign read_loadable = (state_q[target] == SLOT_FREE) || release_slots[target];
-  assign read_room = !read_pipe0_q && (!copy_wait_q || read_kept);
+  assign read_room = !read_pipe0_q && (!copy_wait_q || copy_load_q);
 
   // Reads bypass the empty queue
   assign bypass = in_valid && in_ready && fifo_empty && !needs_line(
@@ -376,45 +357,52 @@ module dsl_tx_pack_req (
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Line copy
+  // --------------------------------------------------------------------------
+  // The layout of the line comes from the header of the slot it is copied
+  // for. That header was loaded with the read, at least one cycle earlier.
   wire [MQ_OPC_W-1:0] arrive_opcode;
   wire [  QLEN_W-1:0] arrive_len;
+  wire                arrive_partial;
   wire [         4:0] arrive_offset;
 
-  assign arrive_opcode = hdr_q[copy_slot][MQ_OPC_LSB+:MQ_OPC_W];
-  assign arrive_len    = len_q[copy_slot];
+  assign arrive_opcode  = hdr_q[copy_slot_next][MQ_OPC_LSB+:MQ_OPC_W];
+  assign arrive_len     = len_q[copy_slot_next];
+  assign arrive_partial = (arrive_opcode == OPC_WRP);
   // Atomic data starts at the container base, not at the address
-  wire [4:0] arrive_addr = hdr_q[copy_slot][RQ_ADDR_LSB+3+:5];
-  wire [2:0] arrive_size = hdr_q[copy_slot][RQ_SIZE_LSB+:3];
+  wire [4:0] arrive_addr = hdr_q[copy_slot_next][RQ_ADDR_LSB+3+:5];
+  wire [2:0] arrive_size = hdr_q[copy_slot_next][RQ_SIZE_LSB+:3];
   wire [2:0] arrive_shift = (arrive_size > 3'd3) ? (arrive_size - 3'd3) : 3'd0;
   wire [4:0] arrive_keep = (arrive_opcode == OPC_ATM) ? (5'h1f << arrive_shift) : 5'h1f;
 
   assign arrive_offset = arrive_addr & arrive_keep;
 
-  // The line register belongs to the one slot whose line has been copied.
-  // A slot without a line places zeros after its header, so the placed
-  // stream ends with its message.
-  reg  [DATA_W-1:0] data_q;
-  wire [DATA_W-1:0] arrive_data;
-
-  assign arrive_data = linearize(arrive_opcode, arrive_len, arrive_offset, rd_data);
-
-  always @(posedge clk) begin
-    if (copy_fire) begin
-      data_q <= arrive_data;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_load_q <= 1'b0;
+    end else begin
+      copy_load_q <= copy_next;
     end
+  end
+
+  // The layout is taken in every cycle, because it is read only with the
+  // copy flag, and the decision stays off its enables
+  always @(posedge clk) begin
+    copy_partial_q <= arrive_partial;
+    copy_quanta_q  <= arrive_partial ? arrive_len - 6'd6 : arrive_len - 6'd2;
+    copy_offset_q  <= arrive_offset;
   end
 
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  // A line copied in this cycle counts as staged, because the assembly stage
-  // reads the slot one cycle after the claim. The read pipeline flag stands
-  // in for the data valid input, which arrives exactly two cycles after the
-  // read, so the port stays out of the fill decision.
-  // No claim is made in a loss cycle, so the flag leaves the flush out and
-  // the lnk_loss input stays off the fill decision.
+  // A line copied in this cycle counts as staged, because the placement
+  // stage reads the slot one cycle after the claim. No claim is made in a
+  // loss cycle, so the flag leaves the flush out and the lnk_loss input
+  // stays off the fill decision.
   assign head_ready = (state_q[head_ptr_q] == SLOT_READY) ||
-      ((state_q[head_ptr_q] == SLOT_WAIT) && head_copy && (copy_slot == head_ptr_q));
+      ((state_q[head_ptr_q] == SLOT_WAIT) && copy_fire && (copy_slot == head_ptr_q));
   assign head_len = len_q[head_ptr_q];
   assign head_slot = head_ptr_q;
   assign head_tag = hdr_q[head_ptr_q][RQ_TAG_LSB+:TAG_W];
@@ -424,8 +412,15 @@ module dsl_tx_pack_req (
   assign drop_tag = head_tag;
   assign drop_write = head_write;
 
-  assign slot0_stream = {data_q & {DATA_W{has_line_q[0]}}, hdr_q[0]};
-  assign slot1_stream = {data_q & {DATA_W{has_line_q[1]}}, hdr_q[1]};
+  // A slot without a line places zeros after its header, so the placed
+  // stream ends with its message
+  assign slot0_hdr = hdr_q[0];
+  assign slot1_hdr = hdr_q[1];
+  assign slot_has_line = has_line_q;
+  assign copy_load = copy_load_q;
+  assign copy_partial = copy_partial_q;
+  assign copy_quanta = copy_quanta_q;
+  assign copy_offset = copy_offset_q;
 
   assign line_free = line_free_q;
   assign line_idx = line_idx_q;

@@ -1,5 +1,5 @@
 // ============================================================================
-// dsl_tx_pack_rsp.v : response staging slot
+// dsl_tx_pack_rsp.v : response staging slot control
 // ============================================================================
 
 module dsl_tx_pack_rsp (
@@ -10,13 +10,11 @@ module dsl_tx_pack_rsp (
     input  wire          flush,
     input  wire          in_valid,
     output wire          in_ready,
-    input  wire [  63:0] in_hdr,
-    input  wire [2047:0] in_data,
+    input  wire [   5:0] in_len,
     output wire          head_ready,
     output wire [   5:0] head_len,
     input  wire          claim,
     input  wire          release_valid,
-    output wire [2111:0] slot_stream,
     output wire          staged,
     output wire          taken_at_flush,
     output wire          empty
@@ -28,40 +26,18 @@ module dsl_tx_pack_rsp (
   `include "dsl_tx_pack.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Data quanta from the line at offset[7:3], zeros after them
-  function automatic [LINE_W-1:0] linearize;
-    input [QLEN_W-1:0] len;
-    input [4:0] offset;
-    input [LINE_W-1:0] line;
-    reg [QLEN_W-1:0] data_quanta;
-    reg [4:0] index;
-    integer i;
-    begin
-      data_quanta = len - 6'd1;
-      linearize   = {LINE_W{1'b0}};
-      for (i = 0; i < LINE_QUANTA; i = i + 1) begin
-        index = offset + i[4:0];
-        if (i < data_quanta) begin
-          linearize[i*QUANT_W+:QUANT_W] = line[index*QUANT_W+:QUANT_W];
-        end
-      end
-    end
-  endfunction
-
   // --------------------------------------------------------------------------
   // Slot and head
   // --------------------------------------------------------------------------
-  // One slot in flops, and the output register of dsl_ib_exe as the second
-  // stage. The fill stage takes the slot when it holds an unclaimed response
-  // and otherwise the one presented at the input, which is loaded into the
-  // slot at the end of the same cycle, so the placement stage always reads
-  // the slot. A claim can only happen while the slot is free or released in
+  // One slot, with its header and data in dsl_tx_pack_rsp_data, and the
+  // output register of dsl_ib_exe as the second stage. The fill stage takes
+  // the slot when it holds an unclaimed response and otherwise the one
+  // presented at the input, which is loaded into the slot at the end of the
+  // same cycle, so the placement stage always reads the slot. A claim can only happen while the slot is free or released in
   // that cycle, because the plan register holds the claimed response.
   // The input is claimed only from its second cycle on, with its length
   // registered in the cycle before, so the port stays off the decision.
   reg  [PK_SLOT_ST_W-1:0] state_q;
-  reg  [   RSP_HDR_W-1:0] hdr_q;
-  reg  [      LINE_W-1:0] data_q;
   reg  [      QLEN_W-1:0] len_q;
   reg                     seen_valid_q;
   reg  [      QLEN_W-1:0] seen_len_q;
@@ -89,7 +65,7 @@ module dsl_tx_pack_rsp (
       seen_len_q   <= {QLEN_W{1'b0}};
     end else begin
       seen_valid_q <= in_valid && !load_fire && lnk_up && !flush;
-      seen_len_q   <= in_hdr[MQ_LEN_LSB+:QLEN_W];
+      seen_len_q   <= in_len;
     end
   end
 
@@ -109,15 +85,12 @@ module dsl_tx_pack_rsp (
 
   always @(posedge clk) begin
     if (load_fire) begin
-      hdr_q  <= in_hdr;
-      data_q <= linearize(in_hdr[MQ_LEN_LSB+:QLEN_W], in_hdr[RS_OFFS_LSB+3+:5], in_data);
-      len_q  <= in_hdr[MQ_LEN_LSB+:QLEN_W];
+      len_q <= in_len;
     end
   end
 
   assign head_ready     = slot_ready || (seen_valid_q && in_ready);
   assign head_len       = slot_ready ? len_q : seen_len_q;
-  assign slot_stream    = {data_q, hdr_q};
   assign staged         = (state_q != SLOT_FREE);
   assign taken_at_flush = load_fire && flush;
   assign empty          = (state_q == SLOT_FREE);

@@ -132,8 +132,10 @@ module dsl_tx_rply (
   wire keep_due = keep_q[KEEP_W-1] & (occ_q == {OCC_W{1'b0}}) & own_ok;
 
   // A granted ready wins the slot. A new DATA flit in the slot of a forced
-  // ack carries that ack itself.
-  wire sel_new = pack_ready_q & pack_rply_valid;
+  // ack carries that ack itself. The ready is registered and the packer
+  // offers from a flop, so a body offered in the loss cycle is refused here
+  // with lnk_up, and the packer counts it as taken only under the same term.
+  wire sel_new = pack_ready_q & pack_rply_valid & lnk_up;
   wire sel_ctrl = ctrl_ready_q & lnk_rply_ctrl_valid;
   wire sel_nak = credit_ok & nak_first & ~ctrl_ready_q;
   wire sel_rply = credit_ok & ~urgent & rply_go;
@@ -455,7 +457,7 @@ module dsl_tx_rply (
                            {{(OCC_W - 1) {1'b0}}, tx_take};
 
   // Readies for the next cycle. lnk_up is taken as it is now, which only
-  // errs at a loss, and dsl_tx_pack holds its valid low from the loss on.
+  // errs at a loss, where sel_new refuses the body.
   // The credit is the compare of occ_d written out, so the select decision
   // enters it late.
   wire own_ok_d = lnk_up & pcs_locked;

@@ -47,6 +47,9 @@ module dsl_tx_pack_chk (
     input logic [  1:0] mgt_release,
     input logic         skid_valid,
     input logic         skid_free,
+    input logic         ctl_out_valid,
+    input logic         ctl_skid_free,
+    input logic         line_load,
     input logic [  1:0] req_claimed,
     input logic [  5:0] req_shadow_sel,
     input logic         req_copy_wait,
@@ -85,9 +88,14 @@ module dsl_tx_pack_chk (
   // --------------------------------------------------------------------------
   // Handshakes driven here
   // --------------------------------------------------------------------------
+  // A body is taken only with lnk_up high, the term dsl_tx_rply applies, so
+  // one offered in a pause stays offered
+  logic rply_take;
+  assign rply_take = pack_rply_valid && pack_rply_ready && lnk_up;
+
   assert property (@(posedge clk) disable iff (!armed)
-                   pack_rply_valid && !pack_rply_ready && !lnk_loss |=>
-                   !lnk_up || lnk_loss ||
+                   pack_rply_valid && !rply_take && !lnk_loss |=>
+                   lnk_loss ||
                    (pack_rply_valid && $stable(
       pack_rply_body
   ) && $stable(
@@ -104,8 +112,19 @@ module dsl_tx_pack_chk (
   ))
   else $error("dsl_tx_pack: line read withdrawn or changed while waiting for ready");
 
-  assert property (@(posedge clk) disable iff (!armed) pack_rply_valid |-> lnk_up)
-  else $error("dsl_tx_pack: body offered while the link is not up");
+  assert property (@(posedge clk) disable iff (!armed) lnk_loss |=> !pack_rply_valid)
+  else $error("dsl_tx_pack: body still offered after a loss");
+
+  // The output pair state of the slot control follows the registers of the
+  // body partition
+  assert property (@(posedge clk) disable iff (!armed)
+                   ctl_out_valid == pack_rply_valid && ctl_skid_free == !skid_valid)
+  else $error("dsl_tx_pack: output pair copy of the slot control differs from the body");
+
+  // The copy into the line register is decided a cycle ahead, and the line
+  // is in the SRAM output register when it is taken
+  assert property (@(posedge clk) disable iff (!armed) line_load |-> read_pipe1 || req_held)
+  else $error("dsl_tx_pack: line register loaded without a line in the SRAM output register");
 
   // --------------------------------------------------------------------------
   // Credits
@@ -300,7 +319,8 @@ module dsl_tx_pack_chk (
   cover property (@(posedge clk) plan_valid && plan_start[1] && plan_pos[7:4] == 4'd14);
   cover property (@(posedge clk) plan_valid && plan_start[2] && plan_pos[11:8] == 4'd11);
   cover property (@(posedge clk) pack_trk_drop);
-  cover property (@(posedge clk) pack_rply_valid && pack_rply_ready && pack_rply_body == '0);
+  cover property (@(posedge clk) rply_take && pack_rply_body == '0);
+  cover property (@(posedge clk) pack_rply_valid && pack_rply_ready && lnk_loss);
 
 endmodule
 
@@ -334,35 +354,38 @@ bind dsl_tx_pack dsl_tx_pack_chk u_dsl_tx_pack_chk (
     .pack_rply_cvc         (pack_rply_cvc),
     .pack_rply_ccnt        (pack_rply_ccnt),
     .pack_evt_rsp_flush    (pack_evt_rsp_flush),
-    .cont_rem              (u_fill.cont_rem_q),
-    .plan_valid            (u_fill.plan_valid_q),
-    .plan_start            (u_fill.plan_start_q),
-    .plan_pos              (u_fill.plan_pos_q),
-    .plan_slot             (u_fill.plan_slot_q),
-    .plan_cvc              (u_fill.plan_cvc_q),
-    .plan_ccnt             (u_fill.plan_ccnt_q),
-    .plan_load             (u_fill.flit),
-    .plan_free             (u_fill.plan_free_q),
-    .req_release           (u_fill.req_release_q),
-    .rsp_release           (u_fill.rsp_release_q),
-    .mgt_release           (u_fill.mgt_release_q),
-    .skid_valid            (u_place.skid_valid_q),
-    .skid_free             (u_place.skid_free_q),
-    .req_claimed           ({u_req.state_q[1] == 2'd3, u_req.state_q[0] == 2'd3}),
-    .req_shadow_sel        (u_req.shadow_rd_sel_q),
-    .req_copy_wait         (u_req.copy_wait_q),
-    .read_pipe1            (u_req.read_pipe1_q),
-    .req_empty             (req_empty),
-    .mgt_empty             (mgt_empty),
-    .drain                 (drain_q),
-    .sent_push             (claim[0]),
-    .sent_push_ready       (sent_push_ready),
-    .req_holds_data        (u_req.holds_data),
-    .req_held              (u_req.held_q),
-    .req_head_valid        (u_req.fifo_pop_valid),
-    .req_head_line         (u_req.fifo_line),
-    .req_head_needs_line   (u_req.fifo_needs_line),
-    .req_head_word         (u_req.fifo_pop_data),
-    .rsp_seen_valid        (u_rsp.seen_valid_q),
-    .rsp_seen_len          (u_rsp.seen_len_q)
+    .cont_rem              (u_ctl.u_fill.cont_rem_q),
+    .plan_valid            (u_ctl.u_fill.plan_valid_q),
+    .plan_start            (u_ctl.u_fill.plan_start_q),
+    .plan_pos              (u_ctl.u_fill.plan_pos_q),
+    .plan_slot             (u_ctl.u_fill.plan_slot_q),
+    .plan_cvc              (u_ctl.u_fill.plan_cvc_q),
+    .plan_ccnt             (u_ctl.u_fill.plan_ccnt_q),
+    .plan_load             (u_ctl.u_fill.flit),
+    .plan_free             (u_ctl.u_fill.plan_free_q),
+    .req_release           (u_ctl.u_fill.req_release_q),
+    .rsp_release           (u_ctl.u_fill.rsp_release_q),
+    .mgt_release           (u_ctl.u_fill.mgt_release_q),
+    .skid_valid            (u_body.skid_valid_q),
+    .skid_free             (u_ctl.skid_free_q),
+    .ctl_out_valid         (u_ctl.out_valid_q),
+    .ctl_skid_free         (u_ctl.skid_free_q),
+    .line_load             (u_ctl.line_load),
+    .req_claimed           ({u_ctl.u_req.state_q[1] == 2'd3, u_ctl.u_req.state_q[0] == 2'd3}),
+    .req_shadow_sel        (u_ctl.u_req.shadow_rd_sel_q),
+    .req_copy_wait         (u_ctl.u_req.copy_wait_q),
+    .read_pipe1            (u_ctl.u_req.read_pipe1_q),
+    .req_empty             (u_ctl.req_empty),
+    .mgt_empty             (u_ctl.mgt_empty),
+    .drain                 (u_ctl.drain_q),
+    .sent_push             (u_ctl.claim[0]),
+    .sent_push_ready       (u_ctl.sent_push_ready),
+    .req_holds_data        (u_ctl.u_req.holds_data),
+    .req_held              (u_ctl.u_req.held_q),
+    .req_head_valid        (u_ctl.u_req.fifo_pop_valid),
+    .req_head_line         (u_ctl.u_req.fifo_line),
+    .req_head_needs_line   (u_ctl.u_req.fifo_needs_line),
+    .req_head_word         (u_ctl.u_req.fifo_pop_data),
+    .rsp_seen_valid        (u_ctl.u_rsp.seen_valid_q),
+    .rsp_seen_len          (u_ctl.u_rsp.seen_len_q)
 );

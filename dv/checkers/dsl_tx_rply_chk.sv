@@ -142,15 +142,17 @@ module dsl_tx_rply_chk #(
   // DATA only in UP with the peer known UP and no retrain pending
   // --------------------------------------------------------------------------
   // The registered ready can still be high in the cycle of a loss. A body
-  // handed over then is dropped by the flush.
+  // offered then is refused, because lnk_up is already low.
   assert property (@(posedge clk) disable iff (!checking)
-                   sel_rply || sel_new && !lnk_loss |->
-                   lnk_up && state_up && locked && !retrain_req)
+                   sel_rply || sel_new |-> lnk_up && state_up && locked && !retrain_req)
   else $error("dsl_tx_rply: DATA selected while the link does not allow it");
 
   assert property (@(posedge clk) disable iff (!checking)
-                   pack_rply_valid && pack_rply_ready && !lnk_loss |-> lnk_up && state_up)
+                   pack_rply_valid && pack_rply_ready && lnk_up |-> state_up)
   else $error("dsl_tx_rply: body accepted while the link does not allow DATA");
+
+  assert property (@(posedge clk) disable iff (!checking) lnk_loss |-> !sel_new)
+  else $error("dsl_tx_rply: body accepted in the loss cycle");
 
   // --------------------------------------------------------------------------
   // Registered readies
@@ -166,7 +168,7 @@ module dsl_tx_rply_chk #(
   else $error("dsl_tx_rply: lnk_rply_ctrl_ready granted without a FIFO credit");
 
   assert property (@(posedge clk) disable iff (!checking)
-                   pack_rply_valid && pack_rply_ready |-> sel_new)
+                   pack_rply_valid && pack_rply_ready && lnk_up |-> sel_new)
   else $error("dsl_tx_rply: granted DATA body not selected");
 
   assert property (@(posedge clk) disable iff (!checking)

@@ -1,10 +1,10 @@
 # ============================================================================
-# dsl_tx_pack_part_ctl.mk : layout partition, dsl_tx_pack placement and control
+# dsl_tx_pack_part_ctl.mk : layout partition, dsl_tx_pack slot control, fill decision and plan register
 # ============================================================================
 
 export DESIGN_NAME      = dsl_tx_pack
 export DESIGN_NICKNAME  = dsl_tx_pack_part_ctl
-export DSL_PART_CUT     = u_req u_rsp u_rsp_rot u_req_rot u_mgt_rot
+export DSL_PART_KEEP    = u_ctl
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.55
 

@@ -2,7 +2,7 @@
 # link_tests.py : tx_rply with rx_chk back to back, link rules and replay
 # ============================================================================
 
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from link_bench import (
     CTRL_RESUME,
@@ -380,3 +380,70 @@ async def loss_restarts_sequence(dut):
     a.queue_bodies(50)
     await tb.drain()
     assert b.delivered - a.session_base == 50
+
+
+@watchdog(60000)
+async def body_refused_at_loss(dut):
+    """The packer offers from a flop, so a body can be offered in the loss
+    cycle while the registered ready is still high. tx_rply refuses it with
+    lnk_up, and the next session starts at seq 0 with its own bodies only."""
+    tb = LinkBench(dut, "refuse")
+    await tb.start()
+    a, b = tb.a, tb.b
+    a.queue_bodies(40)
+    await tb.wait_for(lambda: b.delivered >= 20, 2000, "traffic")
+    tb.data_enable["a"] = False
+    await tb.wait_for(lambda: a.cur is None, 200, "last body taken")
+    a.offer.clear()
+    await tb.drain()
+
+    # Offer one body for the loss cycle, just after the edge that opens it
+    refused = 0
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ns")
+        if a.get("pack_rply_ready"):
+            break
+    else:
+        tb.fail("pack_rply_ready never high before the loss")
+    body = a.rng.getrandbits(960)
+    a.cur = (body, 0, 0)
+    a.set("pack_rply_valid", 1)
+    a.set("pack_rply_body", body)
+    a.set("pack_rply_cvc", 0)
+    a.set("pack_rply_ccnt", 0)
+    tb.set_state(LST_PARAM, up=0)
+    for end in (a, b):
+        end.set("tb_lnk_loss", 1)
+    await FallingEdge(dut.clk)
+    if not (a.get("pack_rply_valid") and a.get("pack_rply_ready")):
+        tb.fail("no body offered against a high ready in the loss cycle")
+    if int(dut.u_a.u_tx.sel_new.value):
+        tb.fail("body selected in the loss cycle")
+    refused += 1
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ns")
+    for end in (a, b):
+        end.set("tb_lnk_loss", 0)
+    a.cur = None
+    a.set("pack_rply_valid", 0)
+    await tb.cycles(50)
+    if a.get("dbg_next_seq") != 0:
+        tb.fail(f"next seq {a.get('dbg_next_seq')} after the loss, the refused body was counted")
+
+    # New session: only its own bodies arrive
+    a.offer.clear()
+    a.session_base = len(a.sent)
+    b.delivered = len(a.sent)
+    b.acks_seen.clear()
+    a.acks_seen.clear()
+    b.session_base = len(b.sent)
+    a.delivered = len(b.sent)
+    resume_cycle = tb.cycle
+    tb.set_state(LST_UP, up=1)
+    tb.data_enable["a"] = True
+    a.queue_bodies(30)
+    await tb.drain()
+    first = data_seqs(a, resume_cycle)
+    assert first and first[0] == 0, f"first DATA after the loss has seq {first[:1]}"
+    assert b.delivered - a.session_base == 30 and refused == 1

@@ -33,6 +33,7 @@ REPLAY_TESTS = [
     "ack_passes_read_pointer",
     "retrain_run",
     "loss_restarts_sequence",
+    "body_refused_at_loss",
 ]
 LNK_TESTS = [
     "bring_up",

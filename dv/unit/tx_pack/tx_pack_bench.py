@@ -78,6 +78,10 @@ class TxPackBench:
         self.rsp_lost = 0
         self.rsp_lost_most = 0
         self.rsp_flush_reported = 0
+        # Bodies offered with ready high but lnk_up low, which are not taken
+        self.refused = 0
+        self.refused_at_loss = 0
+        self.after_loss = False
 
         # Sources
         self.req = Source("req")
@@ -384,7 +388,7 @@ class TxPackBench:
         consume = int(dut.pack_crd_consume.value)
         started = [vc for vc in VCS if consume >> VC_BIT[vc] & 1]
         decided, decision_credit, snapshot = self.decision_view
-        claim = int(dut.u_fill.claim.value)
+        claim = int(dut.u_ctl.u_fill.claim.value)
         for vc in VCS:
             if claim >> VC_BIT[vc] & 1:
                 self.decided_count[vc] += 1
@@ -450,12 +454,15 @@ class TxPackBench:
         if int(dut.pack_trk_drop.value):
             self._drop(int(dut.pack_trk_drop_tag.value), int(dut.pack_trk_drop_write.value))
 
-        # Flits
+        # Flits. The valid leaves a flop and can stay high while lnk_up is
+        # low. A body is taken, here as in dsl_tx_rply, only with lnk_up
+        # high, so nothing leaves in a loss cycle or a pause.
         valid = int(dut.pack_rply_valid.value)
+        up = int(dut.lnk_up.value)
         if valid and self.first_valid is None:
             self.first_valid = cycle
-        if valid and not self.lnk_up:
-            self.fail("pack_rply_valid while the link is not up")
+        if valid and self.after_loss:
+            self.fail("pack_rply_valid after a loss before the link is up again")
         if valid:
             item = (
                 int(dut.pack_rply_body.value),
@@ -464,15 +471,22 @@ class TxPackBench:
             )
             if self.last_rply is not None and self.last_rply != item:
                 self.fail("pack_rply payload changed while waiting for ready")
-            if int(dut.pack_rply_ready.value):
+            if int(dut.pack_rply_ready.value) and up:
                 self._flit(*item)
                 self.last_rply = None
             else:
                 self.last_rply = item
-        elif self.last_rply is not None and self.lnk_up and not loss:
+                if int(dut.pack_rply_ready.value):
+                    self.refused += 1
+                    if loss:
+                        self.refused_at_loss += 1
+        elif self.last_rply is not None and not loss:
             self.fail("pack_rply_valid dropped before ready")
-        if not self.lnk_up or loss:
+        if loss:
             self.last_rply = None
+            self.after_loss = True
+        elif up:
+            self.after_loss = False
 
         self.rsp_flush_reported += int(dut.pack_evt_rsp_flush.value)
         self.lnk_ready = int(dut.pack_lnk_ready.value)

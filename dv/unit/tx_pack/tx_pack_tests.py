@@ -3,7 +3,7 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from tx_pack_bench import CLOCK_NS, BenchError, TxPackBench, watchdog
 from tx_pack_model import (
@@ -382,6 +382,49 @@ async def full_rate_writes(dut):
         raise BenchError(f"payload {payload:.3f} below the 85 percent target")
 
 
+@watchdog(300000)
+async def line_copy_decided_ahead(dut):
+    """The copy into the line register is decided one cycle ahead from the
+    release of the slot that holds it. A copy in the cycle of that release,
+    a claim of the slot in its copy cycle and a read issued in the copy
+    cycle are all exercised, and every write still carries its own line."""
+    bench = TxPackBench(dut, "line-copy")
+    await bench.start(PLENTY)
+    bench.rply_ready = 0.9
+    bench.rd_ready = 0.8
+    seen = {"at_release": 0, "claimed": 0, "read": 0}
+
+    async def count_cases():
+        req = dut.u_ctl.u_req
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(req.copy_fire.value):
+                continue
+            if int(req.holds_data.value) & int(req.release_slots.value):
+                seen["at_release"] += 1
+            if int(req.claim_fire.value) and int(req.head_ptr_q.value) == int(req.copy_slot.value):
+                seen["claimed"] += 1
+            if int(req.read_fire.value):
+                seen["read"] += 1
+
+    counter = cocotb.start_soon(count_cases())
+    for _ in range(300):
+        bench.add_request(bench.rng.choice(("WR", "WR", "WRP", "ATM", "RD")))
+    await bench.wait_idle(20000)
+    # Saturated 256-byte writes: each line waits for the release of the one
+    # before it
+    bench.rd_ready = 1.0
+    for _ in range(100):
+        bench.add_request_built(req_builder(OPC_WR, 34))
+    await bench.wait_idle(20000)
+    counter.cancel()
+    bench.final_checks()
+    dut._log.info("line copies: %s", seen)
+    if min(seen.values()) < 10:
+        raise BenchError(f"line copy cases too rare: {seen}")
+
+
 def _stream_of(count):
     """Messages of 34 quanta for the packing model, contents unused."""
     return [Message(VC_REQ, [1] * 34) for _ in range(count)]
@@ -493,12 +536,12 @@ async def loss_mid_message(dut):
                 break
         else:
             state = {
-                name: str(getattr(dut, name).value)
+                name: str(getattr(dut.u_ctl, name).value)
                 for name in ("drain_q", "req_empty", "mgt_empty", "cont_active")
             }
             for name in ("state_q", "head_ptr_q", "load_ptr_q", "read_pipe0_q", "read_pipe1_q"):
-                state[name] = str(getattr(dut.u_req, name).value)
-            state["fifo"] = str(dut.u_req.fifo_pop_valid.value)
+                state[name] = str(getattr(dut.u_ctl.u_req, name).value)
+            state["fifo"] = str(dut.u_ctl.u_req.fifo_pop_valid.value)
             state["rd"] = str(dut.pack_axi_rd_valid.value)
             raise BenchError(f"pack_lnk_ready stayed low after the loss: {state}")
         bench.check()
@@ -585,6 +628,58 @@ async def loss_every_cycle_of_burst(dut):
 
 
 @watchdog(400000)
+async def loss_with_body_offered(dut):
+    """The body leaves a flop, so it is still offered in the loss cycle, here
+    against a ready that is always high. It is not taken: every request not
+    sent whole is dropped with its tag, every response not sent whole is
+    counted as flushed, and nothing is offered after the loss."""
+    bench = TxPackBench(dut, "offered-loss")
+    adv = {VC_REQ: 8, VC_RSP: 8, VC_MGT: 4}
+    await bench.start(dict(adv))
+    bench.rply_ready = 1.0
+    bench.rd_ready = 0.9
+    bench.req.gap, bench.rsp.gap, bench.mgt.gap = 0.1, 0.3, 0.9
+    losses = 0
+    while losses < 40:
+        for _ in range(12):
+            bench.add_request(bench.rng.choice(("WR", "RD", "WRP", "ATM")))
+            bench.add_response()
+        for _ in range(bench.rng.randint(4, 30)):
+            await RisingEdge(dut.clk)
+            bench.check()
+        # A plan held now is in the body register in the loss cycle, because
+        # the ready is always high
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.u_ctl.plan_valid.value):
+                break
+            if bench.idle():
+                bench.add_request("WR")
+                bench.add_response()
+        await RisingEdge(dut.clk)
+        refused = bench.refused_at_loss
+        await lose_link(bench, adv)
+        losses += 1
+        if bench.refused_at_loss != refused + 1:
+            raise BenchError(f"loss {losses}: no body offered against ready in the loss cycle")
+        kept = [m for m in bench.loss_requests if m not in bench.drops]
+        if kept:
+            raise BenchError(f"loss {losses}: requests not sent whole and not dropped: {kept}")
+        if bench.rsp_flush_reported != bench.rsp_lost:
+            raise BenchError(
+                f"loss {losses}: {bench.rsp_flush_reported} flushed responses reported, "
+                f"{bench.rsp_lost} taken and not sent whole"
+            )
+        await bench.wait_idle(4000)
+    bench.final_checks()
+    dut._log.info("%d losses with a body offered, %d requests dropped, %d responses flushed",
+                  losses, len(bench.drops), bench.rsp_lost)
+    if not bench.drops or bench.rsp_lost == 0:
+        raise BenchError("no request dropped or no response flushed")
+
+
+@watchdog(400000)
 async def credit_return_at_loss(dut):
     """A credit return offered in every cycle, with losses at random points:
     the ready stays high in loss cycles, where neither side takes the return,
@@ -640,8 +735,9 @@ async def release_under_backpressure(dut):
         nonlocal deferred
         while True:
             await RisingEdge(dut.clk)
-            held = int(dut.u_fill.req_pend_q.value) or int(dut.u_fill.rsp_pend_q.value)
-            if held and not int(dut.u_place.skid_free_q.value):
+            fill = dut.u_ctl.u_fill
+            held = int(fill.req_pend_q.value) or int(fill.rsp_pend_q.value)
+            if held and not int(dut.u_ctl.skid_free_q.value):
                 deferred += 1
 
     counter = cocotb.start_soon(count_deferred())
