@@ -918,7 +918,6 @@ module dsl_csr (
   ) u_win (
       .clk         (clk),
       .rst_n       (rst_n),
-      .sw_we       (sw_we),
       .apb_psel    (apb_psel),
       .apb_penable (apb_penable),
       .sw_apb_armed(apb_armed),

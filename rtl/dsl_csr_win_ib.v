@@ -11,18 +11,16 @@ module dsl_csr_win_ib #(
     input  wire                      clk,
     input  wire                      rst_n,
     // Software write port
-    input  wire                      sw_we,
+    input  wire                      apb_psel,
+    input  wire                      apb_penable,
+    input  wire                      sw_apb_armed,
+    input  wire                      sw_mgt_we,
     // Byte offset bits are checked by the attribute decode in dsl_csr
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [        ADDR_W-1:0] sw_addr,
     input  wire [        DATA_W-1:0] sw_wdata,
     input  wire [        DATA_W-1:0] sw_wmask,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Read ports, zero outside the inbound group
-    input  wire [        ADDR_W-1:0] rd_addr_apb,
-    output wire [        DATA_W-1:0] rd_data_apb,
-    input  wire [        ADDR_W-1:0] rd_addr_mgt,
-    output wire [        DATA_W-1:0] rd_data_mgt,
     // Windows
     output wire [       WINDOWS-1:0] ibw_en,
     output wire [WINDOWS*BASE_W-1:0] ibw_base,
@@ -62,20 +60,6 @@ module dsl_csr_win_ib #(
     end
   endfunction
 
-  // Size in effect, from the mask: 12 plus the number of clear low bits
-  function automatic [SIZE_W-1:0] mask_size;
-    input [BASE_W-1:0] mask;
-    integer b;
-    begin
-      mask_size = WIN_SIZE_MAX[SIZE_W-1:0];
-      for (b = BASE_W - 1; b >= 0; b = b - 1) begin
-        if (mask[b]) begin
-          mask_size = b[SIZE_W-1:0] + WIN_SIZE_MIN[SIZE_W-1:0];
-        end
-      end
-    end
-  endfunction
-
   // ==========================================================================
   // Write decode
   // ==========================================================================
@@ -91,26 +75,25 @@ module dsl_csr_win_ib #(
   wire [WIN_BASE_HI_W-1:0] hi_data;
   wire [WIN_BASE_HI_W-1:0] hi_mask;
 
-  assign ib_we      = sw_we && (sw_addr[ADDR_W-1:REGION_LSB] == REGION);
-  assign ib_index   = sw_addr[IDX_LSB+:IDX_W];
-  assign ib_word    = sw_addr[2+:WORD_W];
-  assign en_data    = sw_wdata[WIN_CTRL_EN];
-  assign en_mask    = sw_wmask[WIN_CTRL_EN];
-  assign size_data  = sw_wdata[WIN_CTRL_SIZE_LSB+:SIZE_W];
+  // The write enable is formed from apb_psel and apb_penable here, as in the
+  // outbound windows, so no path runs from an APB input through the
+  // registers partition into this one
+  assign ib_we      = ((apb_psel && apb_penable && sw_apb_armed) || sw_mgt_we) &&
+      (sw_addr[ADDR_W-1:REGION_LSB] == REGION);
+  assign ib_index = sw_addr[IDX_LSB+:IDX_W];
+  assign ib_word = sw_addr[2+:WORD_W];
+  assign en_data = sw_wdata[WIN_CTRL_EN];
+  assign en_mask = sw_wmask[WIN_CTRL_EN];
+  assign size_data = sw_wdata[WIN_CTRL_SIZE_LSB+:SIZE_W];
   assign size_write = sw_wmask[WIN_CTRL_SIZE_LSB];
-  assign lo_data    = sw_wdata[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
-  assign lo_mask    = sw_wmask[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
-  assign hi_data    = sw_wdata[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
-  assign hi_mask    = sw_wmask[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
+  assign lo_data = sw_wdata[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
+  assign lo_mask = sw_wmask[WIN_BASE_LO_LSB+:WIN_BASE_LO_W];
+  assign hi_data = sw_wdata[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
+  assign hi_mask = sw_wmask[WIN_BASE_HI_LSB+:WIN_BASE_HI_W];
 
   // ==========================================================================
   // Window registers
   // ==========================================================================
-  wire [DATA_W-1:0] ib_ctrl_word   [0:WINDOWS-1];
-  wire [BASE_W-1:0] ib_mask_word   [0:WINDOWS-1];
-  wire [DATA_W-1:0] ib_base_lo_word[0:WINDOWS-1];
-  wire [DATA_W-1:0] ib_base_hi_word[0:WINDOWS-1];
-
   genvar w;
 
   generate
@@ -118,20 +101,8 @@ module dsl_csr_win_ib #(
       reg               en_q;
       reg  [BASE_W-1:0] mask_q;
       reg  [BASE_W-1:0] base_q;
-      reg  [DATA_W-1:0] ctrl_word;
-      reg  [DATA_W-1:0] base_lo_word;
-      reg  [DATA_W-1:0] base_hi_word;
       wire              sel;
       wire              en_next;
-
-      always @* begin
-        ctrl_word = {DATA_W{1'b0}};
-        ctrl_word[WIN_CTRL_EN] = en_q;
-        base_lo_word = {DATA_W{1'b0}};
-        base_lo_word[WIN_BASE_LO_LSB+:WIN_BASE_LO_W] = base_q[0+:WIN_BASE_LO_W];
-        base_hi_word = {DATA_W{1'b0}};
-        base_hi_word[WIN_BASE_HI_LSB+:WIN_BASE_HI_W] = base_q[WIN_BASE_LO_W+:WIN_BASE_HI_W];
-      end
 
       assign sel     = ib_we && (ib_index == w[IDX_W-1:0]);
       assign en_next = en_mask ? en_data : en_q;
@@ -159,51 +130,10 @@ module dsl_csr_win_ib #(
         end
       end
 
-      assign ib_ctrl_word[w]            = ctrl_word;
-      assign ib_mask_word[w]            = mask_q;
-      assign ib_base_lo_word[w]         = base_lo_word;
-      assign ib_base_hi_word[w]         = base_hi_word;
-
       assign ibw_en[w]                  = en_q;
       assign ibw_base[w*BASE_W+:BASE_W] = base_q;
       assign ibw_mask[w*BASE_W+:BASE_W] = mask_q;
     end
   endgenerate
-
-  // ==========================================================================
-  // Read ports
-  // ==========================================================================
-  genvar p;
-
-  generate
-    for (p = 0; p < 2; p = p + 1) begin : g_rd
-      wire [ADDR_W-1:0] addr;
-      wire [ IDX_W-1:0] ib_sel;
-      wire [WORD_W-1:0] ib_part;
-      reg  [DATA_W-1:0] data;
-
-      assign addr    = (p == 0) ? rd_addr_apb : rd_addr_mgt;
-      assign ib_sel  = addr[IDX_LSB+:IDX_W];
-      assign ib_part = addr[2+:WORD_W];
-
-      always @* begin
-        data = {DATA_W{1'b0}};
-        if ((addr[1:0] == 2'b00) && (addr[ADDR_W-1:REGION_LSB] == REGION)) begin
-          case (ib_part)
-            WORD_CTRL: begin
-              data = ib_ctrl_word[ib_sel];
-              data[WIN_CTRL_SIZE_LSB+:SIZE_W] = mask_size(ib_mask_word[ib_sel]);
-            end
-            WORD_BASE_LO: data = ib_base_lo_word[ib_sel];
-            WORD_BASE_HI: data = ib_base_hi_word[ib_sel];
-            default:      data = {DATA_W{1'b0}};
-          endcase
-        end
-      end
-    end
-  endgenerate
-
-  assign rd_data_apb = g_rd[0].data;
-  assign rd_data_mgt = g_rd[1].data;
 
 endmodule

@@ -359,11 +359,15 @@ module dsl_mgt (
     end
   end
 
+  // The message register loads in every cycle in which it is free, and its
+  // value only counts while out_valid_q is set. Neither the load nor the
+  // choice waits for the output arbitration, because both would otherwise
+  // run from NTF_REG through the notification pick into 320 enables.
+  wire load_answer = rsp_want && !(turn_ntf_q && ntf_want);
+
   always @(posedge clk) begin
-    if (retire_send) begin
-      out_msg_q <= answer;
-    end else if (ntf_take) begin
-      out_msg_q <= ntf_msg;
+    if (out_free) begin
+      out_msg_q <= load_answer ? answer : ntf_msg;
     end
   end
 

@@ -42,6 +42,8 @@ module dsl_rx_unpk (
   wire              cont_done;
   wire              cont_err;
   wire [       3:0] cont_lim;
+  wire [       4:0] cont_first;
+  wire [       5:0] cont_end;
   wire [       5:0] cont_k0;
   wire [       5:0] cont_dend;
   wire [       7:0] cont_lo;
@@ -75,6 +77,8 @@ module dsl_rx_unpk (
       .cont_done     (cont_done),
       .cont_err      (cont_err),
       .cont_lim      (cont_lim),
+      .cont_first    (cont_first),
+      .cont_end      (cont_end),
       .cont_k0       (cont_k0),
       .cont_dend     (cont_dend),
       .cont_lo       (cont_lo),
@@ -108,9 +112,8 @@ module dsl_rx_unpk (
       .cont_valid(cont_valid[REQ_I]),
       .cont_done (cont_done),
       .cont_err  (cont_err),
-      .cont_lim  (cont_lim),
-      .cont_k0   (cont_k0),
-      .cont_dend (cont_dend),
+      .cont_first(cont_first),
+      .cont_end  (cont_end),
       .start_body(start_body),
       .start_here(start_here[REQ_I]),
       .start_done(start_done[REQ_I]),
@@ -163,9 +166,8 @@ module dsl_rx_unpk (
       .cont_valid(cont_valid[RSP_I]),
       .cont_done (cont_done),
       .cont_err  (cont_err),
-      .cont_lim  (cont_lim),
-      .cont_k0   (cont_k0),
-      .cont_dend (cont_dend),
+      .cont_first(cont_first),
+      .cont_end  (cont_end),
       .start_body(start_body),
       .start_here(start_here[RSP_I]),
       .start_done(start_done[RSP_I]),

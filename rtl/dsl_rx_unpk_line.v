@@ -13,9 +13,8 @@ module dsl_rx_unpk_line #(
     input  wire                     cont_valid,
     input  wire                     cont_done,
     input  wire                     cont_err,
-    input  wire [              3:0] cont_lim,
-    input  wire [              5:0] cont_k0,
-    input  wire [              5:0] cont_dend,
+    input  wire [              4:0] cont_first,
+    input  wire [              5:0] cont_end,
     input  wire [            959:0] start_body,
     input  wire                     start_here,
     input  wire                     start_done,
@@ -67,28 +66,36 @@ module dsl_rx_unpk_line #(
   // quanta 15 to 29. The shift is the start shift when a message starts and
   // otherwise the start shift of the continuing message plus 15 for every
   // flit taken since, so a start and its own continuation meeting at one
-  // edge share one rotation. Body quanta past the data of a continuation are
-  // left out by the window mask.
-  wire [     LINE_W-1:0] window = {{(LINE_W - 2 * BODY_W) {1'b0}}, cont_body, start_body};
-  wire [BODY_QUANTA-1:0] cont_bmask;
-  wire [LINE_QUANTA-1:0] line_enable;
-  wire [     LINE_W-1:0] line;
-
-  genvar b;
-  generate
-    for (b = 0; b < BODY_QUANTA; b = b + 1) begin : g_cont_bmask
-      localparam [6:0] B7 = b;
-      assign cont_bmask[b] = (B7[3:0] < cont_lim) && ((B7 + {1'b0, cont_k0}) < {1'b0, cont_dend});
-    end
-  endgenerate
+  // edge share one rotation.
+  wire [LINE_W-1:0] window = {{(LINE_W - 2 * BODY_W) {1'b0}}, cont_body, start_body};
+  wire [LINE_W-1:0] line;
 
   dsl_rx_unpk_rot u_rot (
       .rot_window(window),
-      .rot_wmask ({{(LINE_QUANTA - 2 * BODY_QUANTA) {1'b0}}, cont_bmask, {BODY_QUANTA{1'b0}}}),
       .rot_shift (line_shift),
-      .rot_line  (line),
-      .rot_enable(line_enable)
+      .rot_line  (line)
   );
+
+  // A continuation writes the line quanta from cont_first up to cont_end,
+  // modulo the line, which the parse module registers from its next state.
+  // Quanta past the data of the message are left out.
+  wire                   cont_wrap = cont_end[5];
+  wire [LINE_QUANTA-1:0] line_enable;
+
+  // The first and last quanta compare against constants
+  /* verilator lint_off CMPCONST */
+  /* verilator lint_off UNSIGNED */
+  genvar q;
+  generate
+    for (q = 0; q < LINE_QUANTA; q = q + 1) begin : g_enable
+      localparam [4:0] Q5 = q;
+      wire above_first = (Q5 >= cont_first);
+      wire below_end = (Q5 < cont_end[4:0]);
+      assign line_enable[q] = cont_wrap ? (above_first || below_end) : (above_first && below_end);
+    end
+  endgenerate
+  /* verilator lint_on UNSIGNED */
+  /* verilator lint_on CMPCONST */
 
   // --------------------------------------------------------------------------
   // Line register
@@ -123,7 +130,6 @@ module dsl_rx_unpk_line #(
     end
   end
 
-  genvar q;
   generate
     for (q = 0; q < LINE_QUANTA; q = q + 1) begin : g_quantum
       always @(posedge clk) begin

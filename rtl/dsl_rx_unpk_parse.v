@@ -17,6 +17,8 @@ module dsl_rx_unpk_parse (
     output wire         cont_done,
     output wire         cont_err,
     output wire [  3:0] cont_lim,
+    output wire [  4:0] cont_first,
+    output wire [  5:0] cont_end,
     output wire [  5:0] cont_k0,
     output wire [  5:0] cont_dend,
     output wire [  7:0] cont_lo,
@@ -371,6 +373,9 @@ module dsl_rx_unpk_parse (
   wire drop_d = !lnk_loss && (spill_now ? !spill_keep : cs_drop_q);
   wire [SHIFT_W-1:0] shift_d = spill_now ? spill_rec[RF_SHIFT+:SHIFT_W] :
       ((parse && cont_full) ? (cs_shift_q + BODY_REM[SHIFT_W-1:0]) : cs_shift_q);
+  wire [REM_W-1:0] k0_d = spill_now ? (BODY_REM - {2'd0, spill_pos}) :
+      ((parse && cont_full) ? (cs_k0_q + BODY_REM) : cs_k0_q);
+  wire [5:0] dend_d = spill_now ? spill_rec[RF_DEND+:6] : cs_dend_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,16 +395,14 @@ module dsl_rx_unpk_parse (
       cs_vc_q    <= vc_d;
       cs_drop_q  <= drop_d;
       cs_shift_q <= shift_d;
+      cs_k0_q    <= k0_d;
+      cs_dend_q  <= dend_d;
       if (spill_now) begin
-        cs_k0_q   <= BODY_REM - {2'd0, spill_pos};
-        cs_err_q  <= spill_rec[RF_ERR];
-        cs_lo_q   <= spill_rec[RF_LO+:8];
-        cs_hi_q   <= spill_rec[RF_HI+:8];
-        cs_rd_q   <= spill_rec[RF_RD];
-        cs_wrp_q  <= spill_rec[RF_WRP];
-        cs_dend_q <= spill_rec[RF_DEND+:6];
-      end else if (parse && cont_full) begin
-        cs_k0_q <= cs_k0_q + BODY_REM;
+        cs_err_q <= spill_rec[RF_ERR];
+        cs_lo_q  <= spill_rec[RF_LO+:8];
+        cs_hi_q  <= spill_rec[RF_HI+:8];
+        cs_rd_q  <= spill_rec[RF_RD];
+        cs_wrp_q <= spill_rec[RF_WRP];
       end
     end
   end
@@ -407,14 +410,21 @@ module dsl_rx_unpk_parse (
   // ==========================================================================
   // Continuation outputs
   // ==========================================================================
-  // The flags, the limit and the line shifts are registered copies taken
-  // from the next parse state, because the parse state itself fans out
-  // across the whole loop and would leave the partition too late.
+  // The flags, the limit, the line range and the line shifts are registered
+  // copies taken from the next parse state, because the parse state itself
+  // fans out across the whole loop and would leave the partition too late.
   reg  [         MSG_VCS-1:0] cont_valid_q;
   reg                         cont_done_q;
   reg  [           POS_W-1:0] cont_lim_q;
+  reg  [         SHIFT_W-1:0] cont_first_q;
+  reg  [           SHIFT_W:0] cont_end_q;
   reg  [LINE_VCS*SHIFT_W-1:0] line_shift_q;
   wire [         MSG_VCS-1:0] cont_valid_d;
+  wire [           POS_W-1:0] cont_lim_d;
+  wire [           REM_W-1:0] cont_left_d;
+  wire [           POS_W-1:0] cont_count_d;
+  wire [         SHIFT_W-1:0] cont_first_d;
+  wire [           SHIFT_W:0] cont_end_d;
 
   generate
     for (v = 0; v < MSG_VCS; v = v + 1) begin : g_cont_vc
@@ -424,15 +434,31 @@ module dsl_rx_unpk_parse (
     end
   endgenerate
 
+  assign cont_lim_d   = (rem_d >= BODY_REM) ? BODY_END : rem_d[POS_W-1:0];
+
+  // Line range of a continuation. The body quanta under the limit that still
+  // hold data of the message land on cont_count line quanta from cont_first,
+  // modulo the line, with the shift of the continuation. A line that takes a
+  // start writes every quantum, so the range only serves lines whose shift is
+  // this one.
+  assign cont_left_d  = (dend_d > k0_d) ? (dend_d - k0_d) : {REM_W{1'b0}};
+  assign cont_count_d = (cont_left_d < {2'b00, cont_lim_d}) ? cont_left_d[POS_W-1:0] : cont_lim_d;
+  assign cont_first_d = shift_d + BODY_REM[SHIFT_W-1:0];
+  assign cont_end_d   = {1'b0, cont_first_d} + {2'b00, cont_count_d};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cont_valid_q <= {MSG_VCS{1'b0}};
       cont_done_q  <= 1'b0;
       cont_lim_q   <= {POS_W{1'b0}};
+      cont_first_q <= {SHIFT_W{1'b0}};
+      cont_end_q   <= {(SHIFT_W + 1) {1'b0}};
     end else begin
       cont_valid_q <= cont_valid_d;
       cont_done_q  <= (rem_d != {REM_W{1'b0}}) && (rem_d <= BODY_REM);
-      cont_lim_q   <= (rem_d >= BODY_REM) ? BODY_END : rem_d[POS_W-1:0];
+      cont_lim_q   <= cont_lim_d;
+      cont_first_q <= cont_first_d;
+      cont_end_q   <= cont_end_d;
     end
   end
 
@@ -519,6 +545,8 @@ module dsl_rx_unpk_parse (
   assign cont_done     = cont_done_q;
   assign cont_err      = cs_err_q;
   assign cont_lim      = cont_lim_q;
+  assign cont_first    = cont_first_q;
+  assign cont_end      = cont_end_q;
   assign cont_k0       = cs_k0_q;
   assign cont_dend     = cs_dend_q;
   assign cont_lo       = cs_lo_q;

@@ -4,10 +4,8 @@
 
 module dsl_rx_unpk_rot (
     input  wire [2047:0] rot_window,
-    input  wire [  31:0] rot_wmask,
     input  wire [   4:0] rot_shift,
-    output wire [2047:0] rot_line,
-    output wire [  31:0] rot_enable
+    output wire [2047:0] rot_line
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -24,24 +22,11 @@ module dsl_rx_unpk_rot (
     end
   endfunction
 
-  function automatic [LINE_QUANTA-1:0] rotate_enable;
-    input [LINE_QUANTA-1:0] enable;
-    input integer quanta;
-    begin
-      rotate_enable = (enable << quanta) | (enable >> (LINE_QUANTA - quanta));
-    end
-  endfunction
+  wire [LINE_W-1:0] line_1 = rot_shift[0] ? rotate_line(rot_window, 1) : rot_window;
+  wire [LINE_W-1:0] line_2 = rot_shift[1] ? rotate_line(line_1, 2) : line_1;
+  wire [LINE_W-1:0] line_4 = rot_shift[2] ? rotate_line(line_2, 4) : line_2;
+  wire [LINE_W-1:0] line_8 = rot_shift[3] ? rotate_line(line_4, 8) : line_4;
 
-  wire [     LINE_W-1:0] line_1 = rot_shift[0] ? rotate_line(rot_window, 1) : rot_window;
-  wire [     LINE_W-1:0] line_2 = rot_shift[1] ? rotate_line(line_1, 2) : line_1;
-  wire [     LINE_W-1:0] line_4 = rot_shift[2] ? rotate_line(line_2, 4) : line_2;
-  wire [     LINE_W-1:0] line_8 = rot_shift[3] ? rotate_line(line_4, 8) : line_4;
-  wire [LINE_QUANTA-1:0] enable_1 = rot_shift[0] ? rotate_enable(rot_wmask, 1) : rot_wmask;
-  wire [LINE_QUANTA-1:0] enable_2 = rot_shift[1] ? rotate_enable(enable_1, 2) : enable_1;
-  wire [LINE_QUANTA-1:0] enable_4 = rot_shift[2] ? rotate_enable(enable_2, 4) : enable_2;
-  wire [LINE_QUANTA-1:0] enable_8 = rot_shift[3] ? rotate_enable(enable_4, 8) : enable_4;
-
-  assign rot_line   = rot_shift[4] ? rotate_line(line_8, 16) : line_8;
-  assign rot_enable = rot_shift[4] ? rotate_enable(enable_8, 16) : enable_8;
+  assign rot_line = rot_shift[4] ? rotate_line(line_8, 16) : line_8;
 
 endmodule

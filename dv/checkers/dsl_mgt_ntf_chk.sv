@@ -16,7 +16,7 @@ module dsl_mgt_ntf_chk (
     input logic         round,
     input logic         held,
     input logic [127:0] registrant,
-    input logic [  2:0] pick,
+    input logic [  7:0] due_live,
     input logic [  7:0] take_mask,
     // Acknowledgement and deregistration
     input logic         ack_detach,
@@ -34,6 +34,18 @@ module dsl_mgt_ntf_chk (
     end
   end
   assign armed = rst_n && reset_seen;
+
+  // Lowest live slot, found here from the live slots and not taken from the
+  // pick of the design
+  logic [2:0] pick;
+  always_comb begin
+    pick = '0;
+    for (int q = 7; q >= 0; q--) begin
+      if (due_live[q]) begin
+        pick = 3'(q);
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Slots
@@ -168,7 +180,7 @@ bind dsl_mgt_ntf dsl_mgt_ntf_chk u_dsl_mgt_ntf_chk (
     .round     (round_q),
     .held      (held_q),
     .registrant(cfg_ntf_registrant),
-    .pick      (pick),
+    .due_live  (due_live),
     .take_mask (take_mask),
     .ack_detach(ack_detach),
     .ack_attach(ack_attach),

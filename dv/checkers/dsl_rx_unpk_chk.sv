@@ -28,7 +28,13 @@ module dsl_rx_unpk_chk (
     // Request continuation completing before the loss gate, and a request
     // start completing
     input logic         mask_cont_last,
-    input logic         mask_start_last
+    input logic         mask_start_last,
+    // Continuation state, and the line quanta that each line decodes from
+    // the range registered beside it
+    input logic [  3:0] cont_lim,
+    input logic [  5:0] cont_k0,
+    input logic [  5:0] cont_dend,
+    input logic [ 63:0] line_enable
 );
 
   localparam int BODY_QUANTA = 15;
@@ -246,6 +252,31 @@ module dsl_rx_unpk_chk (
                    line_start[1] && line_cont[1] |-> line_shift[9:5] == cont_shift)
   else $error("dsl_rx_unpk_chk: response start and continuation differ in their shift");
 
+  // The line range of a continuation is formed a cycle early from the next
+  // parse state. Body quantum b is written when it lies under the limit and
+  // before the data end, at line quantum (15 + b + shift) mod 32.
+  logic [31:0] enable_expected;
+  always_comb begin
+    enable_expected = '0;
+    for (int b = 0; b < BODY_QUANTA; b++) begin
+      if ((b < int'(cont_lim)) && (b + int'(cont_k0) < int'(cont_dend))) begin
+        enable_expected[(BODY_QUANTA + b + int'(cont_shift)) % 32] = 1'b1;
+      end
+    end
+  end
+
+  a_cont_range_req :
+  assert property (@(posedge clk) disable iff (!armed)
+                   line_cont[0] && !line_start[0] |-> line_enable[31:0] == enable_expected)
+  else $error("dsl_rx_unpk_chk: request line quanta %h, continuation state gives %h",
+              line_enable[31:0], enable_expected);
+
+  a_cont_range_rsp :
+  assert property (@(posedge clk) disable iff (!armed)
+                   line_cont[1] && !line_start[1] |-> line_enable[63:32] == enable_expected)
+  else $error("dsl_rx_unpk_chk: response line quanta %h, continuation state gives %h",
+              line_enable[63:32], enable_expected);
+
   // The mask range is chosen before the loss gate
   a_mask_one_range :
   assert property (@(posedge clk) disable iff (!armed) !(mask_cont_last && mask_start_last))
@@ -344,5 +375,9 @@ bind dsl_rx_unpk dsl_rx_unpk_chk u_dsl_rx_unpk_chk (
     .line_shift        ({u_line_rsp.line_shift, u_line_req.line_shift}),
     .cont_shift        (u_parse.cs_shift_q),
     .mask_cont_last    (u_mask.cont_last),
-    .mask_start_last   (u_mask.deliver_start)
+    .mask_start_last   (u_mask.deliver_start),
+    .cont_lim          (u_parse.cont_lim),
+    .cont_k0           (u_parse.cont_k0),
+    .cont_dend         (u_parse.cont_dend),
+    .line_enable       ({u_line_rsp.line_enable, u_line_req.line_enable})
 );

@@ -4,7 +4,7 @@
 
 export DESIGN_NAME      = dsl_csr
 export DESIGN_NICKNAME  = dsl_csr_part_regs
-export DSL_PART_CUT     = u_win/u_ob
+export DSL_PART_CUT     = u_win/u_ob u_win/u_ib
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.55
 

@@ -709,3 +709,29 @@ async def test_obw_write_strobes(dut):
             await env.apb_read(other)
             await env.apb_read(target)
     env.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_ibw_write_strobes(dut):
+    """The inbound window registers take their write enable from the APB pins
+    and the armed condition of dsl_csr, as the outbound ones do. Writes back
+    to back with reads of the same word, with management writes to the same
+    window committing in between, read back the value the model expects, and
+    the configuration outputs follow every write."""
+    env = await start(dut, seed=29)
+    rng = env.rng
+    names = ["IBW_CTRL", "IBW_BASE_LO", "IBW_BASE_HI"]
+    for _ in range(60):
+        window = rng.choice([0, 1, 14, 31])
+        target = addr(f"{rng.choice(names)}{window}")
+        await env.apb_write(target, rng.getrandbits(32), strobe=rng.randrange(1, 16))
+        await env.apb_read(target)
+        if rng.random() < 0.5:
+            other = addr(f"{rng.choice(names)}{window}")
+            value = rng.getrandbits(32)
+            request_future = env.mgt_submit(OP_WRITE, other, value, value)
+            await env.apb_write(target, rng.getrandbits(32))
+            await request_future.done.wait()
+            await env.apb_read(other)
+            await env.apb_read(target)
+    env.finish()

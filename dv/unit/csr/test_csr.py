@@ -38,6 +38,7 @@ TESTS = [
     "test_reset_mid_traffic",
     "test_random_mix",
     "test_obw_write_strobes",
+    "test_ibw_write_strobes",
 ]
 
 

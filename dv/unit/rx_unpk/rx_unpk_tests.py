@@ -16,6 +16,7 @@ from rx_unpk_model import (
     OPC_RD_RSP,
     OPC_WR,
     OPC_WR_RSP,
+    OPC_WRP,
     VC_MGT,
     VC_REQ,
     VC_RSP,
@@ -480,3 +481,65 @@ async def start_meets_continuation(dut):
     if meetings < 30:
         raise BenchError(f"only {meetings} starts met their continuation")
     dut._log.info(f"{len(all_flits)} flits, {meetings} starts met their continuation")
+
+
+@watchdog(200000)
+async def continuation_window(dut):
+    """Requests (with and without mask quanta) and read responses spanning two
+    and three flits, whose last quantum falls at every body position, with a
+    message of another VC behind them in the same flit. The window mask of a
+    continuation is decoded from the next parse state a cycle ahead, so it
+    must keep the quanta past the data end out of the line, with the flits
+    sent back to back and with gaps."""
+    bench = UnpkBench(dut)
+    await bench.start()
+    rng = new_rng(cocotb.RANDOM_SEED, "window")
+    expected = {vc: [] for vc in VCS}
+    all_flits = []
+    cases = 0
+    kinds = [(VC_REQ, OPC_WR, 2), (VC_REQ, OPC_WRP, 6), (VC_RSP, OPC_RD_RSP, 1)]
+    for vc, opcode, extra in kinds:
+        for span in (2, 3):
+            for end in range(BODY_QUANTA):
+                for gaps in (False, True):
+                    # Start position and data length that put the last
+                    # quantum at `end` of the flit `span` flits on
+                    choices = []
+                    for pos in range(BODY_QUANTA - HEADER_QUANTA[vc] + 1):
+                        length = (span - 1) * BODY_QUANTA + end + 1 - pos
+                        if 1 <= length - extra <= 32:
+                            choices.append((pos, length - extra))
+                    if not choices:
+                        continue
+                    pos, data = rng.choice(choices)
+                    offset = 8 * rng.randint(0, 32 - data)
+                    if vc == VC_REQ:
+                        target = make_request(rng, opcode=opcode, nbytes=8 * data, offset=offset)
+                    else:
+                        target = make_response(rng, opcode=opcode, status=0, nbytes=8 * data,
+                                               offset=offset)
+                    sequence = []
+                    if pos:
+                        lead_vc = VC_RSP if vc == VC_REQ else VC_REQ
+                        sequence.append(message_of_length(lead_vc, BODY_QUANTA + pos, rng))
+                    first = len(sequence[0]) if pos else 0
+                    sequence.append(target)
+                    if BODY_QUANTA - 1 - end >= HEADER_QUANTA[VC_MGT]:
+                        sequence.append(make_management(rng))
+                    flits = pack_sequence(sequence, rng)
+                    last = first + len(target) - 1
+                    assert last % BODY_QUANTA == end, "setup missed the end position"
+                    assert last // BODY_QUANTA - first // BODY_QUANTA == span - 1, "setup missed the span"
+                    for message in sequence:
+                        expected[message.vc].append(message)
+                    all_flits += flits
+                    await send_flits(bench, flits, rng, burst=0.0 if gaps else 1.0)
+                    await bench.idle(rng.randint(0, 3))
+                    cases += 1
+    await bench.drain()
+    _, _, credits = expected_deliveries(all_flits)
+    bench.check(expected, malformed=0, credits=credits)
+    check_latency(bench, expected)
+    if cases < 150:
+        raise BenchError(f"only {cases} continuation cases were set up")
+    dut._log.info(f"{cases} continuation cases, {len(all_flits)} flits")

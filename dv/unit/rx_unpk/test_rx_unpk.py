@@ -30,6 +30,7 @@ RULES_OFF = "+dsl_rx_unpk_chk_rules_off"
         "link_loss",
         "reset_mid_traffic",
         "start_meets_continuation",
+        "continuation_window",
     ],
 )
 def test_rx_unpk(testcase):
