@@ -413,6 +413,8 @@ module dsl_ob_trk (
   reg  [ REQ_HDR_W-1:0] req_hdr_q;
   reg  [ OWL_IDX_W-1:0] req_line_q;
   wire                  req_load;
+  wire                  req_stale;
+  wire                  req_drop;
 
   // The tags are taken as soon as the piece may take them, decided from
   // registers of this partition only. The tag tables decide the same take
@@ -420,13 +422,15 @@ module dsl_ob_trk (
   // keeps its tags here until the register loads.
   // The link state is taken each cycle until the tags are taken, and the
   // piece fails locally if the link is down then.
+  // A local failure waits while a stale request is dropped, which uses the
+  // line release port.
   assign s2_local = ~s2_held_q & ((s2_err_q != 2'd0) | ~lnk_up_q | ~id_set_q);
-  assign s2_want = s2_valid_q & ~s2_held_q & (~s2_local | local_ready) &
+  assign s2_want = s2_valid_q & ~s2_held_q & (~s2_local | (local_ready & ~req_stale)) &
       (~s2_needs_r_q | r_info_ready);
   assign s2_tags_ok = (~s2_needs_r_q | r_alloc_valid) & (~s2_needs_w_q | w_alloc_valid);
   assign s2_take = s2_want & s2_tags_ok;
   assign s2_local_fire = s2_take & s2_local;
-  assign req_load = ~req_valid_q | trk_pack_req_ready;
+  assign req_load = ~req_valid_q | trk_pack_req_ready | req_drop;
   assign s2_req_move = s2_valid_q & ~s2_local & (s2_take | s2_held_q) & req_load;
   assign s2_fire = s2_local_fire | s2_req_move;
   assign s2_local_status = (s2_err_q != 2'd0) ? s2_err_q : AXI_RESP_SLVERR;
@@ -503,7 +507,30 @@ module dsl_ob_trk (
   assign trk_pack_req_hdr   = req_hdr_q;
   assign trk_pack_req_line  = req_line_q;
 
-  // Line release of a write that fails locally with the link down
+  // --------------------------------------------------------------------------
+  // Stale request drop
+  // --------------------------------------------------------------------------
+  // A request still here after a loss, or a held piece that reaches the
+  // register after it, belongs to the lost session. The packer takes nothing
+  // while the link is down and its flush never sees this register, so the
+  // request is dropped here, in a cycle without a packer drop. Its tag then
+  // completes with SLVERR through the drop queue like the packer's drops,
+  // and a data atomic's write tag with it.
+  wire [ MQ_OPC_W-1:0] req_opc = req_hdr_q[MQ_OPC_LSB+:MQ_OPC_W];
+  wire                 req_read_tag = (req_opc == OPC_RD) |
+      ((req_opc == OPC_ATM) & req_hdr_q[RQ_ATOP_LSB+5]);
+  wire                 drop_valid;
+  wire                 drop_write;
+  wire [    TAG_W-1:0] drop_tag;
+
+  assign req_stale  = req_valid_q & ~lnk_up_q;
+  assign req_drop   = req_stale & ~trk_pack_req_ready & ~pack_trk_drop;
+  assign drop_valid = pack_trk_drop | req_drop;
+  assign drop_write = req_drop ? ~req_read_tag : pack_trk_drop_write;
+  assign drop_tag   = req_drop ? req_hdr_q[RQ_TAG_LSB+:TAG_W] : pack_trk_drop_tag;
+
+  // Line release of a write that fails locally with the link down, or of a
+  // dropped stale request that carries a line
   reg                 line_free_q;
   reg [OWL_IDX_W-1:0] line_idx_q;
 
@@ -512,9 +539,12 @@ module dsl_ob_trk (
       line_free_q <= 1'b0;
       line_idx_q  <= {OWL_IDX_W{1'b0}};
     end else begin
-      line_free_q <= s2_local_fire & s2_write_q & (s2_err_q == 2'd0);
+      line_free_q <= (s2_local_fire & s2_write_q & (s2_err_q == 2'd0)) |
+          (req_drop & (req_opc != OPC_RD));
       if (s2_local_fire) begin
         line_idx_q <= s2_line_q;
+      end else if (req_drop) begin
+        line_idx_q <= req_line_q;
       end
     end
   end
@@ -783,9 +813,9 @@ module dsl_ob_trk (
       .rst_n          (rst_n),
       .rsp_valid      (unpk_trk_valid),
       .rsp_hdr        (unpk_trk_hdr),
-      .drop_valid     (pack_trk_drop),
-      .drop_write     (pack_trk_drop_write),
-      .drop_tag       (pack_trk_drop_tag),
+      .drop_valid     (drop_valid),
+      .drop_write     (drop_write),
+      .drop_tag       (drop_tag),
       .local_valid    (s2_local_fire),
       .local_ready    (local_ready),
       .local_rvalid   (s2_needs_r_q),

@@ -12,7 +12,7 @@ module dsl_ob_trk_cmp (
     input wire [63:0] rsp_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Drops from the packer
+    // Drops from the packer and of stale requests
     input wire       drop_valid,
     input wire       drop_write,
     input wire [7:0] drop_tag,
@@ -78,17 +78,18 @@ module dsl_ob_trk_cmp (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer DROP_W = 1 + TAG_W;
-  localparam integer DROP_DEPTH = 8;
+  localparam integer DROP_DEPTH = 9;
   localparam integer LOCAL_W = 2 * (1 + TAG_W) + 2;
   localparam integer LOCAL_DEPTH = 2;
 
   // --------------------------------------------------------------------------
   // Drop and local queues
   // --------------------------------------------------------------------------
-  // The packer holds at most eight queued requests and one in flight, so at
-  // most nine drops wait. The head slice holds two of them once the queue
-  // backs up, which leaves at most seven in the queue of eight. The checker
-  // asserts that a drop is always taken.
+  // The packer holds at most eight queued requests and one in flight, and
+  // the request register and the held allocation stage of the core add two
+  // stale requests, so at most eleven drops wait. The head slice holds two
+  // of them once the queue backs up, which leaves at most nine in the queue.
+  // The checker asserts that a drop is always taken.
   wire                             drop_head_write;
   wire                             drop_fifo_valid;
   wire                             drop_fifo_ready;

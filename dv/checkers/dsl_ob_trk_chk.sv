@@ -48,8 +48,12 @@ module dsl_ob_trk_chk (
     input logic          trk_axi_b_ready,
     input logic [   7:0] trk_axi_b_id,
     input logic [   1:0] trk_axi_b_resp,
-    input logic          pack_trk_drop,
+    input logic          drop_push_valid,
     input logic          drop_push_ready,
+    input logic          lnk_up,
+    input logic          lnk_up_q,
+    input logic          lnk_loss,
+    input logic          s2_req_move,
     input logic          local_push_valid,
     input logic          local_push_ready,
     input logic          s2_fire,
@@ -88,9 +92,10 @@ module dsl_ob_trk_chk (
                    rout_map == out_vector(rstate) && wout_map == out_vector(wstate))
   else $error("ob_trk: outstanding map differs from the tag table");
 
-  // Outputs held until taken
+  // Outputs held until taken. A request may be withdrawn while the link is
+  // down, as the packer allows.
   assert property (@(posedge clk) disable iff (!rst_n)
-                   trk_pack_req_valid && !trk_pack_req_ready |=>
+                   trk_pack_req_valid && !trk_pack_req_ready && lnk_up |=>
                    trk_pack_req_valid && $stable(
       trk_pack_req_hdr
   ) && $stable(
@@ -127,8 +132,34 @@ module dsl_ob_trk_chk (
   else $error("ob_trk: B with EXOKAY");
 
   // Drops always sink
-  assert property (@(posedge clk) disable iff (!rst_n) pack_trk_drop |-> drop_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) drop_push_valid |-> drop_push_ready)
   else $error("ob_trk: drop queue overflow");
+
+  // Requests of a lost session. Each piece that takes its tags for a
+  // request keeps the loss count of that cycle, and the packer may take it
+  // only while no loss has come since.
+  logic [3:0] losses;
+  logic [3:0] s2_losses;
+  logic [3:0] req_losses;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) losses <= 4'd0;
+    else losses <= losses + 4'(lnk_loss);
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_take && !s2_local) s2_losses <= losses;
+    if (s2_req_move) req_losses <= s2_held ? s2_losses : losses;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trk_pack_req_valid && trk_pack_req_ready |-> req_losses == losses)
+  else $error("ob_trk: request of a lost session taken by the packer");
+
+  // Requests held at a loss are dropped before the link is up again
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lnk_up && !lnk_up_q |-> !trk_pack_req_valid && !s2_held)
+  else $error("ob_trk: request of a lost session still held when the link came up");
 
   // A local completion is queued exactly when its piece leaves stage 2
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -266,8 +297,12 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .trk_axi_b_ready     (trk_axi_b_ready),
     .trk_axi_b_id        (trk_axi_b_id),
     .trk_axi_b_resp      (trk_axi_b_resp),
-    .pack_trk_drop       (pack_trk_drop),
+    .drop_push_valid     (drop_valid),
     .drop_push_ready     (u_cmp.drop_push_ready),
+    .lnk_up              (lnk_up),
+    .lnk_up_q            (lnk_up_q),
+    .lnk_loss            (lnk_loss),
+    .s2_req_move         (s2_req_move),
     .local_push_valid    (u_cmp.local_valid),
     .local_push_ready    (u_cmp.local_ready),
     .s2_fire             (s2_fire),

@@ -79,6 +79,13 @@ RELEASE_TESTS = [
     "inbound_window_change",
 ]
 
+STRESS_TESTS = [
+    "tag_exhaustion_refill",
+    "loss_offset_sweep",
+    "inbound_firewall_stress",
+    "quarantine_refill",
+]
+
 
 def _params():
     modules = (
@@ -88,6 +95,7 @@ def _params():
         ("recovery_tests", RECOVERY_TESTS),
         ("cover_tests", COVER_TESTS),
         ("release_tests", RELEASE_TESTS),
+        ("stress_tests", STRESS_TESTS),
     )
     for module, names in modules:
         for name in names:

@@ -86,6 +86,9 @@ class Bench:
         self.lost = []
         self.lost_dropped = []
         self.allow_local = False
+        # Like tx_pack, take no request from the cycle after a loss until the
+        # link is up again
+        self.ready_follows_link = False
         self.r_ready_force = None
         self.b_ready_force = None
         # Called in each cycle before the peer's own response, returns True
@@ -317,6 +320,8 @@ class Bench:
     def step_requests(self):
         dut = self.dut
         ready = self.rng.random() < self.req_ready_prob
+        if self.ready_follows_link and not self.lnk_up:
+            ready = False
         dut.trk_pack_req_ready.value = int(ready)
         self.req_ready = ready
         if not (ready and int(dut.trk_pack_req_valid.value)):

@@ -973,6 +973,111 @@ async def abort_flapping(dut):
     assert bench.abort_seen == len(marked), f"{bench.abort_seen} aborts for {len(marked)} tags"
 
 
+# ----------------------------------------------------------------------------
+# Loss with a request between tag allocation and the packer
+# ----------------------------------------------------------------------------
+HELD_OFFSETS = 8
+
+
+def lose_link(bench):
+    """Loss as the unit sees it: the packer drops the requests it has not
+    started, and no response comes for the started ones."""
+    bench.loss()
+    for table in bench.outstanding.values():
+        for request in list(table.values()):
+            if request in bench.drop_queue:
+                continue
+            bench.complete(request, SLVERR)
+            bench.lost.append(request)
+            if request in bench.responses:
+                bench.responses.remove(request)
+
+
+def held_group(bench, kind, axi_id):
+    """Six 256-byte bursts of one ID: reads, writes, or writes with two
+    data-returning atomics among them."""
+    transactions = []
+    for k in range(6):
+        dst = DSTS[k % 4]
+        if kind == "A" and k in (2, 5):
+            transactions.append(bench.maker.atomic(k, dst, 0x20, 3, line_source=bench.take_line))
+        else:
+            transactions.append(bench.maker.burst(kind != "R", axi_id, dst, 7, 2,
+                                                  line_source=bench.take_line))
+    return transactions
+
+
+@watchdog(150000)
+async def loss_held_request(dut):
+    """A loss at each cycle offset into a group of same-ID bursts, with the
+    packer taking requests or stalled before the loss and taking none while
+    the link is down. Requests between tag allocation and the packer at the
+    loss are never sent, started requests are aborted, and every burst
+    completes within the abort completion bound."""
+    bound = 600
+    settle = 16
+    bench = Bench(dut, "lossheld")
+    bench.start_prob = 1.0
+    bench.allow_local = True
+    bench.ready_follows_link = True
+    bench.r_ready_force = True
+    bench.b_ready_force = True
+    bench.piece_prob = 1.0
+    bench.rsp_delay = (30, 60)
+    await bench.start(abort_bound=bound)
+    await bench.run(20)
+
+    held_at_loss = 0
+    rounds = 0
+    for stall in (False, True):
+        for offset in range(HELD_OFFSETS):
+            for kind in "RWA":
+                transactions = held_group(bench, kind, 0x10 + rounds)
+                group = [p for t in transactions for p in t.pieces]
+                rounds += 1
+                bench.req_ready_prob = 0.0 if stall else 1.0
+                for transaction in transactions:
+                    bench.add(transaction)
+                for _ in range(100):
+                    await bench.step()
+                    if group[0] in bench.accepted:
+                        break
+                await bench.run(offset)
+
+                # Loss, then the link stays down past the bound
+                loss = bench.cycle
+                aborts = bench.abort_seen
+                lose_link(bench)
+                marked = [r for r in bench.lost if r.piece in group]
+                owed_r = sum(p.beats_m1 + 1 for p in group if p.returns_data)
+                owed_b = sum(len(t.pieces) + 1 for t in transactions if t.write)
+                limit_r = loss + max(bound, SWEEP_ALLOW) + settle + 2 * owed_r
+                limit_b = loss + max(bound, SWEEP_ALLOW) + settle + owed_b
+                await bench.step()
+                held_at_loss += int(dut.trk_pack_req_valid.value)
+                while bench.cycle < max(limit_r, limit_b):
+                    await bench.step()
+                    reads, writes = bench.model.pending()
+                    label = f"{kind} loss {offset} cycles into the group, stall {stall}"
+                    assert bench.cycle < limit_r or not reads, (
+                        f"{label}: {reads} read pieces without R by cycle {limit_r}")
+                    assert bench.cycle < limit_b or not writes, (
+                        f"{label}: {writes} writes without B by cycle {limit_b}")
+                assert bench.abort_seen - aborts == len(marked), (
+                    f"{bench.abort_seen - aborts} aborts for {len(marked)} started requests")
+
+                # Nothing of the lost session goes out after the link is back
+                bench.set_link(1)
+                bench.req_ready_prob = 1.0
+                await bench.run(60)
+                late = [r.piece.seq for r in bench.taken if r.cycle > loss and r.piece in group]
+                assert not late, f"pieces {late} of the lost session sent after the loss"
+
+    cocotb.log.info("%d losses, request register occupied after %d of them", rounds, held_at_loss)
+    assert held_at_loss >= rounds // 2, "too few losses met a request in the request register"
+    await bench.drain()
+
+
 @watchdog(60000)
 async def quarantine_exhaustion(dut):
     """Every read times out against a silent peer. The reads behind the

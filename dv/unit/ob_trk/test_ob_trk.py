@@ -37,6 +37,7 @@ TESTS = [
     "timeout",
     "abort_epochs",
     "abort_flapping",
+    "loss_held_request",
     "writes_while_rready_low",
     "reads_while_bready_low",
     "quarantine_exhaustion",
