@@ -33,10 +33,10 @@ FLOP_LIMIT = 85000
 PARTITIONS ?= dsl_tx_rply dsl_mgt dsl_lnk dsl_crd dsl_rx_chk dsl_ob_axi \
               dsl_ob_trk_tags dsl_ob_trk_part_core \
               dsl_ib_exe_part_issue dsl_ib_exe_part_ctx dsl_ib_exe_part_wdata \
-              dsl_csr_part_ob dsl_csr_part_regs \
+              dsl_csr_part_ob dsl_csr_part_ib dsl_csr_part_regs \
               dsl_rx_unpk_part_parse dsl_rx_unpk_part_req dsl_rx_unpk_part_rsp \
-              dsl_tx_pack_part_req dsl_tx_pack_part_rsp dsl_tx_pack_part_rot \
-              dsl_tx_pack_part_ctl
+              dsl_tx_pack_part_ctl dsl_tx_pack_part_line dsl_tx_pack_part_rsp \
+              dsl_tx_pack_part_body dsl_tx_pack_part_cont
 
 # Targets that CI runs, in order. The coverage run is the test run of CI.
 CI_TARGETS := lint elab coverage xreset formal mutants
@@ -320,13 +320,14 @@ netlist-xreset: netlist-gate
 	done; \
 	echo "netlist-xreset: every control output is known after reset"
 
-# Each unit's netlist against its RTL, sequentially from reset, with the SEC
-# engine of yosys-abc (dprove on a Yosys miter). A proof that does not finish
-# within EQUIV_TIMEOUT seconds is a failure. A netlist with one cell changed
-# (an AND2 made an OR2) must then be found different, or the proof means
-# nothing. Every unit is tried, and the target fails if one is not proved.
+# Each unit's netlist against its RTL, sequentially from reset, with yosys-abc
+# on a Yosys miter whose XOR trees are rebuilt in one order. A proof that does
+# not finish within EQUIV_TIMEOUT seconds is a failure. Netlists with one AND2
+# made an OR2, outside the CRC and inside it, must then be found different, or
+# the proof means nothing. Every unit is tried, and the target fails if one is
+# not proved.
 EQUIV_UNITS   ?= $(or $(EQUIV_UNIT),dsl_lnk dsl_crd dsl_mgt dsl_rx_chk dsl_ob_axi dsl_tx_rply)
-EQUIV_TIMEOUT ?= 3600
+EQUIV_TIMEOUT ?= 900
 
 equiv: filelists
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \

@@ -1,13 +1,14 @@
 # ============================================================================
-# equiv.tcl : AIGER miter of one unit's RTL and netlist
+# equiv.tcl : AIGER miters of one unit's RTL and netlists
 # ============================================================================
 # Run as `yosys -c dv/netlist/equiv.tcl` from the repository root with
-# FLOW_HOME, DSL_FILELIST, DSL_UNIT, DSL_NETLIST and DSL_EQUIV_DIR set.
-# Writes miter.aig, whose output trigger is high where the two differ.
+# FLOW_HOME, DSL_FILELIST, DSL_UNIT, DSL_NETLISTS and DSL_EQUIV_DIR set.
+# DSL_NETLISTS holds pairs of run name and netlist path. Each run gets
+# <run>/miter.aig, whose output is high where the RTL and that netlist differ.
 
 set file_list $::env(DSL_FILELIST)
 set unit      $::env(DSL_UNIT)
-set netlist   $::env(DSL_NETLIST)
+set netlists  $::env(DSL_NETLISTS)
 set out_dir   $::env(DSL_EQUIV_DIR)
 set lib_dir   $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
@@ -33,58 +34,84 @@ proc cut_and_reset {} {
 # ----------------------------------------------------------------------------
 # RTL
 # ----------------------------------------------------------------------------
-yosys read_slang -DSYNTHESIS --top $unit -f $file_list syn/macros_bb.v
+# Submodules that synthesis kept, named as in the netlist
+set kept {}
+set handle [open [lindex $netlists 1] r]
+while {[gets $handle line] >= 0} {
+  if {[regexp {^module\s+\\?([^\s(]+)} $line -> name] && $name ne $unit} {
+    lappend kept $name
+  }
+}
+close $handle
+
+yosys read_slang -DSYNTHESIS --keep-hierarchy --top $unit -f $file_list syn/macros_bb.v
 yosys hierarchy -check -top $unit
 yosys proc
+foreach name $kept {
+  yosys setattr -mod -set keep_hierarchy 1 $name
+}
 yosys flatten
 yosys memory
 
 # A register without reset whose loads are constant in some bits holds those
 # bits from its first load on, and synthesis ties them off. The same
-# optimization on the RTL makes both sides start alike.
+# optimization on the RTL makes both sides start alike. It runs within the
+# submodules that synthesis kept, because a constant that crosses into one
+# is not seen by synthesis either.
 yosys opt -fine
 yosys opt_clean
+yosys setattr -mod -unset keep_hierarchy
+yosys flatten
+yosys hierarchy -top $unit
 cut_and_reset
 yosys rename $unit rtl
 yosys design -stash rtl
 
 # ----------------------------------------------------------------------------
-# Netlist
+# Cell library
 # ----------------------------------------------------------------------------
 foreach lib $cell_libs {
   yosys read_liberty -ignore_miss_func $lib
 }
 yosys read_verilog -lib syn/macros_bb.v
-yosys read_verilog $netlist
-yosys hierarchy -check -top $unit
-yosys delete t:TAPCELL* t:FILLER* t:DECAP*
-yosys setattr -mod -unset keep_hierarchy
-yosys flatten
-yosys hierarchy -top $unit
-yosys select -assert-none t:*_ASAP7_75t_*
-yosys opt_clean
-cut_and_reset
-yosys rename $unit gate
-yosys design -stash gate
+yosys design -save cells
 
 # ----------------------------------------------------------------------------
-# Miter
+# Netlists and miters
 # ----------------------------------------------------------------------------
-# Asynchronous resets act at the next sample on both sides
-yosys design -reset
-yosys design -copy-from rtl -as rtl rtl
-yosys design -copy-from gate -as gate gate
-yosys async2sync
-yosys tee -q -o $out_dir/sides.stat stat
-yosys miter -equiv -flatten rtl gate miter
-yosys hierarchy -top miter
-yosys techmap
-yosys opt -fast
-yosys dffunmap
-yosys aigmap
+foreach {run netlist} $netlists {
+  set run_dir $out_dir/$run
+  file mkdir $run_dir
 
-# Mapping leaves undefined constants, and AIGER has none
-yosys setundef -zero
-yosys opt_clean
-yosys tee -q -o $out_dir/miter.stat stat
-yosys write_aiger -zinit -map $out_dir/miter.map $out_dir/miter.aig
+  yosys design -load cells
+  yosys read_verilog $netlist
+  yosys hierarchy -check -top $unit
+  yosys delete t:TAPCELL* t:FILLER* t:DECAP*
+  yosys setattr -mod -unset keep_hierarchy
+  yosys flatten
+  yosys hierarchy -top $unit
+  yosys select -assert-none t:*_ASAP7_75t_*
+  yosys opt_clean
+  cut_and_reset
+  yosys rename $unit gate
+  yosys design -stash gate
+
+  # Asynchronous resets act at the next sample on both sides
+  yosys design -reset
+  yosys design -copy-from rtl -as rtl rtl
+  yosys design -copy-from gate -as gate gate
+  yosys async2sync
+  yosys tee -q -o $run_dir/sides.stat stat
+  yosys miter -equiv -flatten rtl gate miter
+  yosys hierarchy -top miter
+  yosys techmap
+  yosys opt -fast
+  yosys dffunmap
+  yosys aigmap
+
+  # Mapping leaves undefined constants, and AIGER has none
+  yosys setundef -zero
+  yosys opt_clean
+  yosys tee -q -o $run_dir/miter.stat stat
+  yosys write_aiger -zinit -map $run_dir/miter.map $run_dir/miter.aig
+}

@@ -5,7 +5,7 @@
 # Usage: equiv_unit.sh <unit> <netlist> <work folder> <timeout in s> <file list>
 # Run from the repository root. Prints one result line starting with
 # "equiv: <unit>" and exits with 0 only when the netlist is proved equal and
-# the netlist with one changed cell is found different.
+# every changed netlist is found different.
 
 set -u
 unit=$1
@@ -14,75 +14,138 @@ dir=$3
 limit=$4
 file_list=$5
 
+# Blocks whose cells get a changed netlist of their own
+inner_modules="dsl_crc32"
+
+# Changed cells tried in turn when one is masked
+mutant_tries=3
+
 fail() {
   echo "equiv: $unit FAIL, $*"
   exit 1
 }
 
-# ----------------------------------------------------------------------------
-# Changed netlist
-# ----------------------------------------------------------------------------
-# The first BUFx2 or INVx1 that drives an output of the unit is swapped for
-# the other, which flips that output in every state. The run on it must end "not equivalent".
-# A change deep in the logic, such as an AND2 made an OR2, can sit behind a
-# long counter where the bounded search of dprove does not reach it.
-rm -rf "$dir" && mkdir -p "$dir/netlist" "$dir/mutant"
-python3 - "$netlist" "$dir/mutant.v" "$unit" << 'EOF_PY' || fail "no BUFx2 or INVx1 drives an output of $unit"
-import re, sys
-text = open(sys.argv[1]).read()
-top = re.search(r"^module\s+" + re.escape(sys.argv[3]) + r"\s*\(.*?^endmodule", text, re.MULTILINE | re.DOTALL)
-ports = set(re.findall(r"^\s*output\s+(?:\[[^\]]*\]\s*)?(\w+)\s*;", top.group(0), re.MULTILINE)) if top else set()
-swap = {"BUFx2": "INVx1", "INVx1": "BUFx2"}
-single = re.compile(r"(BUFx2|INVx1)_ASAP7_75t_R(\s+\S+\s*\(\s*\.A\([^)]*\),\s*\.Y\((\w+)[^)]*\))")
-match = next((m for m in single.finditer(text, top.start(), top.end()) if m.group(3) in ports), None) if top else None
-if not match:
-    sys.exit(1)
-new = swap[match.group(1)]
-open(sys.argv[2], "w").write(text[: match.start()] + new + "_ASAP7_75t_R" + match.group(2) + text[match.end() :])
-print(f"equiv: changed cell {match.group(2).split('(')[0].strip()} driving {match.group(3)} from {match.group(1)} to {new}")
-EOF_PY
+rm -rf "$dir" && mkdir -p "$dir"
+start=$(date +%s)
 
 # ----------------------------------------------------------------------------
-# Miter and proof
+# Changed netlists
 # ----------------------------------------------------------------------------
-# dprove runs under GNU time where it is installed, for its peak memory.
+# One AND2 is made an OR2 outside the inner blocks, and one inside each inner
+# block that the unit contains. An inner block is found by its module in a
+# hierarchical netlist, or by its instance path in flop names once flattened.
+rtl_modules=$(yosys -q -p "read_slang -DSYNTHESIS --keep-hierarchy --top $unit -f $file_list syn/macros_bb.v; tee -o /dev/stdout ls" 2> /dev/null) \
+  || fail "the RTL was not read"
+
+mutants=(logic)
+outside_args=(--outside)
+declare -A inner_args
+for module in $inner_modules; do
+  paths=$(sed -n "s/^ *$module\\\$$unit\\.//p" <<< "$rtl_modules")
+  [ -n "$paths" ] || continue
+  if grep -qE "^module \\\\?$module[$]" "$netlist"; then
+    inner_args[$module]="--inside $module"
+  else
+    inner_args[$module]=$(printf -- "--inside-path %s. " $paths)
+  fi
+  outside_args+=(${inner_args[$module]})
+  mutants+=("$module")
+done
+
+make_mutant() {
+  local name=$1 skip=$2 select change
+  if [ "$name" = logic ]; then
+    select=("${outside_args[@]}")
+  else
+    select=(${inner_args[$name]})
+  fi
+  change=$(python3 dv/netlist/equiv_mutant.py "$netlist" "$dir/$name.v" "${select[@]}" --skip "$skip") \
+    || fail "no AND2 of the $name logic to change"
+  echo "equiv: $unit $name change: $change"
+}
+
+# ----------------------------------------------------------------------------
+# Miters
+# ----------------------------------------------------------------------------
+build_miters() {
+  DSL_FILELIST=$file_list DSL_UNIT=$unit DSL_NETLISTS="$*" DSL_EQUIV_DIR=$dir \
+    yosys -q -l "$dir/miter_${1}.log" -c dv/netlist/equiv.tcl > /dev/null 2>&1 \
+    || { tail -n 20 "$dir/miter_${1}.log"; fail "the miters were not built"; }
+}
+
+# ----------------------------------------------------------------------------
+# Proof
+# ----------------------------------------------------------------------------
+# The XOR trees are rebuilt in one order first, because SAT sweeping cannot
+# match the CRC matrix of the RTL with its synthesized form. Signal
+# correspondence (&scorr) then merges the matching flops and gates, a short
+# BMC looks for a difference, and dprove proves the reduced miter. dprove
+# alone took minutes in its own first steps, and its BMC missed changes in
+# the CRC that bmc3 finds in frame 4.
 prove() {
-  local run=$1 source=$2 run_dir=$dir/$1
-  DSL_FILELIST=$file_list DSL_UNIT=$unit DSL_NETLIST=$source DSL_EQUIV_DIR=$run_dir \
-    yosys -q -l "$run_dir/miter.log" -c dv/netlist/equiv.tcl > /dev/null 2>&1 \
-    || { tail -n 20 "$run_dir/miter.log"; fail "the $run miter was not built"; }
+  local run=$1 run_dir=$dir/$1
+  python3 dv/netlist/equiv_xor.py "$run_dir/miter.aig" "$run_dir/miter_xor.aig" > "$run_dir/xor.log" \
+    || fail "the XOR trees of the $run miter were not rebuilt"
 
   local timer=()
   if [ -x /usr/bin/time ]; then
     timer=(/usr/bin/time -o "$run_dir/dprove.time" -f "%e s, peak memory %M kB")
   fi
   local status=0
-  (cd "$run_dir" && timeout "$limit" "${timer[@]}" yosys-abc -c "read_aiger miter.aig; dprove" \
+  (cd "$run_dir" && timeout "$limit" "${timer[@]}" yosys-abc \
+    -c "read_aiger miter_xor.aig; &get; &scorr; &put; bmc3 -F 8 -C 20000 -T 60; dprove" \
     > dprove.log 2>&1) || status=$?
   if [ $status -eq 124 ]; then
-    fail "the $run proof did not finish in $limit s"
-  fi
-  if [ $status -ne 0 ]; then
+    verdict="not finished in $limit s"
+  elif [ $status -ne 0 ]; then
     tail -n 20 "$run_dir/dprove.log"
     fail "yosys-abc failed on the $run miter"
+  elif grep -q "was asserted in frame" "$run_dir/dprove.log"; then
+    verdict="different, $(grep -m 1 -o "asserted in frame [0-9]*" "$run_dir/dprove.log")"
+  else
+    verdict=$(grep -E '^Networks are' "$run_dir/dprove.log" | tail -n 1 | sed 's/ *Time =.*//')
+    case ${verdict,,} in
+      "networks are equivalent"*) verdict=equal ;;
+      "networks are not equivalent"*) verdict=different ;;
+      "networks are undecided"*) verdict=undecided ;;
+      *) verdict="no verdict" ;;
+    esac
   fi
-  verdict=$(grep -E '^Networks are' "$run_dir/dprove.log" | tail -n 1)
-  spent=$(cat "$run_dir/dprove.time" 2>/dev/null || echo "time not measured")
-  echo "equiv: $unit $run: ${verdict:-no verdict} ($spent)"
+  spent=$(cat "$run_dir/dprove.time" 2> /dev/null || echo "time not measured")
+  echo "equiv: $unit $run: $verdict ($spent)"
 }
 
-start=$(date +%s)
-prove netlist "$netlist"
+for name in "${mutants[@]}"; do
+  make_mutant "$name" 0
+done
+runs=(netlist "$netlist")
+for name in "${mutants[@]}"; do
+  runs+=("$name" "$dir/$name.v")
+done
+build_miters "${runs[@]}"
+
+prove netlist
 case $verdict in
-  "Networks are equivalent"*) ;;
-  "Networks are UNDECIDED"*) fail "the proof ended undecided" ;;
+  equal) ;;
+  undecided) fail "the proof ended undecided" ;;
+  "not finished"*) fail "the proof did not finish in $limit s" ;;
   *) fail "the netlist is not proved equal to the RTL" ;;
 esac
 
-prove mutant "$dir/mutant.v"
-case $verdict in
-  "Networks are not equivalent"*) ;;
-  *) fail "the changed netlist was not found different, so the proof shows nothing" ;;
-esac
+# A change can be masked in every reachable state, so the next candidate is
+# tried before the changed netlist counts as not found.
+for name in "${mutants[@]}"; do
+  for ((try = 1; try <= mutant_tries; try++)); do
+    if [ $try -gt 1 ]; then
+      make_mutant "$name" $((try - 1))
+      build_miters "$name" "$dir/$name.v"
+    fi
+    prove "$name"
+    case $verdict in
+      different*) continue 2 ;;
+    esac
+  done
+  fail "no changed netlist of the $name logic was found different, so the proof shows nothing there"
+done
 
-echo "equiv: $unit PASS, equal to its RTL, changed netlist found different, $(($(date +%s) - start)) s"
+echo "equiv: $unit PASS, equal to its RTL, every changed netlist found different, $(($(date +%s) - start)) s"

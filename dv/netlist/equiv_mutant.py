@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+# ============================================================================
+# equiv_mutant.py : netlist copy with one AND2 made an OR2
+# ============================================================================
+"""Only an AND2 that drives a flop's D pin or an output port, directly or
+through one more cell, is changed, so that the change reaches state or an
+output within a cycle. In a flattened netlist the cells of an inner block are
+told by the instance path in the name of the flop they drive.
+"""
+
+import argparse
+import re
+import sys
+
+MODULE = re.compile(r"^module\s+(\\\S+|\w+)\s*\(.*?^endmodule", re.MULTILINE | re.DOTALL)
+CELL = re.compile(r"^\s*(\w+)\s+(\\\S+\s|\w+)\s*\((.*?)\);", re.MULTILINE | re.DOTALL)
+PIN = re.compile(r"\.(\w+)\(\s*(\\\S+\s|[^()\s]+(?:\s*\[\d+\])?)\s*\)")
+OUTPUT = re.compile(r"^\s*output\s+(?:\[[^\]]*\]\s*)?(\\\S+\s|\w+)\s*;", re.MULTILINE)
+AND2 = re.compile(r"AND2x(\d+)_ASAP7_75t_R")
+FLOP = re.compile(r"^(DFF|ASYNC_DFF)")
+
+
+def net_name(text):
+    return re.sub(r"\s+", "", text).lstrip("\\")
+
+
+def candidates(text, inside, inside_paths, outside):
+    for module in MODULE.finditer(text):
+        name = module.group(1).lstrip("\\")
+        inner_module = any(name.startswith(prefix) for prefix in inside)
+        body = module.group(0)
+        outputs = {net_name(port) for port in OUTPUT.findall(body)}
+
+        # Loads: flop D pins by flop output name, and output ports
+        target = {}
+        cells = []
+        for cell in CELL.finditer(body):
+            pins = {pin: net_name(net) for pin, net in PIN.findall(cell.group(3))}
+            cells.append((cell, pins))
+            if FLOP.match(cell.group(1)) and "D" in pins:
+                target[pins["D"]] = pins.get("Q") or pins.get("QN") or ""
+        for _, pins in cells:
+            net = pins.get("Y")
+            if net and net.split("[")[0] in outputs:
+                target.setdefault(net, "")
+
+        # One cell before a load
+        near = {}
+        for cell, pins in cells:
+            if pins.get("Y") in target:
+                for pin, net in pins.items():
+                    if pin != "Y":
+                        near.setdefault(net, target[pins["Y"]])
+
+        taken = set()
+        for rank in (target, near):
+            for cell, pins in cells:
+                net = pins.get("Y")
+                if not AND2.fullmatch(cell.group(1)) or net not in rank or cell.start() in taken:
+                    continue
+                inner = inner_module or any(rank[net].startswith(path) for path in inside_paths)
+                if inner == outside:
+                    continue
+                taken.add(cell.start())
+                yield name, module.start() + cell.start(1), cell.group(1), net_name(cell.group(2)), net
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("netlist")
+    parser.add_argument("target")
+    parser.add_argument("--inside", action="append", default=[])
+    parser.add_argument("--inside-path", action="append", default=[])
+    parser.add_argument("--outside", action="store_true")
+    parser.add_argument("--skip", type=int, default=0)
+    args = parser.parse_args()
+
+    text = open(args.netlist).read()
+    found = list(candidates(text, args.inside, args.inside_path, args.outside))
+    if len(found) <= args.skip:
+        sys.exit(f"equiv_mutant: no AND2 candidate number {args.skip + 1} ({len(found)} found)")
+
+    module, start, cell_type, instance, net = found[args.skip]
+    new_type = AND2.sub(r"OR2x\1_ASAP7_75t_R", cell_type)
+    open(args.target, "w").write(text[:start] + new_type + text[start + len(cell_type) :])
+    print(f"{instance} in {module} driving {net} from {cell_type} to {new_type}")
+
+
+if __name__ == "__main__":
+    main()
