@@ -232,11 +232,13 @@ module dsl_ib_exe (
   wire            rq_pop;
   wire            wq_valid;
   wire [WQ_W-1:0] wq_head;
+  wire [WQ_W-1:0] wq_next;
   wire            wq_pop;
   // Both queues hold at most one entry per slot
   /* verilator lint_off UNUSEDSIGNAL */
   wire            rq_ready;
   wire            wq_ready;
+  wire [RQ_W-1:0] rq_next;
   wire [     7:0] rq_count;
   wire [     7:0] wq_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -254,6 +256,7 @@ module dsl_ib_exe (
       .pop_valid (rq_valid),
       .pop_ready (rq_pop),
       .pop_data  (rq_head),
+      .next_data (rq_next),
       .count     (rq_count)
   );
 
@@ -270,6 +273,7 @@ module dsl_ib_exe (
       .pop_valid (wq_valid),
       .pop_ready (wq_pop),
       .pop_data  (wq_head),
+      .next_data (wq_next),
       .count     (wq_count)
   );
 
@@ -284,6 +288,10 @@ module dsl_ib_exe (
   wire aw_head_wait;
   wire [127:0] aw_busy;
   wire [127:0] atm_pending;
+  wire [6:0] aw_pop_id;
+  wire aw_emptied;
+  wire [6:0] atm_clear_bucket;
+  wire atm_cleared;
   wire [AX_COUNT_W-1:0] ar_count;
   wire [AX_COUNT_W-1:0] aw_count;
   wire [JOB_COUNT_W-1:0] job_count;
@@ -324,16 +332,18 @@ module dsl_ib_exe (
   // An atomic waits for every earlier write of its bucket, and later writes
   // of the bucket wait for the atomic's B. Writes in issue stages 1 and 2 are
   // not in the lists yet, nor a plain write in the append register of u_ctx.
+  // The bucket state of the head comes from the lookahead registers.
   reg i3_write_q;
+  wire wq_atm;
+  wire wq_busy;
   wire i2_any_write = i2_valid_q & i2_any_write_q;
   wire i2_atm_write = i2_valid_q & i2_atm_write_q;
   wire [JOB_COUNT_W:0] job_held = {1'b0, job_count} + {{JOB_COUNT_W{1'b0}}, i1_any_write} +
       {{JOB_COUNT_W{1'b0}}, i2_any_write};
   wire job_room = (job_held < JOB_LIMIT);
   wire write_clear = wq_atomic ?
-      (~aw_busy[wq_bucket] & ~atm_pending[wq_bucket] & ~i1_any_write & ~i2_any_write &
-       ~i3_write_q) :
-      (~atm_pending[wq_bucket] & ~i1_atm_write & ~i2_atm_write);
+      (~wq_busy & ~wq_atm & ~i1_any_write & ~i2_any_write & ~i3_write_q) :
+      (~wq_atm & ~i1_atm_write & ~i2_atm_write);
 
   wire i1_error = i1_slot_done & ~i1_read_ok;
   wire [2:0] err_held = {1'b0, err_count} + {2'b00, i1_error} + {2'b00, i2_valid_q & i2_error_q};
@@ -611,11 +621,66 @@ module dsl_ib_exe (
   );
 
   // ==========================================================================
+  // Write queue head lookahead
+  // ==========================================================================
+  // The bucket state of the head is looked up a cycle early for both heads
+  // the next cycle can have, and the pop picks one at the edge. A clear at
+  // that edge is known only after it, so the match with its bucket is
+  // registered and the clear flag of u_ctx applies it. A set at the same edge
+  // wins over a clear, as in u_ctx.
+  reg        wq_atm_q;
+  reg        wq_atm_hit_q;
+  reg        wq_busy_q;
+  reg        wq_busy_hit_q;
+
+  // Candidate heads, without and with a pop
+  wire [6:0] next_bucket = wq_next[13:7];
+  wire [6:0] hold_bucket = wq_valid ? wq_bucket : next_bucket;
+
+  // Sets at the edge, atomic fill and write list append
+  wire       atm_set = i2_valid_q & i2_atm_write_q;
+  wire       hold_atm_set = atm_set & (i2_bucket_q == hold_bucket);
+  wire       next_atm_set = atm_set & (i2_bucket_q == next_bucket);
+  wire       hold_busy_set = i3_write_q & (tail_last_bucket_q == hold_bucket);
+  wire       next_busy_set = i3_write_q & (tail_last_bucket_q == next_bucket);
+
+  wire       hold_atm = atm_pending[hold_bucket] | hold_atm_set;
+  wire       next_atm = atm_pending[next_bucket] | next_atm_set;
+  wire       hold_atm_hit = (atm_clear_bucket == hold_bucket) & ~hold_atm_set;
+  wire       next_atm_hit = (atm_clear_bucket == next_bucket) & ~next_atm_set;
+  wire       hold_busy = aw_busy[hold_bucket] | hold_busy_set;
+  wire       next_busy = aw_busy[next_bucket] | next_busy_set;
+  wire       hold_busy_hit = (aw_pop_id == hold_bucket) & ~hold_busy_set;
+  wire       next_busy_hit = (aw_pop_id == next_bucket) & ~next_busy_set;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_atm_q      <= 1'b0;
+      wq_atm_hit_q  <= 1'b0;
+      wq_busy_q     <= 1'b0;
+      wq_busy_hit_q <= 1'b0;
+    end else begin
+      wq_atm_q      <= wq_pop ? next_atm : hold_atm;
+      wq_atm_hit_q  <= wq_pop ? next_atm_hit : hold_atm_hit;
+      wq_busy_q     <= wq_pop ? next_busy : hold_busy;
+      wq_busy_hit_q <= wq_pop ? next_busy_hit : hold_busy_hit;
+    end
+  end
+
+  assign wq_atm  = wq_atm_q & ~(atm_cleared & wq_atm_hit_q);
+  assign wq_busy = wq_busy_q & ~(aw_emptied & wq_busy_hit_q);
+
+  // Only the bucket of the entry behind the head is looked up
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WQ_W-1:0] unused_wq_next = wq_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
   // W data
   // ==========================================================================
   // The job leaves for the write data partition from the stage 2 registers
-  wire       w_free_valid;
-  wire [6:0] w_free_slot;
+  wire            w_free_valid;
+  wire [     6:0] w_free_slot;
 
   dsl_ib_exe_wr #(
       .JOB_DEPTH  (JOB_DEPTH),
@@ -714,6 +779,10 @@ module dsl_ib_exe (
       .err_count         (err_count),
       .aw_busy           (aw_busy),
       .atm_pending       (atm_pending),
+      .aw_pop_id         (aw_pop_id),
+      .aw_emptied        (aw_emptied),
+      .atm_clear_bucket  (atm_clear_bucket),
+      .atm_cleared       (atm_cleared),
       .m_axi_bid         (m_axi_bid),
       .m_axi_bresp       (m_axi_bresp),
       .m_axi_bvalid      (m_axi_bvalid),

@@ -40,6 +40,12 @@ module dsl_ib_exe_ctx (
     output wire [127:0] aw_busy,
     output wire [127:0] atm_pending,
 
+    // Bucket clears, the bucket in this cycle and the flag in the next
+    output wire [6:0] aw_pop_id,
+    output wire       aw_emptied,
+    output wire [6:0] atm_clear_bucket,
+    output reg        atm_cleared,
+
     // B channel
     input  wire [7:0] m_axi_bid,
     input  wire [1:0] m_axi_bresp,
@@ -178,6 +184,8 @@ module dsl_ib_exe_ctx (
   wire                  ar_s1_known;
   wire [AR_ENTRY_W-1:0] ar_s1_entry;
   wire [       IDS-1:0] ar_valid;
+  wire [           6:0] ar_pop_id;
+  wire                  ar_emptied;
 
   dsl_ib_exe_list #(
       .ENTRY_W   (7),
@@ -191,6 +199,8 @@ module dsl_ib_exe_ctx (
       .app_tail  (app_tail_q),
       .pend_busy (aw_pend_busy),
       .list_valid(aw_busy),
+      .pop_id    (aw_pop_id),
+      .emptied   (aw_emptied),
       .beat_valid(b_fire & ~m_axi_bid[7]),
       .beat_id   (m_axi_bid[6:0]),
       .beat_first(1'b1),
@@ -212,6 +222,8 @@ module dsl_ib_exe_ctx (
       .app_tail  (app_tail_q),
       .pend_busy (ar_pend_busy),
       .list_valid(ar_valid),
+      .pop_id    (ar_pop_id),
+      .emptied   (ar_emptied),
       .beat_valid(r_fire & ~m_axi_rid[7]),
       .beat_id   (m_axi_rid[6:0]),
       .beat_first(r_first),
@@ -224,9 +236,11 @@ module dsl_ib_exe_ctx (
   assign ar_head_wait = ar_pend_busy;
   assign aw_head_wait = aw_pend_busy;
 
-  // The valid bits of reads are kept for the list itself
+  // Read list outputs kept for the list itself
   /* verilator lint_off UNUSEDSIGNAL */
   wire [IDS-1:0] unused_ar_valid = ar_valid;
+  wire [    6:0] unused_ar_pop_id = ar_pop_id;
+  wire           unused_ar_emptied = ar_emptied;
   wire           unused_aw_first = aw_s1_first;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -247,6 +261,8 @@ module dsl_ib_exe_ctx (
       .raddr(m_axi_bid[6:0]),
       .rdata(atm_bucket_rdata)
   );
+
+  assign atm_clear_bucket = atm_bucket_rdata;
 
   // ==========================================================================
   // B return
@@ -444,6 +460,7 @@ module dsl_ib_exe_ctx (
   wire       err_ready;
   wire       hq_ready;
   wire [7:0] hq_count;
+  wire [6:0] hq_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign b1_line_hit[0] = b1_ok & line_alloc_q[0] & line_complete_q[0] & (line_ctx_q[0] == b1_ctx);
@@ -481,6 +498,7 @@ module dsl_ib_exe_ctx (
       .pop_valid (hq_valid),
       .pop_ready (hq_pop),
       .pop_data  (hq_head),
+      .next_data (hq_next),
       .count     (hq_count)
   );
 
@@ -764,7 +782,9 @@ module dsl_ib_exe_ctx (
       ctx_await_b_q <= {IB_CTXS{1'b0}};
       ctx_await_r_q <= {IB_CTXS{1'b0}};
       atm_pending_q <= {IDS{1'b0}};
+      atm_cleared   <= 1'b0;
     end else begin
+      atm_cleared <= b1_ok & b1_atomic_q;
       if (fill_valid) begin
         ctx_stale_q[fill_ctx]   <= fill_stale;
         ctx_await_b_q[fill_ctx] <= fill_write | fill_atomic;

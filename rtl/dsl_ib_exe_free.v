@@ -27,6 +27,7 @@ module dsl_ib_exe_free #(
   reg                    init_active_q;
   wire                   ring_valid;
   wire [INDEX_WIDTH-1:0] ring_index;
+  wire [INDEX_WIDTH-1:0] ring_next;
   // The ring holds at most COUNT indices
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   ring_ready;
@@ -59,10 +60,32 @@ module dsl_ib_exe_free #(
       .pop_valid (ring_valid),
       .pop_ready (alloc_ready & ~init_active_q),
       .pop_data  (ring_index),
+      .next_data (ring_next),
       .count     (ring_count)
   );
 
+  // ==========================================================================
+  // Index register
+  // ==========================================================================
+  // The index of the next cycle is registered, so the slot leaves a flop
+  // toward the write data partition
+  reg [INDEX_WIDTH-1:0] alloc_index_q;
+  wire ring_pop = alloc_ready & ~init_active_q;
+  wire init_take = init_active_q & alloc_ready;
+  wire init_stays = init_active_q & ~(init_take & ({1'b0, init_index_q} == LAST_INDEX));
+  wire [INDEX_WIDTH-1:0] ring_head_next = (ring_pop | ~ring_valid) ? ring_next : ring_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_index_q <= {INDEX_WIDTH{1'b0}};
+    end else if (init_stays) begin
+      alloc_index_q <= init_index_q + {{(INDEX_WIDTH - 1) {1'b0}}, init_take};
+    end else begin
+      alloc_index_q <= ring_head_next;
+    end
+  end
+
   assign alloc_valid = init_active_q | ring_valid;
-  assign alloc_index = init_active_q ? init_index_q : ring_index;
+  assign alloc_index = alloc_index_q;
 
 endmodule

@@ -125,6 +125,7 @@ module dsl_ib_exe_fw (
   // The bound checker asserts that no arrival finds the queue full
   /* verilator lint_off UNUSEDSIGNAL */
   wire                  lk_push_ready;
+  wire [      LK_W-1:0] lk_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign lk_push_data[LK_SLOT_LSB+:IB_SLOT_W]  = arr_slot;
@@ -151,6 +152,7 @@ module dsl_ib_exe_fw (
       .pop_valid (lk_valid),
       .pop_ready (lk_pop),
       .pop_data  (lk_head),
+      .next_data (lk_next),
       .count     (lk_count)
   );
 

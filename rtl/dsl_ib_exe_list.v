@@ -19,6 +19,10 @@ module dsl_ib_exe_list #(
     output wire               pend_busy,
     output wire [      127:0] list_valid,
 
+    // Pop in stage 2, and a list emptied by the pop of the last cycle
+    output wire [6:0] pop_id,
+    output wire       emptied,
+
     // Response beats of list IDs
     input  wire               beat_valid,
     input  wire [        6:0] beat_id,
@@ -64,6 +68,7 @@ module dsl_ib_exe_list #(
   reg [CTX_W-1:0] nx_addr_q;
   reg [ENTRY_W-1:0] succ_q;
   reg s2_valid_q;
+  reg emptied_q;
   reg [CTX_W-1:0] s2_id_q;
   reg [CTX_W-1:0] s2_ctx_q;
 
@@ -221,6 +226,7 @@ module dsl_ib_exe_list #(
       cur_known_q  <= 1'b0;
       nx_rd_q      <= 1'b0;
       s2_valid_q   <= 1'b0;
+      emptied_q    <= 1'b0;
     end else begin
       if (pop_empties) begin
         valid_q[s2_id_q] <= 1'b0;
@@ -239,6 +245,7 @@ module dsl_ib_exe_list #(
       cur_known_q  <= cur_known;
       nx_rd_q      <= next_re;
       s2_valid_q   <= s1_valid_q & s1_last_q & cur_known;
+      emptied_q    <= pop_empties;
     end
   end
 
@@ -304,6 +311,8 @@ module dsl_ib_exe_list #(
 
   assign pend_busy  = |pend_valid_q;
   assign list_valid = valid_q;
+  assign pop_id     = s2_id_q;
+  assign emptied    = emptied_q;
   assign s1_first   = s1_look;
   assign s1_known   = look_known;
   assign s1_entry   = look_entry;

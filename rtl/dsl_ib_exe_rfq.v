@@ -20,6 +20,7 @@ module dsl_ib_exe_rfq #(
     output wire             pop_valid,
     input  wire             pop_ready,
     output wire [WIDTH-1:0] pop_data,
+    output wire [WIDTH-1:0] next_data,
 
     output wire [COUNT_W-1:0] count
 );
@@ -127,5 +128,8 @@ module dsl_ib_exe_rfq #(
   assign pop_valid  = (buf_count_q != 2'd0);
   assign pop_data   = buf_q[buf_head_q];
   assign count      = count_q;
+
+  // Head after a pop, or the word entering an empty buffer
+  assign next_data  = (buf_count_q == 2'd2) ? buf_q[~buf_head_q] : buf_wdata;
 
 endmodule

@@ -49,6 +49,14 @@ module dsl_ib_exe_chk (
     input logic [6:0] i1_bucket,
     input logic [9:0] i1_hdr_src,
 
+    // Write queue head and bucket state
+    input logic         wq_valid,
+    input logic [  6:0] wq_bucket,
+    input logic         wq_atm,
+    input logic         wq_busy,
+    input logic [127:0] atm_pending,
+    input logic [127:0] aw_busy,
+
     // Slot memories and release
     input logic       hdr_en,
     input logic       hdr_we,
@@ -205,6 +213,36 @@ module dsl_ib_exe_chk (
   assert property (@(posedge clk) disable iff (!checking)
                    i1_valid |-> i1_bucket == (i1_hdr_src[6:0] ^ {4'b0000, i1_hdr_src[9:7]}))
   else $error("ib_exe: issue bucket differs from the bucket of the header");
+
+  // The lookahead state of the write queue head is the state of its bucket
+  assert property (@(posedge clk) disable iff (!checking)
+                   wq_valid |-> wq_atm == atm_pending[wq_bucket])
+  else $error("ib_exe: atomic-pending lookahead differs from the bucket state");
+  assert property (@(posedge clk) disable iff (!checking)
+                   wq_valid |-> wq_busy == aw_busy[wq_bucket])
+  else $error("ib_exe: write-list lookahead differs from the bucket state");
+
+  // Bucket state of the head changed at the last edge
+  logic [127:0] atm_pending_q;
+  logic [127:0] aw_busy_q;
+
+  always_ff @(posedge clk) begin
+    atm_pending_q <= atm_pending;
+    aw_busy_q     <= aw_busy;
+  end
+
+  c_head_atomic_set :
+  cover property (@(posedge clk) checking && wq_valid &&
+                  !atm_pending_q[wq_bucket] && atm_pending[wq_bucket]);
+  c_head_atomic_cleared :
+  cover property (@(posedge clk) checking && wq_valid &&
+                  atm_pending_q[wq_bucket] && !atm_pending[wq_bucket]);
+  c_head_list_set :
+  cover property (@(posedge clk) checking && wq_valid &&
+                  !aw_busy_q[wq_bucket] && aw_busy[wq_bucket]);
+  c_head_list_emptied :
+  cover property (@(posedge clk) checking && wq_valid &&
+                  aw_busy_q[wq_bucket] && !aw_busy[wq_bucket]);
 
   // ==========================================================================
   // Context fill ahead of the manager port
@@ -553,6 +591,12 @@ bind dsl_ib_exe dsl_ib_exe_chk u_dsl_ib_exe_chk (
     .i1_valid          (i1_valid_q),
     .i1_bucket         (i1_bucket_q),
     .i1_hdr_src        (h_src),
+    .wq_valid          (wq_valid),
+    .wq_bucket         (wq_bucket),
+    .wq_atm            (wq_atm),
+    .wq_busy           (wq_busy),
+    .atm_pending       (atm_pending),
+    .aw_busy           (aw_busy),
     .hdr_en            (u_hdr_ram.en),
     .hdr_we            (u_hdr_ram.we),
     .hdr_addr          (u_hdr_ram.addr),

@@ -3,7 +3,7 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from ib_exe_bench import NODE_ID, SWEEP_CYCLES, Bench, watchdog
 from ib_exe_model import (
@@ -1157,3 +1157,101 @@ async def lowest_window_index(dut):
     assert statuses[4:8] == [OKAY, SLVERR, OKAY, SLVERR]
     assert statuses[8:12] == [OKAY] * 4
     bench.finish()
+
+
+@watchdog(120000)
+async def write_head_bucket_lookahead(dut):
+    """Writes and atomics of two sources that share a bucket, with B answered
+    one cycle after the write. An atomic and a write of the bucket meet at
+    the write queue head in adjacent cycles, and the bucket state of a
+    waiting head clears at the edge before it is issued. At the AW port every
+    atomic follows the B of each earlier write of its bucket, and every write
+    follows the B of the atomic before it."""
+    bench = Bench(dut, "lookahead")
+    configure(bench)
+    await bench.reset()
+    rng = bench.rng
+    tags = Tags()
+    first, second, other = 40, 169, 77
+    assert bucket(first) == bucket(second) != bucket(other)
+    await grant_all(bench, [first, second, other])
+    for name in ["aw_ready_p", "w_ready_p", "ar_ready_p", "r_valid_p", "b_valid_p"]:
+        setattr(bench.mem, name, 1.0)
+    bench.mem.latency = (1, 1)
+    bench.rsp_ready_p = 1.0
+
+    writes = []
+    aw_cycles = []
+    b_cycles = {}
+    seen = {"atomic_then_write": 0, "write_then_atomic": 0, "cleared": 0, "emptied": 0}
+
+    # Sampled after the bench has driven the inputs, so a handshake seen
+    # here happens at the next rising edge
+    async def watch():
+        cycle = 0
+        by_id = {}
+        popped = None
+        last_atm = 0
+        last_busy = 0
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+                by_id.setdefault(int(dut.m_axi_awid.value), []).append(len(aw_cycles))
+                aw_cycles.append(cycle)
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                b_cycles[by_id[int(dut.m_axi_bid.value)].pop(0)] = cycle
+            atm = int(dut.atm_pending.value)
+            busy = int(dut.aw_busy.value)
+            if int(dut.wq_valid.value):
+                head = int(dut.wq_head.value)
+                head_bucket = (head >> 7) & 0x7F
+                head_atomic = (head >> 14) & 1
+                if popped is not None and popped[0] == head_bucket:
+                    if popped[1] and not head_atomic:
+                        seen["atomic_then_write"] += 1
+                    elif head_atomic and not popped[1]:
+                        seen["write_then_atomic"] += 1
+                if (last_atm >> head_bucket) & 1 and not (atm >> head_bucket) & 1:
+                    seen["cleared"] += 1
+                if head_atomic and (last_busy >> head_bucket) & 1 and not (busy >> head_bucket) & 1:
+                    seen["emptied"] += 1
+                popped = (head_bucket, head_atomic) if int(dut.wq_pop.value) else None
+            else:
+                popped = None
+            last_atm = atm
+            last_busy = busy
+
+    watcher = cocotb.start_soon(watch())
+    for _ in range(60):
+        for _ in range(rng.randint(2, 10)):
+            src = rng.choice([first, second, first, second, other])
+            page = WRITE_BASE + (src % 64) * 0x1000
+            if rng.random() < 0.45:
+                req = random_atomic(tags, rng, src, page)
+            else:
+                req = write_req(tags, rng, src, page + rng.randrange(0, 0x1000, 8), 8, size=3)
+            writes.append(req)
+            bench.submit(req)
+        await bench.drain()
+    watcher.kill()
+    dut._log.info("write queue head hazards: %s", seen)
+
+    assert len(aw_cycles) == len(writes), f"{len(aw_cycles)} AW for {len(writes)} writes"
+    assert len(b_cycles) == len(writes), f"{len(b_cycles)} B for {len(writes)} writes"
+    late = []
+    for index, req in enumerate(writes):
+        earlier = [j for j in range(index) if bucket(writes[j].src) == bucket(req.src)]
+        if req.opcode == D.OPC_ATM:
+            blocking = earlier
+        else:
+            blocking = [j for j in earlier if writes[j].opcode == D.OPC_ATM][-1:]
+        late += [(j, index) for j in blocking if b_cycles[j] >= aw_cycles[index]]
+    assert not late, f"AW issued before the B it waits for (earlier, later): {late[:8]}"
+    assert seen["atomic_then_write"] > 10, "no write behind an atomic of its bucket at the head"
+    assert seen["write_then_atomic"] > 10, "no atomic behind a write of its bucket at the head"
+    assert seen["cleared"] > 10, "no atomic B clearing the bucket of a waiting head"
+    assert seen["emptied"] > 10, "no last write B clearing the bucket of a waiting atomic"
+    bench.finish()
+

@@ -48,6 +48,7 @@ TESTS = [
     "list_append_next_to_pop",
     "firewall_read_racing_lookups",
     "lowest_window_index",
+    "write_head_bucket_lookahead",
 ]
 
 
