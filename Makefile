@@ -36,7 +36,8 @@ PARTITIONS ?= dsl_tx_rply dsl_mgt dsl_lnk dsl_crd dsl_rx_chk dsl_ob_axi \
               dsl_csr_part_ob dsl_csr_part_ib dsl_csr_part_regs \
               dsl_rx_unpk_part_parse dsl_rx_unpk_part_req dsl_rx_unpk_part_rsp \
               dsl_tx_pack_part_ctl dsl_tx_pack_part_line dsl_tx_pack_part_rsp \
-              dsl_tx_pack_part_body dsl_tx_pack_part_cont
+              dsl_tx_pack_part_body dsl_tx_pack_part_cont_next \
+              dsl_tx_pack_part_cont_rest
 
 # Targets that CI runs, in order. The coverage run is the test run of CI.
 CI_TARGETS := lint elab coverage xreset formal mutants

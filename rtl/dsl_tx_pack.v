@@ -55,7 +55,7 @@ module dsl_tx_pack (
   `include "dsl_tx_pack.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // The unit is divided along its registers into five layout partitions.
+  // The unit is divided along its registers into six layout partitions.
   // Every signal between the instances leaves a flop, except the response
   // ready, which is formed from flops of the slot control.
   wire [   REQ_HDR_W-1:0] req_hdr0;
@@ -79,6 +79,7 @@ module dsl_tx_pack (
   wire [        VC_W-1:0] plan_cvc;
   wire [      CCNT_W-1:0] plan_ccnt;
   wire [      BODY_W-1:0] cont_body;
+  wire [      BODY_W-1:0] cont_rest_body;
 
   // --------------------------------------------------------------------------
   // Slot control and fill decision
@@ -165,7 +166,13 @@ module dsl_tx_pack (
   // --------------------------------------------------------------------------
   // Placement
   // --------------------------------------------------------------------------
-  dsl_tx_pack_cont u_cont (
+  // The continuation register is held in two bit ranges, the body that
+  // leaves next and the rest, one partition each. The shift from the rest
+  // into the next body runs from register to register.
+  dsl_tx_pack_cont #(
+      .LSB  (0),
+      .WIDTH(BODY_W)
+  ) u_cont_next (
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (lnk_loss),
@@ -183,7 +190,33 @@ module dsl_tx_pack (
       .rsp_stream   (rsp_stream),
       .mgt_msg0     (mgt_msg0),
       .mgt_msg1     (mgt_msg1),
-      .cont_body    (cont_body)
+      .shift_in     (cont_rest_body),
+      .shift_out    (cont_body)
+  );
+
+  dsl_tx_pack_cont #(
+      .LSB  (BODY_W),
+      .WIDTH(CONT_W - BODY_W)
+  ) u_cont_rest (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (lnk_loss),
+      .plan_valid   (plan_valid),
+      .skid_free    (skid_free),
+      .plan_start   (plan_start),
+      .plan_pos     (plan_pos),
+      .plan_slot    (plan_slot),
+      .plan_spill   (plan_spill),
+      .plan_spill_vc(plan_spill_vc),
+      .req_hdr0     (req_hdr0),
+      .req_hdr1     (req_hdr1),
+      .req_has_line (req_has_line),
+      .req_data     (req_data),
+      .rsp_stream   (rsp_stream),
+      .mgt_msg0     (mgt_msg0),
+      .mgt_msg1     (mgt_msg1),
+      .shift_in     ({BODY_W{1'b0}}),
+      .shift_out    (cont_rest_body)
   );
 
   dsl_tx_pack_body u_body (

@@ -93,6 +93,7 @@ module dsl_tx_pack_req (
   reg  [      QLEN_W-1:0] len_q             [0:PK_SLOTS-1];
   reg                     load_ptr_q;
   reg                     head_ptr_q;
+  reg                     target_free_q;
 
   // Line read pipeline, data two cycles after the accepted request
   reg                     read_pipe0_q;
@@ -135,6 +136,8 @@ module dsl_tx_pack_req (
   wire                    copy_fire;
   wire                    read_room;
   wire                    read_loadable;
+  wire [    PK_SLOTS-1:0] free_next;
+  wire                    target_free_next;
 
   assign fifo_hdr = fifo_pop_data[REQ_HDR_W-1:0];
 
@@ -233,7 +236,7 @@ module dsl_tx_pack_req (
 
   // The read waits for the copy of the line before it, which is registered
   // here, so the release and the flush stay off the read request port
-  assign read_loadable = (state_q[target] == SLOT_FREE) || release_slots[target];
+  assign read_loadable = target_free_q || release_slots[target];
   assign read_room = !read_pipe0_q && (!copy_wait_q || copy_load_q);
 
   // Reads bypass the empty queue
@@ -281,6 +284,22 @@ module dsl_tx_pack_req (
   // --------------------------------------------------------------------------
   // Slot control
   // --------------------------------------------------------------------------
+  // The free flag of the load target is registered from the next slot state,
+  // so the read request port leaves a flop instead of the state decode of
+  // the slot that the load pointer selects. The updates below are applied in
+  // the order of the state register, where the later one wins.
+  generate
+    for (s = 0; s < PK_SLOTS; s = s + 1) begin : g_free_next
+      assign free_next[s] = (load_fire && (target == s)) ? 1'b0 :
+          ((claim_fire || drop_fire) && (head_ptr_q == s)) ? drop_fire :
+          (copy_fire && (copy_slot == s)) ? 1'b0 :
+          ((state_q[s] == SLOT_CLAIMED) && (flush || release_slots[s])) ? 1'b1 :
+          (state_q[s] == SLOT_FREE);
+    end
+  endgenerate
+
+  assign target_free_next = load_fire ? free_next[~target] : free_next[target];
+
   integer k;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,6 +308,7 @@ module dsl_tx_pack_req (
       end
       load_ptr_q        <= 1'b0;
       head_ptr_q        <= 1'b0;
+      target_free_q     <= 1'b1;
       held_q            <= 1'b0;
       held_slot_q       <= 1'b0;
       copy_wait_q       <= 1'b0;
@@ -324,6 +344,8 @@ module dsl_tx_pack_req (
         has_line_q[target] <= load_needs_line;
         load_ptr_q         <= ~load_ptr_q;
       end
+
+      target_free_q <= target_free_next;
 
       held_q <= copy_valid && !copy_fire;
 

@@ -51,6 +51,9 @@ module dsl_tx_pack_chk (
     input logic         ctl_skid_free,
     input logic         line_load,
     input logic [  1:0] req_claimed,
+    input logic [  1:0] req_free,
+    input logic         req_load_ptr,
+    input logic         req_target_free,
     input logic [  5:0] req_shadow_sel,
     input logic         req_copy_wait,
     input logic         read_pipe1,
@@ -120,6 +123,10 @@ module dsl_tx_pack_chk (
   assert property (@(posedge clk) disable iff (!armed)
                    ctl_out_valid == pack_rply_valid && ctl_skid_free == !skid_valid)
   else $error("dsl_tx_pack: output pair copy of the slot control differs from the body");
+
+  // The registered free flag of the load target follows the slot state
+  assert property (@(posedge clk) disable iff (!armed) req_target_free == req_free[req_load_ptr])
+  else $error("dsl_tx_pack: free flag of the load target differs from the slot state");
 
   // The copy into the line register is decided a cycle ahead, and the line
   // is in the SRAM output register when it is taken
@@ -372,6 +379,9 @@ bind dsl_tx_pack dsl_tx_pack_chk u_dsl_tx_pack_chk (
     .ctl_skid_free         (u_ctl.skid_free_q),
     .line_load             (u_ctl.line_load),
     .req_claimed           ({u_ctl.u_req.state_q[1] == 2'd3, u_ctl.u_req.state_q[0] == 2'd3}),
+    .req_free              ({u_ctl.u_req.state_q[1] == 2'd0, u_ctl.u_req.state_q[0] == 2'd0}),
+    .req_load_ptr          (u_ctl.u_req.load_ptr_q),
+    .req_target_free       (u_ctl.u_req.target_free_q),
     .req_shadow_sel        (u_ctl.u_req.shadow_rd_sel_q),
     .req_copy_wait         (u_ctl.u_req.copy_wait_q),
     .read_pipe1            (u_ctl.u_req.read_pipe1_q),

@@ -1,10 +1,10 @@
 # ============================================================================
-# dsl_tx_pack_part_cont.mk : layout partition, dsl_tx_pack continuation rotators and register
+# dsl_tx_pack_part_cont_next.mk : layout partition, dsl_tx_pack continuation rotators, next body range
 # ============================================================================
 
 export DESIGN_NAME      = dsl_tx_pack
-export DESIGN_NICKNAME  = dsl_tx_pack_part_cont
-export DSL_PART_KEEP    = u_cont
+export DESIGN_NICKNAME  = dsl_tx_pack_part_cont_next
+export DSL_PART_KEEP    = u_cont_next
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.55
 
