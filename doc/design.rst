@@ -42,24 +42,24 @@ dsl_ib_exe     18 x fakeram7_64x256 (inbound lines), 2 x fakeram7_128x64 (slot h
 The flops, cells and worst setup slack of each unit are given in the following table with the
 budget of each unit. They come from the flow's synthesis of the unit alone (make synth-units).
 The slack is taken at the slow corner before placement, with the port budgets of
-syn/constraints.sdc. The design total is measured by make synth. dsl_ob_trk was last timed as
-its partitions, dsl_ob_trk_tags (24,865 cells, 207.0 ps) and dsl_ob_trk_part_core (26,763 cells,
-384.9 ps on the pre_id output), given in its own section.
+syn/constraints.sdc. The design total is measured by make synth. The dsl_ob_trk figures
+predate its stale request drop, which adds 11 flops by estimate and has not been synthesized.
+The dsl_ib_exe cell count was taken before its write queue head lookahead.
 
 ===================  ========  ========  ========  ============
 Unit                 Budget    Flops     Cells     Slack (ps)
 ===================  ========  ========  ========  ============
 dsl_ob_axi              9,000     8,856    50,386         586.2
-dsl_ob_trk             12,000    11,950  see note  see note
-dsl_tx_pack            11,000    10,080   146,416         -48.8
+dsl_ob_trk             12,000    11,982    86,400         574.5
+dsl_tx_pack            11,000    10,101   168,524         515.8
 dsl_tx_rply             8,000     6,533    41,467         571.5
 dsl_rx_chk              4,500     4,388    23,280         684.0
-dsl_rx_unpk             7,000     6,975   110,642         690.5
-dsl_ib_exe             12,000    11,907    68,586         507.2
-dsl_mgt                 2,500     1,838     9,690         518.8
-dsl_csr                 8,000     7,777    72,556         652.5
+dsl_rx_unpk             7,000     6,986   109,884         690.5
+dsl_ib_exe             12,000    11,961    68,458         575.0
+dsl_mgt                 2,500     1,838    10,765         511.8
+dsl_csr                 8,000     7,777    75,946         651.8
 dsl_lnk and dsl_crd     1,000       317     3,668         529.6
-Sum of the units       75,000    70,621
+Sum of the units       75,000    70,739
 ===================  ========  ========  ========  ============
 
 The sections below give the storage of each reworked unit: what is kept where, how the read
@@ -478,11 +478,73 @@ request, and selects its lookup address and its own grant by the completion prio
 B generators take deliveries through a skid register, so dlv_ready leaves a flop, and their
 retire and free notices leave registers one cycle after the R beat or B that causes them.
 
+The packer takes nothing from the cycle after a loss until the link is up again. A request still
+in the register while lnk_up_q is low, or a held piece that moves into it, is therefore dropped by
+the tracker itself in a cycle without a packer drop (req_drop). Its tag is still NEW and is not
+marked by the abort, and without the drop it would wait for the next session and hold back every
+later burst of its ID. The drop joins the packer's drops into the drop queue of dsl_ob_trk_cmp, so
+the tag completes with SLVERR by the same path and priority as a packer drop, and the write line
+of a request that carries one is released. The class of the tag comes from the opcode and
+AWATOP[5] in the header. A local failure waits while a stale request is in the register, because
+both use the line release port. Up to eleven drops can wait (nine from the packer and two stale
+requests), so the drop queue holds nine entries behind a head slice of two. Pieces that reach the
+allocation stage after the loss fail locally.
+
+Offer and delivery registers
+============================
+
+Each tag partition drives its allocation and delivery ports from registers. The offer register
+holds the tag, generation, valid and quarantine flag that the allocation stage sees in the next
+cycle. It is loaded at every edge with the next state of the first ready offer source among the
+quarantine ring head (when the quarantined tag is ready after the edge), the fresh counter after
+its step, and the free ring head after its pop. Each ring gives the value of its first output buffer
+entry after the edge (next_valid, next_data) for this purpose. The register therefore holds in
+every cycle the value that the source multiplexer forms inside the partition, and the checker
+asserts that the two agree. The multiplexer still drives the tag decoders, the record,
+generation, tail and order files and the promotion forward, so no cycle is added. The allocation
+behaves as before, including the reset quarantine, the order of fresh tags, the quarantine
+credits and the refusal rule of the quarantine head.
+
+The delivery register holds dlv_valid, dlv_tag and dlv_status. It is loaded in the same way from
+the heads of the done and promoted rings after the edge and from the alternation flag after the
+edge, so the delivery port leaves flops and a tag is offered to the R or B generator in the same
+cycle as before. The pop of the rings and the read of the order-next file still use the pick
+inside the partition.
+
+The promotion stage keeps no copy of its own of the tag allocated in the pop cycle. That tag is
+the one the tail forward register took in the same cycle, and the promotion reads it from there.
+
+The registers are given in the following table.
+
+======================  ====  ================================================================
+Register                Bits  Loaded with
+======================  ====  ================================================================
+alloc_valid_q           1     Quarantine ready, fresh counter active or free ring head valid,
+                              each after the edge
+alloc_tag_q             8     Tag of the source chosen by the same priority after the edge
+alloc_gen_q             4     Generation of that source (0 for the fresh counter)
+alloc_quar_q            1     Quarantined tag ready after the edge
+dlv_valid_q             1     Done or promoted ring head valid after the edge
+dlv_tag_q               8     Head picked by the alternation rule after the edge
+dlv_status_q            2     Status carried with that head
+======================  ====  ================================================================
+
+The tag partitions receive no ID through the slice multiplexer of the core for their tail read.
+The core sends the ID at the output of each input slice (pre_rd_id, pre_wr_id), the two slice
+admissions (pre_rd_ok, pre_wr_ok) and the alternation flag (pre_prefer_write), and each tag
+partition picks the ID by the rule of the piece choice. Each admission is an AND of the slice
+valid flag, the end of the reset quarantine and the registered credit tests. The checker asserts
+that both tag partitions read the tail of the piece that the core offers to the allocation stage.
+
 Flop count
 ==========
 
-The estimate per block and the measured total (flow synthesis, make synth-units) are given in
-the following table.
+The estimate per block and the measured total (flow synthesis, make synth-units
+UNITS=dsl_ob_trk) are given in the following table. The offer and delivery registers add 16 flops
+per tag class after synthesis, because alloc_quar_q has the same input as quar_ready_q and is
+merged with it, and the promotion forward copy (8 flops per class) is removed. The measured total
+was taken before the stale request drop, whose nine-entry drop queue and pointers add 11 flops to
+the match and completion block by estimate. That figure has not been measured.
 
 ==========================  ===========
 Block                       Flops
@@ -491,19 +553,23 @@ Tag state, two classes      4,608
 R generator                 4,465
 Intake, two slices          736
 B generator                 562
-Match and completion        854
+Match and completion        865
 Rings, two classes          632
 Release stages              20
 Timers, credits, epochs     200
-Estimated total             12,077
-Measured total              11,950
+Offer registers             26
+Delivery registers          22
+Promotion forward copies    -16
+Estimated total             12,120
+Measured total              11,982
 ==========================  ===========
 
 Layout partitions
 =================
 
 dsl_ob_trk is laid out as three partitions of its RTL hierarchy, given in the following table
-with the cells of the flow's hierarchical synthesis (make synth-units). Every instance is in
+with the cells of the flow's hierarchical synthesis (make synth-units), taken before the offer and
+delivery registers were added. Every instance is in
 exactly one partition, and the parent's own logic is in the core partition. Synthesis flattens
 the FIFOs and the input slices into their parents, so they are counted there.
 
@@ -525,8 +591,8 @@ partition. The outputs and their sending side are given in the following table.
 =============================================  ===============================================
 Outputs                                        Sending side
 =============================================  ===============================================
-alloc_valid, alloc_tag, alloc_gen, alloc_quar  Ring output buffers, fresh counter, ready head
-dlv_valid, dlv_tag, dlv_status                 Output buffers of the done and promoted rings
+alloc_valid, alloc_tag, alloc_gen, alloc_quar  Offer register
+dlv_valid, dlv_tag, dlv_status                 Delivery register
 tmo_valid, tmo_tag, tmo_abort                  Sweep request register
 avail_free, avail_quar                         Release stage, quarantine credit register
 look_gen, look_src, look_extra                 Record file
@@ -534,61 +600,53 @@ marked                                         Epoch register
 =============================================  ===============================================
 
 The core sends the tag partitions the allocation want (stage 2 registers), pre_land and the
-stage-2 AXI ID (registers), the tail read ID (slice output through the piece choice), the drop
-queue head (register slice), the completion write (registers), and the retire, free and
-delivery ready of the R and B generators (registers). The response valid and tag, the start
+stage-2 AXI ID (registers), the slice output IDs and admissions for the tail read (slice
+registers and the registered credit tests), the drop queue head (register slice), the completion
+write (registers), and the retire, free and delivery ready of the R and B generators
+(registers). The response valid and tag, the start
 marks and the other class's tag valid and sweep request pass through the core as plain nets,
 which syn/constraints.sdc does not time again. The request to tx_pack leaves the request
 register, and R data leaves a register whose halves are swapped as the beat address crosses
 128 bytes.
 
 The slack figures are given in the following table (make synth-units, slow corner, before
-placement). The figures before are those of the design before the allocation stage, the request
-register, the tag-side lookup choice and the R and B skids.
+placement). The figures before are those of the design before the offer and delivery registers
+and the tail read choice in the tag partitions.
 
 =====================  ===========================  ===========================  =======  ========
 Design                 Worst slack before           Worst slack after            Flops    Cells
 =====================  ===========================  ===========================  =======  ========
-dsl_ob_trk_tags        239.7 ps (fresh_active_q to  207.0 ps (fresh_active_q to  2,641    24,865
-                       alloc_tag)                   alloc_tag)
-dsl_ob_trk_part_core   -409.6 ps (trk_axi_r_ready   95.1 ps (clk to              6,668    26,763
-                       to u_rtags.dlv_ready)        u_rtags.clk)
+dsl_ob_trk_tags        207.0 ps (fresh_active_q to  434.0 ps (alloc_id to        2,657    26,003
+                       alloc_tag)                   last_q)
+dsl_ob_trk_part_core   384.9 ps (credit tests to    515.3 ps (s2_err_q to        6,668    26,769
+                       pre_id)                      alloc_want)
+dsl_ob_trk             not run                      574.5 ps (out_cnt_q to       11,982   86,400
+                                                    trk_axi_r_last)
 =====================  ===========================  ===========================  =======  ========
 
-The unit holds 11,950 flops (6,668 in the core and 2,641 in each tag partition). In the tag
-partition alone, every path into a register or a macro leaves at least 529.1 ps (alloc_id to the
-per-ID list state), and in the core every other output leaves at least 531.9 ps. The report
-lists 20 paths per group, so the tag partition's list of outputs ends at 475.5 ps (alloc_gen).
-The paths that still miss 520 ps are given in the following table.
+The unit holds 11,982 flops (6,668 in the core and 2,657 in each tag partition). Every output of
+a tag partition leaves at least 554.3 ps (the record file to look_gen), so alloc_tag, alloc_gen
+and the delivery ports, which leave the offer and delivery registers, are no longer among the
+worst paths. The tail read choice outputs of the core leave at least 553.9 ps (the write slice
+valid flag to pre_wr_ok). The paths that still miss 520 ps are given in the following table.
 
 ==========================================  ==========  ===========================================
 Path                                        Slack       Cause
 ==========================================  ==========  ===========================================
-fresh_active_q to alloc_tag, alloc_gen      207.0 ps    Source multiplexer that also drives the
-(tag partition)                                         partition's own allocation decoders
-Ring output buffers to dlv_tag, dlv_status  436.1 ps    Delivery pick between the done and
-(tag partition)                                         promoted rings
-Credit tests to pre_id (core)               384.9 ps    Piece choice with the fan-out of the slice
-                                                        multiplexer
-clk to u_rtags.clk and u_wtags.clk (core)   95.1 ps     The clock net of a cut instance is timed as
-                                                        a data output
+alloc_id to last_q (tag partition)          434.0 ps    Per-ID list valid looked up by the
+                                                        stage-2 ID, then the clear of last at the
+                                                        tail, decoded over 256 tags
+s2_err_q to alloc_want (core)               515.3 ps    Local failure test (error, link state,
+                                                        identifier) and local queue room ahead of
+                                                        the want
 ==========================================  ==========  ===========================================
 
-An offer register for the allocated tag and a delivery register in the tag partition would
-remove the first two, and a piece choice made in the tag partition from the two slice IDs the
-third. The last is a constraint matter, because the clock port is excluded from the partition
-inputs of syn/constraints.sdc and its feed-through is therefore not recognized.
-
-The core partition has not been synthesized alone, because the flow cannot leave the tag
-instances out as black boxes. The following paths still run through it from a partition input to
-a partition output, so it does not meet the budgets yet.
-
-* alloc_valid of both tag partitions and trk_pack_req_ready to alloc_fire and pre_valid of both
-  tag partitions, and alloc_valid to trk_pack_req_valid.
-* alloc_tag and alloc_gen to trk_pack_req_hdr, and the write tag to alloc_extra of the read tags.
-* unpk_trk_valid, unpk_trk_hdr and the sweep requests to the record lookup (look_valid,
-  look_tag) and to tmo_grant.
-* trk_axi_r_ready and trk_axi_b_ready to dlv_ready, ret_valid and free_valid.
+The first path was reported at 529.1 ps before this change, with the same logic on it. A list
+valid bit looked up when the piece enters stage 2, with the retire and allocation of the same ID
+forwarded, would remove the lookup from the path. The second needs the local failure test taken
+into a register with the stage-2 fields. None of these figures includes the stale request drop,
+which has not been synthesized. It adds pack_trk_drop to the load term of the request register,
+one more OR level towards s1_ready.
 
 ===========================================================================
 Transmit packer storage
@@ -603,7 +661,8 @@ response lines of dsl_ib_exe) and in the request queue, which was a flop FIFO of
 The rework keeps one line register per traffic class in the packer and uses the output register
 of the sending unit as the stage ahead of it, moves the request queue into a register file, and
 keeps the continuation and the output pair in flops, because each of them is read and written
-every cycle at full rate. The total measured by make synth-units is 10,006 flops.
+every cycle at full rate. The total measured by make synth-units after the rework was 10,006
+flops.
 
 Storage after the rework
 ========================
@@ -625,13 +684,18 @@ Response slots         2 x (64 + 2048 + 6)      1 x (64 + 2048 + 6),      2,120
                        + control                dsl_ib_exe output
                                                 register as second stage
 Management slots       2 x 320 + control        Unchanged                 646
-Fill and plan          Loop and plan register   Plus two response flags   62
+Fill and plan          Loop and plan register   Plus two response         81
+                                                flags, the output pair
+                                                copy (six flags) and the
+                                                registered line copy (13
+                                                bits)
 Continuation           36 x 64                  Unchanged                 2,305
-Output and skid        2 x 971                  2 x 972 (response done    1,946
-                                                bit)
+Output and skid        2 x 971                  2 x 970 (the completion   1,940
+                                                bits are kept in the
+                                                slot control)
 Sent-request queue     4 x 9 flops              Unchanged                 45
 Clean-up and events    Drop and drain           Plus the flush count      15
-Total                  14,964                                             10,006 (measured)
+Total                  14,964                                             10,101 (measured)
 =====================  =======================  ========================  ===================
 
 What moves or goes
@@ -835,6 +899,7 @@ pack_lnk_ready         Registered. dsl_lnk reads it while the link is down, when
 pack_axi_rd_valid,     Driven from the flop shadow of the queued line indices through a
 pack_axi_rd_line       one-hot read pointer, from the release copies, and without the loss
                        flush.
+pack_rply_valid        Output register valid flag. dsl_tx_rply applies lnk_up.
 =====================  =====================================================================
 
 The slot releases do not start at the plan and skid registers, which also drive the rotator
@@ -848,14 +913,17 @@ own advance and fill enable. The skid copy and the plan room flag are stored inv
 synthesis cannot merge them with the registers they copy. The bound checker asserts that every
 copy and flag agrees with the registers it stands for.
 
-pack_rply_valid still depends on lnk_up of the same cycle. dsl_tx_rply forms its ready from the
-link state of the cycle before and relies on the packer to offer nothing while lnk_up is low.
-The first cycle with lnk_up low cannot be known a cycle ahead, so a valid from a flop would be
-high in that cycle. A body offered in a loss cycle is dropped by the loss flush of dsl_tx_rply,
-but the unit test retrain_pause also lowers lnk_up without a loss and requires that nothing is
-offered then. The path is a flop of dsl_lnk and one gate here. It can be closed only by a
-registered "up in the next cycle" flag from dsl_lnk or by qualifying the selection in
-dsl_tx_rply with lnk_up.
+pack_rply_valid leaves the output register of the packer without logic. A body is handed on
+when pack_rply_valid, pack_rply_ready and lnk_up are high in the same cycle, and both sides apply
+this rule. dsl_tx_rply selects a new DATA flit only then, and the packer advances its output
+register, pops its sent-request queue and stops counting a response as lost only then. The ready
+of dsl_tx_rply is registered from the link state of the cycle before, so it can still be high in
+the first cycle of a loss, where lnk_up is already low and the body offered is refused. lnk_up is
+a flop of dsl_lnk, so the qualification runs from a register in both units. A body offered while
+lnk_up is low stays offered unchanged, and the loss flush clears it. No DATA body leaves in the
+first cycle of a loss, and the flits at the PCS are the same as with a valid gated by lnk_up. The
+unit tests body_refused_at_loss (link) and loss_with_body_offered (tx_pack) offer a body against
+a high ready in the loss cycle.
 
 In the packer, the decision path runs from the plan, skid and slot registers and from the
 credit flags through the slot state of the request queue and the eight-way selection of the
@@ -884,125 +952,123 @@ later                          claim does not drive its entry enables. The body 
 The stall from dsl_tx_rply reaches only the output register enable, and the continuation and
 plan registers are enabled from the skid valid register.
 
-The worst setup slack of each port of dsl_tx_pack alone is given in the following table,
-before and after the release flags, the return handshake and the read port changes. Both columns
-were measured with make synth-units and the budgets of syn/constraints.sdc, at the slow corner
-before placement.
+The worst setup slack of each port of dsl_tx_pack alone is given in the following table, before
+and after the division into partitions. Both columns were measured with make synth-units and the
+budgets of syn/constraints.sdc, at the slow corner before placement. The column after was taken
+with the continuation register in one instance and before the load target flag of the slot
+control was added (see Layout partitions).
 
 =====================================  ==========  ==========  ====================================
 Path                                   Before      After       Worst path after
                                        (ps)        (ps)
 =====================================  ==========  ==========  ====================================
-pack_crd_consume                       658.5       638.2       Consume register
-pack_crd_ret_ready (was                -211.7      667.3       Plan room flag
-pack_crd_ret_taken)
-pack_rply_valid                        -48.8       -48.8       lnk_up
-exe_pack_rsp_ready                     339.5       564.9       Response slot state
-pack_axi_rd_valid                      258.7       558.0       Shadow read pointer
-pack_axi_rd_line                       438.8       532.4       One-hot shadow read pointer
-mgt_pack_ready                         610.9       596.6       Slot state
-pack_lnk_ready                         above 658   above 680   Registered
-Input to register                      534.6       540.0       crd_pack_more to the plan position
+pack_crd_consume                       638.2       658.5       Consume register
+pack_crd_ret_ready                     667.3       600.9       Skid copy of the slot control
+pack_rply_valid                        -48.8       698.2       Output valid register
+exe_pack_rsp_ready                     564.9       567.2       Response slot state
+pack_axi_rd_valid                      558.0       542.7       Shadow read pointer
+pack_axi_rd_line                       532.4       532.6       One-hot shadow read pointer
+mgt_pack_ready                         596.6       573.5       Slot state
+pack_lnk_ready                         above 680   above 700   Registered
+Input to register                      540.0       630.9       crd_pack_more to the line copy flag
 =====================================  ==========  ==========  ====================================
 
-The unit has 10,080 flops (10,064 before) and 146,416 cells (143,502 before). The changes add
-twelve flops (the plan room flag, five pending and five release flags and the skid copy), the
-one-hot read pointer has three more than the binary one, and the read port has its own copy of
-the pending line copy flag. Every port except pack_rply_valid now keeps 520 ps, and the worst
-input to register path keeps 540 ps.
+After the division the unit had 10,100 flops (10,080 before) and 157,323 cells (146,416 before),
+and every port kept 520 ps. The flops added are the output pair copy of the slot control and the
+registered line copy, and the two completion bits leave the skid and output registers. The cells
+added are mostly the rotator stages that the body and continuation windows both compute.
+
+With the continuation register split in two and the load target flag, the unit alone has 10,101
+flops and 168,524 cells and leaves 515.8 ps (make synth-units UNITS=dsl_tx_pack). Its worst path
+runs from the one-hot shadow read pointer through the line flag of the queue head to
+pack_axi_rd_valid and misses 520 ps by 4.2 ps. Registering the head entry of the shadow from the
+next read pointer would let both read request ports leave flops.
 
 Layout partitions
 =================
 
-dsl_tx_pack is larger than one layout partition. The segment rotators, one per VC, are therefore
-instances of dsl_tx_pack_rot of their own next to dsl_tx_pack_place, which keeps the merge, the
-continuation and the output pair. Each rotator selects the started slot of its VC and shifts it
-to its start position, and the placed streams meet only in the merge. The proposed partitions
-are given in the following table, with the cells of each instance from the hierarchical
-synthesis of the unit alone (make synth-units). Every instance is in exactly one partition.
+dsl_tx_pack is divided along its registers into six instances, and each instance is one layout
+partition. Every signal between two of them leaves a flop, except the response ready, which the
+slot control forms from its own flops through a few gates. The partitions are given in the
+following table.
 
-==========================  ==============================================  ==========
-Partition                   Instances                                       Cells
-==========================  ==============================================  ==========
-Request slots               u_req (with u_queue and its three register      44,005
-                            file macros)
-Response lane               u_rsp, u_rsp_rot                                45,561
-Request rotator             u_req_rot, u_mgt_rot                            29,824
-Placement and control       u_place, u_fill, u_mgt, u_sent and the logic    26,161
-                            of dsl_tx_pack itself
-Total                       dsl_tx_pack                                     145,551
-==========================  ==============================================  ==========
+==========================  ===============  ===========================================================
+Partition                   Instance         Contents
+==========================  ===============  ===========================================================
+dsl_tx_pack_part_ctl        u_ctl            Fill decision and plan register, slot state of the three
+                                             classes, release flags, request queue with its three
+                                             register file macros, request headers, management
+                                             messages, sent-request queue, loss clean-up, output pair
+                                             copy
+dsl_tx_pack_part_line       u_line           Request line register (2,304 bits) and its layout
+dsl_tx_pack_part_rsp        u_rsp_data       Response slot header and data (2,112 bits) and its layout
+dsl_tx_pack_part_body       u_body           Rotators of the first body, merge, skid and output
+                                             registers (2 x 970 bits)
+dsl_tx_pack_part_cont_next  u_cont_next      Rotator windows of the second body, continuation
+                                             register bits 959 to 0 (the next body)
+dsl_tx_pack_part_cont_rest  u_cont_rest      Rotator windows past the second body, continuation
+                                             register bits 2303 to 960
+==========================  ===============  ===========================================================
 
-Synthesis flattens u_mgt and u_sent into dsl_tx_pack, so their cells are counted with its own
-logic.
+The slot control (dsl_tx_pack_ctl) holds the start decision, the slot state of the request,
+response and management classes, the release flags, the request queue and the loss clean-up. The
+claim, the head flags and the releases therefore stay inside one partition. It also holds the
+request headers and the management messages, which it loads from its own ports in the cycle of
+the load. The slot control keeps its own copy of the valid flags of the skid and output
+registers, with the completion flags of their bodies, so the advance, the releases, the sent
+queue and the count of lost responses need nothing from the placement partitions. The bound
+checker asserts that the copy agrees with the registers of dsl_tx_pack_body.
 
-The response lane keeps the 2,112-bit slot next to its rotator. The request rotator takes the
-two request slots (2 x 2,432 bits) from the request slots partition, and each rotator hands a
-placed stream to the placement partition. The partitions were not laid out.
+The request line register (dsl_tx_pack_line) and the response slot (dsl_tx_pack_rsp_data) hold
+the data registers and their layout logic. The line register loads from the SRAM output register
+of dsl_ob_axi under a load enable and a layout (offset, data quanta, partial flag) registered in
+the slot control. The copy is decided one cycle ahead from the release of the slot that holds the
+line, which the fill stage knows one cycle early, so the line is in the register in the same
+cycle as before and a slot whose line is copied in the current cycle still counts as staged. A
+holder freed by the loss flush or a drop gives up the line register one cycle later. The
+response slot loads its header and data from dsl_ib_exe with the ready of the slot control.
 
-The boundaries between these partitions do not meet the port budgets yet. The signals that
-break them are listed in the following table.
+Each rotator is placed with the registers it feeds. The rotators are instances of
+dsl_tx_pack_rot, which drives one window of the placed stream. dsl_tx_pack_body holds the three
+rotators of the first body, the merge, and the skid and output registers. The continuation
+register is held in two bit ranges, which are two instances of dsl_tx_pack_cont with the rotator
+windows that load them. u_cont_next holds the body that leaves next (cont_q[959:0]) and hands it
+to dsl_tx_pack_body from its register. u_cont_rest holds the rest (cont_q[2303:960]), and on an
+advance without a spill its lowest 960 bits move into u_cont_next, so the shift between the
+partitions runs from register to register. Both instances form the advance from the plan valid
+flag and the skid copy of the slot control, both flops, and no partition input reaches a
+partition output through logic.
 
-====================================  ==============================================================
-Boundary                              Why it fails the budgets
-====================================  ==============================================================
-Request rotator and response lane     The placed streams are formed from the slot registers and the
-to placement and control              plan position, which is an input from the placement partition,
-                                      so they run from a partition input to a partition output.
-Placement and control to request      The claim is the start decision itself and leaves the fill
-slots and response lane               stage through its full depth.
-Request slots and response lane to    The head ready flags and the input readies depend on the
-placement and control                 release of the same cycle, an input from the placement
-                                      partition.
-====================================  ==============================================================
+The configurations are syn/parts/dsl_tx_pack_part_ctl.mk, _line.mk, _rsp.mk, _body.mk,
+_cont_next.mk and _cont_rest.mk, each of which keeps its one instance (DSL_PART_KEEP).
+dsl_tx_pack has no logic of its own, so every cell is in exactly one partition.
 
-The first figures were taken from the netlist of the whole unit. An output of a partition must
-leave its flop by 288 ps after the clock edge to keep 520 ps of slack against its budget. The
-claim leaves the fill stage 940 ps after the edge, a request slot stream leaves the request
-slots 351 ps after the edge and the request rotator 582 ps after it, and the response slot state
-leaves the response lane 379 ps after the edge.
+Each partition was synthesized alone with the port budgets of syn/constraints.sdc (make
+synth-units UNITS=<partition>). The cells, flops and worst setup slack at the slow corner before
+placement are given in the following table.
 
-The placement and control partition was then run alone with its port budgets (make synth-units
-UNITS=dsl_tx_pack_part_ctl), before the release flags took the skid state into their own flops
-and before the read port changes. It has 37,834 cells (u_place 22,683, u_fill 1,178 and 13,973 of its
-own logic) and 5,021 flops. The response slot was run alone in the same way from a configuration
-that keeps only u_rsp (27,869 cells). The request slots, response lane and request rotator
-partitions were not run. The boundary paths of these two runs are given in the following table.
+==========================  ========  ======  ==========  ===============================================
+Partition                   Cells     Flops   Slack (ps)  Worst path
+==========================  ========  ======  ==========  ===============================================
+dsl_tx_pack_part_ctl        6,855     1,439   524.7       One-hot shadow read pointer to pack_axi_rd_line
+dsl_tx_pack_part_line       34,829    2,304   707.6       Line register to its output
+dsl_tx_pack_part_rsp        29,626    2,112   708.6       Response slot register to its output
+dsl_tx_pack_part_body       25,187    1,942   698.2       Output valid flag to pack_rply_valid
+dsl_tx_pack_part_cont_next  42,430    960     665.8       plan_pos to the continuation register
+dsl_tx_pack_part_cont_rest  32,859    1,344   680.4       req_has_line to the continuation register
+==========================  ========  ======  ==========  ===============================================
 
-=============================================  ==========  =====================================
-Path                                           Slack (ps)  Run
-=============================================  ==========  =====================================
-Request head length to the request claim       -790.0      Placement and control
-Response head length to the response claim     -680.4      Placement and control
-Head flags and lengths to the plan registers   290.3       Placement and control
-Release flags to the slot partitions           647.4       Placement and control
-Release to exe_pack_rsp_ready                  -143.4      u_rsp alone
-Release to the response head ready flag        -147.4      u_rsp alone
-Release and lnk_loss to the flushed-response   -347.7      u_rsp alone
-count
-=============================================  ==========  =====================================
+The worst input to register path of the slot control is crd_pack_avail through the fill
+decision and the release of the next cycle to the copy flag of the line register (570.0 ps).
+pack_axi_rd_valid has 541.1 ps. It used to leave the state of the slot that the load pointer
+selects through the state decode, the pointer select and the release term. The slot control now
+registers the free flag of the load target from the next slot state (target_free_q), so the
+port leaves that flag and the release flag, both flops. The bound checker asserts that the flag
+agrees with the slot state.
 
-The release copies close the releases as outputs of the control partition, but a slot partition
-still passes the release to its ready port and its head flags in the same cycle. Every remaining
-failure runs through the start decision or a slot release across a partition edge, so a new
-grouping of the present instances cannot close it. Every grouping that keeps each instance
-whole either cuts the fill decision from the slot state or exceeds 50,000 cells, so the
-configurations in syn/parts are unchanged.
-
-The cut should follow the registers instead. The start decision, the slot state of the three
-classes and the release flags form one control partition, so the claim, the head flags and the
-releases stay inside it, and the slot partitions keep the header, line and response data
-registers behind registered load enables. The rotators belong with the registers they feed
-(continuation, skid and output), because their sources are registers of two other partitions.
-The rotators and u_place together have about 70,500 cells, so that placement stage must be split
-in two, for example into the body with the skid and output registers and the continuation with
-its register. Both steps need the RTL to be divided along these lines, which has not been done.
-
-A register after the rotators does not remove that split. As three placed streams (7,488 bits)
-it does not fit the flop budget. One merged register of a body and its continuation (3,264 bits,
-replacing the 2,304-bit continuation register) would cost about 960 flops, which puts the unit
-at about 11,040 flops against the budget of 11,000, adds one outbound cycle, and leaves a
-partition of more than 50,000 cells, because the rotators alone have 47,853.
+The two continuation partitions have 75,289 cells together, against 62,990 for the single
+partition before. The shift stages of the rotators are built once for each window, so the split
+adds about 12,300 cells to the unit.
 
 ===========================================================================
 Link-layer transmit storage
@@ -1070,9 +1136,11 @@ and idle flits take the slot when no granted body is offered, in the previous or
 flit that takes the slot of a forced ack carries that ack in its header.
 
 Only lnk_up is taken from the current cycle instead of the next. It falls only together with
-lnk_loss, and dsl_tx_pack holds pack_rply_valid low while lnk_up is low, so no DATA body is
-offered in the cycle of a loss. A body that another source hands over in that cycle is dropped
-by the loss flush. When the link goes UP, the ready rises one cycle after lnk_up.
+lnk_loss, and a new DATA body is selected only while pack_rply_valid, the ready and lnk_up are all
+high, so no DATA body is taken in the cycle of a loss. pack_rply_valid leaves a flop of the packer,
+and a body offered in that cycle stays with the packer until its loss flush. A body that another
+source hands over in that cycle is dropped by the loss flush. When the link goes UP, the ready
+rises one cycle after lnk_up.
 
 The credit term is exact. It is the compare of the next credit count written out per count
 value, so the selection of the current cycle enters it through one gate and not through the
@@ -1238,10 +1306,21 @@ Line rotation
 Each line assembler rotates one window of 32 quanta into its line. The stage B body fills window
 quanta 0 to 14 and the stage A body fills quanta 15 to 29. A new message is rotated by its start
 shift and written into every quantum of the line. A continuation is rotated by the start shift of
-its message plus 15 for every flit taken since, and is written only in the quanta of a window
-mask built from the remaining length, the quanta taken and the data end of the message. The
-parse module registers the shift of each line, the start shift when a new message of the line
-is written at the next edge and the continuation shift otherwise.
+its message plus 15 for every flit taken since, and is written only in a range of line quanta.
+The range starts at the continuation shift plus 15 (modulo 32) and covers the body quanta under
+the remaining length that still hold data of the message (up to its data end). The parse module
+registers the shift of each line (the start shift when a new message of the line is written at
+the next edge and the continuation shift otherwise) and the first and end quantum of the range,
+both taken from its next state. A line that takes a start writes every quantum, so the range is
+only used by lines whose shift is the continuation shift, and one range serves both lines. Each
+line decodes its 32 write enables from the range with two compares per quantum, and the rotator
+carries no mask.
+
+The checker asserts that the write enables of a continuation equal the quanta that the
+registered continuation state (limit, quanta taken, data end and shift) selects
+(a_cont_range_req, a_cont_range_rsp). The unit test continuation_window sends requests with and
+without mask quanta and read responses over two and three flits, with their last quantum at
+every body position and a management message behind them, back to back and with gaps.
 
 When a message starts in flit n and flit n+1 follows in the next cycle, the start of the message
 (stage C) and its continuation (stage B) are written into one line register at the same edge.
@@ -1267,8 +1346,8 @@ Parse state                45       Remaining length, VC, quanta taken, drop and
                                     byte range, data end and shift of the continuing message
 Stage B body               960      Flit body for the stage C rotators and header selects
 Stage B start fields       ~43      Per VC start flag and position, mask base and byte range
-Continuation outputs       18       Per VC continuation flag, last flag, limit, and the shift of
-                                    each line
+Continuation outputs       29       Per VC continuation flag, last flag, limit, the shift of
+                                    each line, and the first and end quantum of the line range
 REQ line (unpk_exe_data)   2048     Assembly and output register
 REQ header                 128      Loaded at the start of a request
 REQ byte mask              256      Mask quanta during assembly, final mask at completion
@@ -1277,7 +1356,7 @@ RSP header                 64       Loaded at the start of a response, status fo
                                     SLVERR there when the response is malformed
 MGT message                320      Assembly and output register
 Valid, error, event        ~10      Delivery flags and the malformed event backlog
-Total                      ~6,975
+Total                      6,986
 =========================  =======  =============================================================
 
 Both body registers are needed because the body is used in two cycles (stage B for the
@@ -1342,7 +1421,7 @@ Request line and header            -           2,178
 Request byte mask                  -           256
 Response line and header           -           2,113
 Management message                 -           321
-Unit                               7,099       6,975
+Unit                               7,099       6,986
 =================================  ==========  ==========
 
 The saving comes from the stage A predecode (120 bits of pad, ok and remaining length, now
@@ -1351,7 +1430,8 @@ first body position (4 bits in place of 16). The 8 registered continuation outpu
 of it, and the shift register of each line replaces the start shift of stage B.
 
 The cells of the modules alone are 15,860 (parse), 33,807 (request line, step 1), 15,598 (mask)
-and 13,704 (management message). The unit has 110,642 cells, against 108,643 before the change.
+and 13,704 (management message). The unit has 109,884 cells after step 3 (see Timing), against
+108,643 before the change.
 
 Timing
 ======
@@ -1386,12 +1466,48 @@ Responses (dsl_rx_unpk_mgt)       Message register to out_msg (port)            
 Step 1 is the module split with the rotation moved into the assemblers, and its parse outputs
 and line shift select missed the rule. Step 2 registers the continuation flags, the limit and
 the line shifts in the parse module, as described above. The mask and message modules are the
-same in both steps. After step 2 the line module still misses the rule by 95.7 ps on its window
-mask, which is decoded from the continuation state inside the module.
+same in both steps.
+
+The window mask of step 2 ran from cont_dend (port) through the compares of the mask, the enable
+rotation and the 64-flop enable of each line quantum into the line register, and missed the rule
+by 95.7 ps. Step 3 moves the decode into the parse module, which registers the first and end
+quantum of the line range (11 flops) from its next state, beside the limit and the line shifts.
+The line module decodes each quantum enable from these two registers with two compares against
+constants, so neither the continuation state nor the line shift lies on the enable path. The
+unit keeps its three stages and its idle latency, and the top-level test target_idle_latency
+still measures 12 cycles from the last inbound flit to the local AR.
+
+The first and end quantum of the line range are formed from the next parse state without the loss
+gate. The parse stage takes the valid flag of stage A in place of the gated parse strobe, and the
+limit comes from the next remaining length before the loss clears it. A loss clears every
+continuation flag, so the range registered in the cycle of a loss is never used, and the parse
+state itself is still gated. lnk_loss then reaches only the flags and the state registers,
+through one gate. The unit test loss_meets_continuation drops the link in the cycle of a flit that
+starts a message running on, in the cycle of its continuation and one cycle after the start, and
+sends a message ending at every body position zero to two cycles later. The checker assertions of
+the line range hold throughout.
 
 The unit alone with the port budgets on its own ports left 551.7 ps before the change, on
 lnk_loss through the continuation gates into the mask register. After step 2 it leaves 690.5 ps,
 on lnk_loss into the mask register, with 6,975 flops and 110,642 cells.
+
+After step 3 the unit alone has 6,986 flops and 109,884 cells and leaves 690.5 ps (make
+synth-units UNITS=dsl_rx_unpk). The partitions after step 3 were each synthesized from their
+configurations (make synth-units UNITS=<configuration>), and are given in the following table.
+
+=====================================  =======  =======  ==========  ==========================================
+Partition (configuration)              Flops    Cells    Slack (ps)  Worst path
+=====================================  =======  =======  ==========  ==========================================
+Parse (dsl_rx_unpk_part_parse)          2,117   26,458       625.3   rem_q through the chained start selects,
+                                                                     the spill select and the range
+                                                                     arithmetic into cont_end_q
+Requests (dsl_rx_unpk_part_req)         2,434   49,602       575.8   cont_k0 (port) through the mask index
+                                                                     into the mask register
+Responses (dsl_rx_unpk_part_rsp)        2,435   45,774       707.4   Not reported
+=====================================  =======  =======  ==========  ==========================================
+
+The requests and responses partitions were run before the loss gate was taken off the range and
+not again, because their logic is unchanged. Every partition meets the rule.
 
 ===========================================================================
 Inbound executor storage
@@ -1446,7 +1562,7 @@ Write queue            15     128    fakeregfile_128x64   Check result          
 Done queue             7      128    fakeregfile_128x64   Write B, error drain        Queue prefetch
 Slot free ring         7      128    fakeregfile_128x64   Slot release                Ring prefetch
 Context free ring      7      128    fakeregfile_128x64   Response taken              Ring prefetch
-Lookup queue           56     64     fakeregfile_64x64    Arrival behind firewall     Queue prefetch
+Lookup queue           29     64     fakeregfile_64x64    Arrival behind firewall     Queue prefetch
                                                           port
 =====================  =====  =====  ===================  ==========================  ========================
 
@@ -1457,7 +1573,8 @@ because the response record's write port belongs to issue. A context becomes a c
 earliest in the cycle after its B is written, so the read never meets the write. The atomic bucket
 file gives the bucket whose atomic-pending bit a B on an atomic ID clears. The 7-bit files sit
 in 64-bit macros because the platform has no narrower register file, and the two tails of a
-bucket share one word, which saves a macro.
+bucket share one word, which saves a macro. The lookup queue entry carries the index of the lowest
+hitting window (5 bits) instead of a 32-bit one-hot vector.
 
 Queues and rings
 ================
@@ -1481,10 +1598,12 @@ and an is-tail bit per context in flops, the head of each ID in the head file an
 of each context in the next file. The tail word of the bucket is read at issue stage 0 and
 completed at issue stage 1 with the appends that were made after the read (the append of the
 same cycle, then the one of the previous cycle, both kept merged), and the result is
-registered. The whole append happens at issue stage 2 from registers: the new entry is written as
-the successor of the old tail (list valid) or as the head (list empty), the tail half is written,
-the old tail's is-tail bit clears and the new one's sets. The bucket is carried from the check
-stage in the queue entries, so neither the tail read nor the fill waits for the header SRAM.
+registered. The append itself is made one cycle after issue stage 2, from the append register
+of dsl_ib_exe_ctx (bucket, context, second-beat address, beat size and the tail half of the list,
+34 flops). The new entry is written as the successor of the old tail (list valid) or as the head
+(list empty), and the old tail's is-tail bit clears and the new one's sets. The tail file itself
+is still written at issue stage 2. The bucket is carried from the check stage in the queue
+entries, so neither the tail read nor the fill waits for the header SRAM.
 
 A lookup reads the head file in the cycle of the handshake, addressed by BID or RID. Stage 1
 resolves the head and reads the head's successor from the next file. Stage 2 pops at the last
@@ -1498,13 +1617,22 @@ its head updates. A pop of a tail writes no head and clears the valid bit, excep
 append after that tail comes in the same cycle, which then becomes the new head.
 
 The head file has two writers, the pop and the append to an empty list. The pop wins. A losing
-append waits in a pending register of three entries and is written in the next cycle without a
+append waits in a pending register of four entries and is written in the next cycle without a
 pop write. Issue stage 0 starts no append to a list while a head write of that list waits, which
-bounds the pending entries to three (the one waiting and the ones in issue stages 1 and 2). A pop of an ID
-cancels a pending entry of that ID. R pops come at most twice in five cycles, because a line is
-held for five cycles from its first beat to its release. B pops can come every cycle, so BREADY
-drops while an AW head write waits, and the write gets the port within three cycles. BREADY is
-then low for at most five cycles.
+bounds the pending entries to four (the one waiting, the ones in issue stages 1 and 2 and the one
+in the append register). A pop of an ID cancels a pending entry of that ID. R pops come at most
+twice in five cycles, because a line is held for five cycles from its first beat to its release.
+B pops can come every cycle, so BREADY drops while an AW head write waits. The fourth pending
+entry can keep BREADY low one cycle longer than a register of three entries would.
+
+Because the append comes two cycles after the AR is queued, the first R beat of a read can arrive
+in the append cycle itself. The AR is taken at the earliest in the cycle after it is queued, and
+R follows the AR handshake by at least one cycle. The head read of that beat then returns
+unknown, and stage 1 takes the head from the head write of the previous cycle or from the pending
+register, as for any append in the cycle of a lookup. A B arrives at the earliest one cycle after
+its append. An atomic waits for every earlier plain write of its bucket, and its issue check also
+counts the plain write held in the append register, because that write is in neither the issue
+stages nor the list valid bits.
 
 The R placement needs the burst's second-beat address in the cycle after the first beat. The
 first beat of a burst is written to both halves of the free line with every lane enabled. This
@@ -1521,16 +1649,28 @@ access, the head of the lookup queue, and the arriving request itself when the q
 The choice is registered (enable, write, row and a clear bit), and the SRAM is accessed in the
 next cycle from these registers. The write data come straight from the CSR's row data register,
 which holds until exe_csr_fw_done, ANDed with the clear bit during the sweep. The check entry
-moves through two registers and meets the row in the cycle after the access. A software access
-is granted in the first cycle its request is seen, and exe_csr_fw_done follows two cycles later.
-No grant is made in the two cycles behind a grant, so a request completes no more than three
-cycles after it rises. Accesses are made in the order they are chosen, so a lookup chosen in the
-cycle after a software write reads the new row. A lookup that loses the port waits in the
-lookup queue (64 entries). Every arrival and every issue needs a header SRAM cycle, so no more
-than 128 + N requests arrive in a window with N cycles without an arrival. With software
-accesses at least three cycles apart the queue holds at most 44 entries, and a bound checker
-asserts that no arrival meets a full queue. The link does not go up until the sweep has
-finished, and the checker asserts that nothing arrives during the sweep.
+moves through two registers and meets the row in the cycle after the access.
+
+A software access is granted in the first cycle its request is seen. The row leaves the SRAM two
+cycles after the grant and is loaded into the 64-bit read data register, which drives
+exe_csr_fw_rdata, and exe_csr_fw_done follows three cycles after the grant. No grant is made in
+the three cycles behind a grant, so a request completes no more than four cycles after it rises.
+A lookup chosen in the cycle after a grant reads the SRAM while the software row is loaded into
+the register, and the SRAM output of the next cycle belongs to that lookup. Accesses are made in
+the order they are chosen, so a lookup chosen in the cycle after a software write reads the new
+row.
+
+A lookup that loses the port waits in the lookup queue (64 entries). Every arrival and every
+issue needs a header SRAM cycle, so no more than 128 + N requests arrive in a window with N cycles
+without an arrival. With software accesses at least four cycles apart the queue holds at most 44
+entries, and a bound checker asserts that no arrival meets a full queue. The link does not go up
+until the sweep has finished, and the checker asserts that nothing arrives during the sweep.
+
+The window match at arrival gives the index of the lowest hitting window through a tree of pairs,
+five levels deep like the prefix OR it replaces, and the hit flag at its root. The lookup queue,
+its two output buffer entries and the two check registers carry that index, and the check selects
+the read and write bits of the window from the row with it. This saves 27 bits in each of the four
+flop copies of the entry (108 flops), which pays for the new registers.
 
 Stray responses
 ===============
@@ -1553,23 +1693,27 @@ R staging (2 lines of 2048 bits)              4,096
 Slot stale bits                               128
 Context stale, await B, await R               384
 AW and AR list valid and is-tail bits         512
-List pending, forwarding and lookup stages    230
+List pending, forwarding and lookup stages    271
+List append register                          34
 Atomic pending per bucket                     128
 AR and AW output queues (3 x 78, 3 x 84)      486
-Queue output buffers and pointers (7 queues)  360
-Issue, fill and check stages                  393
+Queue output buffers and pointers (7 queues)  306
+Issue, fill and check stages                  340
 W job queue and beat state                    187
 R and B pipelines, line state                 100
 Response output, quantum selects and events   154
 Context release register                      8
-Total                                         11,774
+Firewall software read data and stages        65
+Total                                         11,807
 ============================================  ======
 
-The flow's synthesis of the unit alone counts 11,907 flops, against 32,200 before the storage
-rework. The three-entry AR and AW queues keep one issue per cycle, because the room check counts
-the entry in issue stage 1 and the queues are pushed there. The error queue has three entries and
-its room check counts the errors in issue stages 1 and 2. The W job queue is pushed at issue
-stage 2 and has five entries, and its room check counts the writes in issue stages 1 and 2.
+The flow's synthesis of the unit alone (make synth-units UNITS=dsl_ib_exe) counts 11,961 flops,
+against 32,200 before the storage rework. The estimate above does not yet include the write queue
+head lookahead and the registered slot index, which took the count from 11,940 to 11,961. The
+three-entry AR and AW queues keep one issue per cycle, because the room check counts the entry in
+issue stage 1 and the queues are pushed there. The error queue has three entries and its room check
+counts the errors in issue stages 1 and 2. The W job queue is pushed at issue stage 2 and has five
+entries, and its room check counts the writes in issue stages 1 and 2.
 
 Latency
 =======
@@ -1578,10 +1722,11 @@ The check chooses the firewall access in the arrival cycle when the lookup queue
 reads the row in the next cycle from the registered choice, and the check result enters the read
 queue's output buffer directly, without the register slice of the old queue head. The unit bench
 measures 4 cycles from unpk_exe_valid to m_axi_arvalid, one more than before the firewall
-inputs were registered. The context fill of issue stage 2 comes after the AR push, so it adds
-no latency.
-The top-level bench measures 12 cycles from the last inbound flit to the local AR, against the
-limit of 14.
+inputs were registered. The context fill of issue stage 2 and the list append one cycle later
+both come after the AR push, so they add no latency. The top-level bench measures 12 cycles from
+the last inbound flit to the local AR, against the limit of 14 (target_idle_latency). The
+streaming tests still measure 88.0% for writes and 86.4% for reads (target_write_stream,
+target_read_stream).
 
 Timing
 ======
@@ -1590,11 +1735,28 @@ The header SRAM output used to feed the context fill, the tail word merge and th
 issue stage 1, and through the same-cycle pop bypass of the lists it reached the R staging lane
 enables and the done queue. Issue stage 2 now registers the fill (context, record fields, flags
 and bucket, 72 flops), the tail word is completed and registered in stage 1, and the B status
-moved to its own file, which frees 256 flops. The fill, the tail file, the record, the atomic
-bucket file and the list appends are driven from these registers. The firewall SRAM inputs are
+moved to its own file, which frees 256 flops. The fill, the tail file, the record and the atomic
+bucket file are driven from these registers, and the list appends from the append register
+loaded from them. The firewall SRAM inputs are
 registered as described above. The slot header SRAM, the inbound data SRAMs and the W line read
 still take their address and enables from the arrival and issue choice through a two-way
 multiplexer, and their write data straight from the rx_unpk output register.
+
+The list append is registered inside the contexts partition. The fill and tail word arrive from
+the issue partition at 3/5 of the cycle, and the bucket of the fill used to run through the
+same-cycle append bypass of the AW list into the stage-1 lookup of B and the push into the done
+queue. The lists now take the append from the append register, so that path starts from a flop.
+The firewall read data leave the read data register instead of running from the SRAM through the
+row multiplexer of its wrapper to exe_csr_fw_rdata.
+
+The bucket state of the write queue head (atomic pending and AW list busy) is looked up one cycle
+ahead for both heads that the next cycle can have, the head that stays and the entry behind it
+(next_data of dsl_ib_exe_rfq), and the pop selects one at the edge. An atomic fill or AW list
+append at that edge is applied ahead. A clear at that edge (the B of an atomic, or the pop that
+empties an AW list) is matched with the bucket ahead and applied in the issue cycle with a flag
+registered in dsl_ib_exe_ctx, so issue is unchanged cycle for cycle. The slot allocator registers
+the index of the next cycle (alloc_index_q in dsl_ib_exe_free), so arr_slot leaves a flop toward
+the write data partition.
 
 The unit is laid out as three partitions (see Layout partitions), and every signal between them
 leaves a flop. The W job is queued from the issue stage 2 registers, one cycle after the AW, so
@@ -1622,20 +1784,18 @@ dsl_ib_exe    Issue and checks      dsl_ib_exe own logic, u_fw, u_hdr_ram, u_rea
 dsl_ib_exe    Contexts              u_ctx                                                      29,052
 dsl_ib_exe    Write data            u_wr with its g_data_row[0..1].u_data_ram                  29,235
 dsl_csr       Outbound windows      u_win.u_ob                                                 19,962
-dsl_csr       Registers             dsl_csr own logic, u_win with the outbound read            52,594
-                                    multiplexers, u_win.u_ib, u_cnt, u_rd_apb, u_rd_mgt
-dsl_rx_unpk   Parse                 u_parse (with g_record[0..14].u_pos)                       15,860
-dsl_rx_unpk   Requests              u_line_req (with u_rot), u_mask                            49,405
-dsl_rx_unpk   Responses, messages   u_line_rsp (with u_rot), u_mgt                             ~47,000
+dsl_csr       Inbound windows       u_win.u_ib                                                 12,198
+dsl_csr       Registers             dsl_csr own logic, u_win with the outbound and inbound     49,059
+                                    read multiplexers, u_cnt, u_rd_apb, u_rd_mgt
+dsl_rx_unpk   Parse                 u_parse (with g_record[0..14].u_pos)                       26,458
+dsl_rx_unpk   Requests              u_line_req (with u_rot), u_mask                            49,602
+dsl_rx_unpk   Responses, messages   u_line_rsp (with u_rot), u_mgt                             45,774
 ============  ====================  =========================================================  ========
 
 In dsl_rx_unpk both bodies (960 bits each), the start fields and the continuation state leave
 the parse partition from registers toward both others. The dsl_rx_unpk cell counts come from the
-syntheses of its modules alone, and the response figure is estimated from the request line and
-the management module, because the response line has not been synthesized alone.
-
-The dsl_rx_unpk partitions were timed as their modules alone with the partition budgets, not
-as partition configurations (make synth-parts).
+syntheses of its partition configurations (make synth-units UNITS=dsl_rx_unpk_part_parse,
+_part_req and _part_rsp), whose timing is given with the unit.
 
 Inbound executor and register partitions
 ========================================
@@ -1652,50 +1812,89 @@ fill_*, tail_word             Issue and checks  Contexts          Issue stage 2 
 sweep_done                    Issue and checks  Contexts          Sweep flag
 ctx_free_valid, _index        Contexts          Issue and checks  Release register
 aw_busy, atm_pending          Contexts          Issue and checks  Per-bucket flops
-ar_head_wait, aw_head_wait    Contexts          Issue and checks  OR of the three pending flags
+ar_head_wait, aw_head_wait    Contexts          Issue and checks  OR of the four pending flags
+aw_pop_id                     Contexts          Issue and checks  AW list pop stage register
+atm_clear_bucket              Contexts          Issue and checks  Atomic bucket file read data
+aw_emptied, atm_cleared       Contexts          Issue and checks  Clear flags
 err_count                     Contexts          Issue and checks  Error queue count
 job_*                         Issue and checks  Write data        Issue stage 2 registers
-arr_slot                      Issue and checks  Write data        Slot counter or ring output buffer
+arr_slot                      Issue and checks  Write data        Slot index register (alloc_index_q)
 job_count, free_*             Write data        Issue and checks  Job queue count, read register
-sw_addr, sw_wdata, sw_wmask   Registers         Outbound windows  APB or management registers
-sw_apb_armed, sw_mgt_we       Registers         Outbound windows  APB flags, management state
+sw_addr, sw_wdata, sw_wmask   Registers         Both windows      APB or management registers
+sw_apb_armed, sw_mgt_we       Registers         Both windows      APB flags, management state
 obw_*                         Outbound windows  Registers         Window registers
+ibw_*                         Inbound windows   Registers         Window registers
 ============================  ================  ================  =====================================
 
 The response line leaves the contexts partition through one AND-OR per bit, selected per 8-byte
 quantum by flops loaded with the response, and quanta outside the message carry zeros. The
-outbound windows take apb_psel and apb_penable straight from the unit inputs and are written in
-the cycle of the APB access, as before. Their read multiplexers sit in dsl_csr_win, next to the
-read data registers of dsl_csr.
+outbound and the inbound windows each take apb_psel and apb_penable straight from the unit inputs
+and are written in the cycle of the APB access. The inbound windows formerly took the combined
+write enable of dsl_csr, which ran from apb_psel through the registers partition. The read
+multiplexers of both window sets sit in dsl_csr_win, next to the read data registers of dsl_csr,
+so each window partition holds flops and write decode only.
 
 The worst setup slack of the partitions alone at the slow corner before placement is given in
-the following table. dsl_ib_exe_ctx, dsl_ib_exe_wr and dsl_csr_win_ob were each run by make
-synth-units from a copy of the unit's configuration with the module as DESIGN_NAME, so every
-port that is not a port of dsl_top has the budget of a port between two partitions.
+the following table. The contexts and issue rows were taken from the partition configurations
+(make synth-units UNITS=dsl_ib_exe_part_ctx and UNITS=dsl_ib_exe_part_issue). dsl_ib_exe_wr was
+run by make synth-units from a copy of the unit's configuration with the module as DESIGN_NAME,
+so every port that is not a port of dsl_top has the budget of a port between two partitions.
 
 ==========================  =======  =======  ==========  ==========================================
 Partition (module)          Flops    Cells    Slack (ps)  Worst path
 ==========================  =======  =======  ==========  ==========================================
-Contexts (dsl_ib_exe_ctx)    5,727   28,068       -13.4   fill_bucket through the AW list append
-                                                          bypass and B stage 1 to the done queue
+Contexts (dsl_ib_exe_ctx)    5,802   28,865       580.7   out_quanta0_q to exe_pack_rsp_data
+Issue and checks             1,330   17,873       622.2   alloc_index_q to arr_slot (u_wr)
+(dsl_ib_exe_part_issue)
 Write data (dsl_ib_exe_wr)   4,826   29,236       575.7   arr_opcode to the data SRAM enables
-Outbound windows             3,776   20,028       684.0   en_q to obw_en
-(dsl_csr_win_ob)
 ==========================  =======  =======  ==========  ==========================================
 
-The contexts partition does not meet the rule yet. The fill arrives from the issue stage 2
-registers at 3/5 of the cycle, and the lists bypass a fill appended in the same cycle into the
-stage-1 lookup of B, whose result decides the push into the done queue. The response line of the
-same partition leaves 580.7 ps. dsl_ib_exe as a whole leaves 507.2 ps, from the firewall SRAM
-through the row multiplexer of its wrapper to exe_csr_fw_rdata, so this output misses the rule
-by 12.8 ps. The next path leaves 574.6 ps, from unpk_exe_hdr to the data SRAM enables. dsl_csr as
-a whole leaves 652.5 ps, from the inbound window registers to cfg_ibw_en, with 7,777 flops and
-72,556 cells. Its registers partition grew by the outbound read multiplexers to 52,594 cells,
-above the partition size of about 50,000. The issue and register partitions hold the parent's
-own logic and cannot be run alone. Their paths to and from the other partitions end or start at
-the flops listed above.
+The contexts partition meets the rule. The path from the bucket of the append through the AW list
+bypass and B stage 1 into the done queue starts at app_bucket_q and leaves 613.5 ps. Before the
+append was registered, the partition left -13.4 ps on that path.
 
-Before these changes, make synth-units with the port budgets of syn/constraints.sdc left
+The issue partition meets the rule. It was first synthesized alone before the write queue head
+lookahead and the registered slot index, and then left 369.6 ps (1,312 flops, 17,389 cells). Its
+worst paths were the B and R inputs of the manager port, which pass through the partition to the
+contexts partition through one buffer. They were timed with the chip input budget on one side and
+the partition output budget on the other, which add up to more than a cycle, because
+syn/constraints.sdc then excluded such nets only when they started at a partition input. The
+constraint file now also excludes a chip input passed on to a neighbour, which is timed in the
+receiving partition. The first path of its own logic left 506.6 ps, from the atomic-pending bits of
+the contexts partition through the write check of the write queue head and the choice of issue to
+the address of the header SRAM. That state is now looked up one cycle ahead. The write
+data partition was not run again, because its module is unchanged.
+
+dsl_ib_exe as a whole (make synth-units UNITS=dsl_ib_exe) leaves 575.0 ps with 11,961 flops.
+Before the write queue head lookahead it counted 11,940 flops and 68,458 cells and left 574.6 ps,
+from unpk_exe_hdr to the enables of the inbound data SRAMs. exe_csr_fw_rdata leaves the read data
+register and was not among the 20 worst paths of the output group, whose worst was 580.7 ps
+(out_quanta0_q to exe_pack_rsp_data). Before the read data were registered, the
+unit left 507.2 ps, from the firewall SRAM through the row multiplexer of its wrapper to
+exe_csr_fw_rdata.
+
+The registers partition of dsl_csr held the inbound windows (2,336 flops) with their write
+decode, and grew to 52,594 cells with the outbound read multiplexers. The inbound windows are
+therefore cut out as a partition of their own (dsl_csr_part_ib). The dsl_csr partitions alone
+(make synth-units UNITS=<configuration>) are given in the following table. dsl_csr as a whole
+leaves 651.8 ps with 7,777 flops and 75,946 cells.
+
+=====================================  =======  =======  ==========  ==========================================
+Partition (configuration)              Flops    Cells    Slack (ps)  Worst path
+=====================================  =======  =======  ==========  ==========================================
+Outbound windows (dsl_csr_part_ob)      3,776   20,017       672.3   en_q to obw_en
+Inbound windows (dsl_csr_part_ib)       2,304   12,198       684.2   en_q to ibw_en
+Registers (dsl_csr_part_regs)           1,697   49,059        24.0   mgt_addr of dsl_csr_mgt through the
+                                                                     attribute decode and the management
+                                                                     write value to sw_wdata (port)
+=====================================  =======  =======  ==========  ==========================================
+
+The registers partition does not meet the rule. The management write value (mgt_value) is formed
+from the attributes of the management address in the commit cycle and leaves the partition as
+sw_wdata, so the table of signals above does not yet hold for it. The same path crossed to the
+outbound windows before the split, and was not timed then.
+
+Before the storage changes, make synth-units with the port budgets of syn/constraints.sdc left
 406.2 ps in dsl_ib_exe, from unpk_exe_valid through the shared address
 multiplexer of both data SRAM rows, and 468.2 ps from the response line select to
 exe_pack_rsp_data. dsl_csr left 646.0 ps, from dev_id_q to cfg_node_id, but the read
@@ -1723,8 +1922,8 @@ registers through little logic, because the macros are placed away from most of 
 
 make synth of the whole design leaves 675.9 ps before placement at the slow corner, on the parse
 position of dsl_rx_unpk, and the credit loop through dsl_tx_pack and dsl_crd leaves 924.8 ps.
-dsl_tx_pack alone, with the ports of the previous constraints, leaves 304.3 ps, so it does not
-meet the rule yet.
+dsl_tx_pack alone leaves 515.8 ps (make synth-units UNITS=dsl_tx_pack), so it misses the rule by
+4.2 ps on pack_axi_rd_valid.
 
 Port budgets
 ============
@@ -1782,7 +1981,9 @@ Unit        Flops     Cells     Before (ps)  After (ps)   Worst path after
 dsl_ob_axi  8,884     46,543    693.7        693.7        axi_trk_wr_valid flop to its port
 dsl_lnk     187       1,975     626.4        626.4        lnk_state flop to its port
 dsl_crd     130       1,693     512.7        529.6        unpk_crd_ret_cnt to tx_count_q
-dsl_mgt     1,838     9,690     491.3        518.8        NTF_REG through the pick into due_q
+dsl_mgt     1,838     10,765    466.8        511.8        NTF_REG through the registered check, the
+                                                          slot pick and the route select into the
+                                                          output message register
 ==========  ========  ========  ===========  ===========  =============================================
 
 Two paths missed the rule. In dsl_crd, the packer's taken flag (now pack_crd_ret_ready, a flop
@@ -1792,12 +1993,21 @@ The next offer is now formed for both outcomes, which the taken flag only select
 registers, and the cells grow by 263. In dsl_mgt, NTF_REG ran through the drop of a changed
 entry, the slot pick, the route multiplexer, the reduction of the selected route length and the
 output arbitration of dsl_mgt into the message register and back into the due flags. The path
-flag of every route is now formed before the pick, which gives the figure in the table, where
-the worst path runs from NTF_REG through the pick and the output arbitration of dsl_mgt back
-into the due flags. The output grant therefore now reaches the slots without waiting for
-ntf_valid, and the grant takes the lowest live slot directly. The unit has not been synthesized
-again since that change. NTF_REG is still used in the cycle in which it changes, as the interface
-specification requires. Neither change adds a register or a cycle on either idle path.
+flag of every route is now formed before the pick, and the output grant reaches the slots without
+waiting for ntf_valid and takes the lowest live slot directly. make synth-units on that RTL left
+466.8 ps, with 1,838 flops and 10,771 cells, from NTF_REG through the registered check of the
+entry, the slot pick, the route select and the output arbitration into the message register of
+the output (mgt_pack_msg).
+
+The message register was loaded only when a response was retired or a notification taken, so
+its 320 enables waited for the output arbitration, which waits for the notification pick. It is
+now loaded in every cycle in which it is free, with the response or the notification chosen by
+the turn and the two requests, and its value only counts while mgt_pack_valid is set. A message
+that waits for tx_pack is held (a_pack_hold), and no register or cycle is added. The unit then
+leaves 511.8 ps, so it still misses the rule by 8.2 ps on the path from NTF_REG through the
+registered check (a 32-bit OR), the slot pick and the route select into the message register.
+NTF_REG is still used in the cycle in which it changes, as the interface specification requires.
+Neither change adds a register or a cycle on either idle path.
 
 Partition configurations
 ========================
@@ -1832,14 +2042,17 @@ dsl_ib_exe_part_issue       dsl_ib_exe                    all but u_ctx and u_wr
 dsl_ib_exe_part_ctx         dsl_ib_exe                    u_ctx
 dsl_ib_exe_part_wdata       dsl_ib_exe                    u_wr, with the data SRAMs
 dsl_csr_part_ob             dsl_csr                       u_win/u_ob
-dsl_csr_part_regs           dsl_csr                       all but u_win/u_ob
+dsl_csr_part_ib             dsl_csr                       u_win/u_ib
+dsl_csr_part_regs           dsl_csr                       all but u_win/u_ob and u_win/u_ib
 dsl_rx_unpk_part_parse      dsl_rx_unpk                   all but u_line_req, u_mask, u_line_rsp, u_mgt
 dsl_rx_unpk_part_req        dsl_rx_unpk                   u_line_req, u_mask
 dsl_rx_unpk_part_rsp        dsl_rx_unpk                   u_line_rsp, u_mgt
-dsl_tx_pack_part_req        dsl_tx_pack                   u_req
-dsl_tx_pack_part_rsp        dsl_tx_pack                   u_rsp, u_rsp_rot
-dsl_tx_pack_part_rot        dsl_tx_pack                   u_req_rot, u_mgt_rot
-dsl_tx_pack_part_ctl        dsl_tx_pack                   all but the four groups above
+dsl_tx_pack_part_ctl        dsl_tx_pack                   u_ctl
+dsl_tx_pack_part_line       dsl_tx_pack                   u_line
+dsl_tx_pack_part_rsp        dsl_tx_pack                   u_rsp_data
+dsl_tx_pack_part_body       dsl_tx_pack                   u_body
+dsl_tx_pack_part_cont_next  dsl_tx_pack                   u_cont_next
+dsl_tx_pack_part_cont_rest  dsl_tx_pack                   u_cont_rest
 ==========================  ============================  ==============================================
 
 A port created by a cut takes the budgets between partitions. A cut parent can pass a net from

@@ -263,8 +263,9 @@ Top-level tests
 ===========================
 
 The top-level tests are in dv/top/top_tests.py, dv/top/abort_tests.py, dv/top/mgmt_tests.py,
-dv/top/recovery_tests.py, dv/top/cover_tests.py and dv/top/release_tests.py, with one pytest
-entry each in dv/top/test_top.py. They are listed in the following table.
+dv/top/recovery_tests.py, dv/top/cover_tests.py, dv/top/release_tests.py and
+dv/top/stress_tests.py, with one pytest entry each in dv/top/test_top.py. They are listed in the
+following table.
 
 ========================  =====================================================================
 Test                      What it checks
@@ -466,6 +467,33 @@ inbound_window_change     A peer reads a's inbound window 0 every 20 cycles whil
                           DATA flit toward a carries a request. A request whose flit reaches
                           pcs_rx 16 or more cycles after the write took effect is answered
                           DECERR, and one answered before the write began is answered OKAY
+tag_exhaustion_refill     400 reads and 400 writes to three peers that withhold their
+                          responses, so 252 read tags and 256 write tags are held at once, then
+                          released in random bursts. No more tags are held than the
+                          specification allows, every tag alternates request and response with
+                          the next generation, every R beat and B follows the response of its
+                          own piece, data match the reference memory, CNT_TRK_STALE and
+                          CNT_TIMEOUT stay unchanged
+loss_offset_sweep         Two halves of six same-ID reads and six same-ID writes of 256 bytes
+                          over three peers, 60 cycles apart, with LINK_CTRL.EN cleared 0 to 27
+                          cycles after the first AW of the second half, one loss and one pair
+                          of IDs per round. A piece whose response reached pcs_rx before the
+                          discard window is OKAY with its data, a piece without one is SLVERR
+                          inside the abort completion bound, a request seen whole at the switch
+                          is not answered before its abort deadline, no request leaves after
+                          the loss, and CNT_TRK_STALE counts the responses that come later
+inbound_firewall_stress   Four peers, two of them on one manager-port write ID, keep 40 mixed
+                          RD, WR, WRP and ATM requests each in flight to node a, with write,
+                          atomic and write chains on one address, while the network-on-chip
+                          answers after random delays and software rewrites the row of one
+                          peer 12 times. Each firewall access completes within four cycles,
+                          each response carries the status of a row in force at its lookup,
+                          data follow the reference memory, CNT_DENIED equals the denials seen
+quarantine_refill         Every read and write tag is aborted at a loss while more bursts wait
+                          for tags. The link returns inside a QUARANTINE of 6,000 cycles, the
+                          withheld responses are counted stale, and the waiting pieces take the
+                          returning tags back to back, none inside the quarantine, each with
+                          the next generation and its own data
 ========================  =====================================================================
 
 dv/top/test_regmap.py compares the register chapter of the specification with
@@ -490,7 +518,7 @@ register write and the first cycle with pcs_enable low. H is counted generously 
 response delivered from the deadline to the end of the sweep plus the pieces dropped at a later
 loss in that span.
 
-The cases of the second review are covered by the rows in the following table.
+The corner cases in the following table are covered by the tests named in it.
 
 ==================================================================  =========================
 Case                                                                Test
@@ -505,6 +533,11 @@ Two same-ID reads of one address while a local write changes it,    same_id_read
 the second must not return older data than the first
 A tag must not time out while its request is still queued behind a  tag_behind_responses
 saturating response stream
+Tags of both kinds run out and return in bursts                     tag_exhaustion_refill
+The link is lost at every cycle offset of a stream of messages      loss_offset_sweep
+A firewall row changes under full-rate inbound traffic              inbound_firewall_stress
+Two sources share one manager-port write ID                         inbound_firewall_stress
+The quarantine of every tag ends while pieces wait                  quarantine_refill
 ==================================================================  =========================
 
 The requirements of the management plane are covered by the tests in the following table.
@@ -876,6 +909,11 @@ expected failures. An entry whose test passes fails the run, so the list stays c
 is empty. quarantine_ring_full and window_change_reads failed before their fixes in dsl_ob_trk
 and dsl_ob_axi.
 
+The four stress tests (tag_exhaustion_refill, loss_offset_sweep, inbound_firewall_stress and
+quarantine_refill) were added after that run and are not in its count. They passed when run with
+pytest on dv/top, selected with -k, with the stale request drop of dsl_ob_trk in place.
+loss_offset_sweep fails without that drop.
+
 The units with a testbench of their own have their tests in the folders of the following table,
 each run by pytest through make test.
 
@@ -894,6 +932,59 @@ dv/unit/ib_exe         dsl_ib_exe
 dv/unit/rx_unpk        dsl_rx_unpk
 dv/unit/mgt            dsl_mgt with dsl_csr, and dsl_mgt alone
 =====================  ========================================================================
+
+The unit tests and checker assertions of the following table cover the pipeline cases described
+in the design description.
+
+=============================  ================================================================
+Test or assertion              What it checks
+=============================  ================================================================
+list_append_next_to_pop        Single-beat reads and writes of two sources on one bucket,
+(dv/unit/ib_exe,               answered one cycle after the address. Appends meet pops of the
+test_ib_exe.py)                bucket in the same cycle and in both adjacent orders, and a
+                               first R beat arrives in the cycle of its own append to an empty
+                               list. Every response is checked against the reference model
+firewall_read_racing_lookups   Software reads of rows with known contents while lookups take
+(dv/unit/ib_exe,               the firewall memory in the cycle behind each grant. Each read
+test_ib_exe.py)                returns its own row within the access bound of 4 cycles
+lowest_window_index            Nested windows 3, 17 and 31 with different rights for one
+(dv/unit/ib_exe,               source. Each request is checked against the lowest window that
+test_ib_exe.py)                holds it
+list_three_stage_appends       dsl_ib_exe_list alone with four pending slots, appends three
+(dv/unit/ib_exe,               cycles after the pend_busy check and bursts from the append
+test_ib_exe_store.py)          cycle. Every pending slot is taken in some cycle
+dsl_ib_exe_chk                 The list append of a read or plain write lands no later than the
+                               cycle after its AR or AW is taken, and a software access is
+                               answered within four cycles
+loss_held_request              Groups of six 256-byte bursts of one ID (reads, writes, and
+(dv/unit/ob_trk,               writes with two data atomics), with the link lost 0 to 7 cycles
+test_ob_trk.py)                after the first acceptance and the packer ready or stalled
+                               before the loss (48 losses). The bench option ready_follows_link
+                               takes no request from the cycle after a loss until the link is
+                               up, and the link stays down past the bound. Every R must arrive
+                               by t_L + B + 16 + 2 x N_R and every B by t_L + B + 16 + N_B,
+                               with B = max(ABORT_BOUND, 528), only a started request may count
+                               an abort, and no request of the group may leave after the loss
+loss_with_body_offered         The packer offers a body against a high ready in the first cycle
+(dv/unit/tx_pack,              of a loss. The body is not handed on, and the loss flush clears
+test_tx_pack.py)               it
+body_refused_at_loss           A body is offered against a high ready of dsl_tx_rply in the
+(dv/unit/link,                 first cycle of a loss, and no DATA body leaves in that cycle
+test_link.py)
+continuation_window            Requests with and without mask quanta and read responses over
+(dv/unit/rx_unpk,              two and three flits, with their last quantum at every body
+test_rx_unpk.py)               position and a management message behind them, back to back and
+                               with gaps. a_cont_range_req and a_cont_range_rsp check the write
+                               enables of every continuation
+loss_meets_continuation        The link drops in the cycle of a flit that starts a message
+(dv/unit/rx_unpk,              running on, in the cycle of its continuation and one cycle after
+test_rx_unpk.py)               the start, and a message ending at every body position follows
+                               zero to two cycles later
+test_apb_mgt_window_race       A management WRITE or RESET and an APB write to one window
+(dv/unit/csr, test_csr.py)     register of each set, with the APB write completing from two
+                               cycles before the commit cycle to several after it. The register
+                               must end with the later write
+=============================  ================================================================
 
 The targets measured in that run are given in the following table.
 
