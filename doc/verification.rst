@@ -1116,26 +1116,62 @@ dv/netlist/equiv.tcl reads the unit's RTL with -DSYNTHESIS and its netlist with 
 functions from the Liberty files, and flattens both. The macros are cut out on both sides,
 their outputs becoming free inputs and their inputs outputs, and are paired by instance path.
 Both sides start in their reset state. The netlist keeps reset flops in cells that store the
-inverted value (DFFASRHQNx1), so an all-zero start is not the same state on both sides. A
-Yosys simulation step with rst_n low therefore sets every reset flop, and the flops without
-reset start at zero on both sides (setundef -init -zero). That is the same state only while
-those flops are cells that store the true value, as the DFFHQx4 cells of the units do.
+inverted value (DFFASRHQNx1), so a Yosys simulation step with rst_n low sets every reset flop,
+and the flops without reset start at zero on both sides (setundef -init -zero).
 
-A register without reset that is loaded with a constant in some bits holds those bits from
-its first load on, and synthesis replaces them by tie cells. Its zero start would then differ
-from the netlist (the CTRL_MAGIC bits of the control flit held by dsl_lnk). The RTL side is
-therefore run through opt -fine before the start state is set, which ties off the same bits.
-Asynchronous resets are turned into resets sampled at the clock (async2sync) on both sides.
-Yosys builds a miter that pairs the ports by name and writes it as AIGER, and yosys-abc's
-dprove, the sequential equivalence engine behind dsec, proves its output constant. A proof
-that ends undecided or runs past EQUIV_TIMEOUT (3,600 s) fails the unit.
+A register without reset that is loaded with a constant in some bits holds those bits from its
+first load on, and synthesis replaces them by tie cells (the CTRL_MAGIC bits of the control
+flit held by dsl_lnk). The RTL side is therefore run through opt -fine before the start state
+is set. Synthesis keeps large submodules (SYNTH_HIERARCHICAL, for example the dsl_crc32 and
+dsl_mgt_ntf instances), and a constant that enters such a submodule through a port is not
+tied off. The RTL is therefore read with its hierarchy, the submodules that the netlist keeps
+are kept during opt -fine, and the RTL is flattened only afterwards. Without this step the
+dsl_mgt netlist was reported different in frame 0, on bits 4, 5, 6 and 8 of mgt_pack_msg,
+which the RTL side tied off and the netlist kept in flops.
 
-The run is then repeated on a netlist in which the first BUFx2 or INVx1 that drives an output
-of the unit is swapped for the other, and that netlist must be found different. The output is
-flipped in every state, so the change is always visible. An AND2x2 made an OR2x2, used before,
-can sit behind a long counter, where dprove's bounded search does not reach it (the changed
-dsl_lnk netlist had no verdict after two minutes). The changed cell only shows that the miter
-and the engine report a difference, not that a fault deep in the logic would be found.
+Yosys builds a miter that pairs the ports by name and writes it as AIGER. The flit CRC-32
+(dsl_crc32) is a matrix of 256 parity trees over 124-bit slices of the flit, which synthesis
+rebuilds in its own order, and SAT sweeping cannot prove two parity trees equal when their operands are
+grouped differently. dv/netlist/equiv_xor.py therefore reduces every XOR node of the miter to
+the set of its non-XOR inputs and builds each set again as one chain. The rewrite keeps the
+function of every node, so a verdict on the rewritten miter holds for the original one. The
+inputs of a chain are ordered by a random simulation of the miter from its start state, with
+each input in the phase that starts at 0, so that a flop of the RTL and its copy in the
+netlist take the same place in their chains. yosys-abc then runs signal correspondence
+(&scorr), a bounded check of 8 cycles (bmc3) and dprove on the reduced miter. A proof that
+ends undecided or runs past EQUIV_TIMEOUT (900 s for each yosys-abc run) fails the unit.
+
+dv/netlist/equiv_mutant.py then writes netlists with one AND2 made an OR2, each of which must
+be found different. One change is made outside the CRC, and one inside every dsl_crc32
+instance of the unit. The changed cell drives a flop or an output port, directly or through
+one more cell, so that the change is seen within a cycle. When a changed netlist is proved
+equal or left undecided, the next such cell is tried, up to three, and the unit fails if none
+is found different. In a netlist without kept submodules the CRC cells are found by the
+instance path in the names of the flops they drive.
+
+The results are given in the following table. The netlists came from make synth-units of the
+RTL in the tree on this run, dsl_mgt again after a change of dsl_mgt.v, and dsl_tx_rply with
+the refusal of a body offered in the loss cycle. The machine was shared with other synthesis
+runs (load 11 to 16 on 8 cores), so the wall times are long.
+
+===========  ======  =============  ===========================  ===========================
+Unit         Result  Netlist proof  Changed outside the CRC      Changed inside the CRC
+===========  ======  =============  ===========================  ===========================
+dsl_lnk      Equal   1.1 s          Different, frame 1, 0.5 s    No CRC
+dsl_crd      Equal   4.3 s          Different, frame 2, 0.7 s    No CRC
+dsl_mgt      Equal   33.7 s         Different, frame 3, 2.0 s    No CRC
+dsl_rx_chk   Equal   12.9 s         Different, frame 1, 7.2 s    Different, frame 4, 91.9 s
+dsl_ob_axi   Equal   203.7 s        Different, frame 0, 13.7 s   No CRC
+dsl_tx_rply  Equal   394.8 s        Different, frame 1, 5.5 s    Different, frame 8, 389.6 s
+===========  ======  =============  ===========================  ===========================
+
+The times are those of the yosys-abc runs. Building the miters took most of the rest, about
+3.5 minutes for each of dsl_ob_axi and dsl_tx_rply. The whole target took 1,901 s (31.7
+minutes, 18 minutes of it on dsl_tx_rply), and no run needed more than 0.2 GB. Before the XOR
+rewrite, dprove left 1,806 of 8,776 flops of the dsl_rx_chk miter unmatched, and on the CRC
+alone (dsl_crc32 of dsl_rx_chk synthesized with Yosys and ABC) it ended undecided after 270 s,
+while the rewritten miter was proved in 0.2 s. With the chain inputs ordered by their number
+instead of by simulation, the dsl_rx_chk miter ended undecided after 275 s.
 
 Netlist results
 ===============
@@ -1181,22 +1217,7 @@ running rw_directed with a copy of the RTL renamed dsl_top_gate as instance a, w
 and tb_xreset.v was checked the same way in Icarus at f1ada5c, where the RTL passed with reset
 and failed with +no_reset.
 
-make equiv ran over the six units with EQUIV_TIMEOUT set to 1,500 s, as separate runs so that
-they could go in parallel. The earlier netlists of dsl_lnk, dsl_crd and dsl_mgt were proved
-equal as well. Its results are given in the following table, with the dprove time
-of the netlist run.
-
-===========  ========================================  ===========  ==============================
-Unit         Result                                    dprove       Changed netlist
-===========  ========================================  ===========  ==============================
-dsl_lnk      Equal                                     2.1 s        Found different in 0.2 s
-dsl_crd      Equal                                     3.3 s        Found different in 0.3 s
-dsl_mgt      Equal                                     82 s         Found different in 0.4 s
-dsl_rx_chk   Undecided, 1,806 of 8,776 miter flops     769 s        Not run
-             left in the reduced miter
-dsl_ob_axi   Equal                                     487 s        Found different in 1.2 s
-dsl_tx_rply  Not finished (13,060 miter flops)         1,500 s      Not run
-===========  ========================================  ===========  ==============================
+The make equiv results of this release are given in section Equivalence.
 
 No proof needed more than 0.3 GB. The two units without a result are the two that contain the
 CRC-32 of a whole flit (dsl_crc32), and the induction of dprove reached its conflict limit on
