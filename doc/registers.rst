@@ -137,8 +137,10 @@ A management operation is executed in four steps. The request is accepted in a
 cycle with mgt_csr_req_valid and mgt_csr_req_ready high. The register is read in
 the next cycle, the read cycle. The read cycle is repeated while an APB write
 completes in it, or while exe_csr_fw_done is high in it. The following cycle is
-the commit cycle, in which the value read is compared and the register is
-written. The cycle after that reads the result, and csr_mgt_rsp_valid is high for
+the commit cycle, in which the register is written. The value read is compared
+at the end of the read cycle and the outcome is registered, which gives the same
+result as a compare in the commit cycle, because nothing writes the register in
+between. The cycle after that reads the result, and csr_mgt_rsp_valid is high for
 one cycle, two cycles after the commit cycle. mgt_csr_req_ready is high again in
 that response cycle, so an operation takes at least four cycles.
 

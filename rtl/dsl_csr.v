@@ -372,6 +372,7 @@ module dsl_csr (
   wire [              REG_ADDR_W-1:0] mgt_addr;
   wire [                  ATTR_W-1:0] mgt_attr;
   wire                                mgt_in_commit;
+  wire                                mgt_load;
   wire                                mgt_commit;
   wire [              REG_DATA_W-1:0] mgt_value;
 
@@ -494,6 +495,7 @@ module dsl_csr (
       .fw_done       (exe_csr_fw_done),
       .fw_busy       (fw_busy_q),
       .commit        (mgt_in_commit),
+      .wr_load       (mgt_load),
       .wr_en         (mgt_commit),
       .wr_data       (mgt_value)
   );
@@ -514,6 +516,48 @@ module dsl_csr (
   assign sw_addr     = sw_from_mgt ? mgt_addr : apb_addr_q;
   assign sw_wdata    = sw_from_mgt ? mgt_value : apb_wdata_q;
   assign sw_wmask    = sw_from_mgt ? ALL_ONES : strobe_mask(apb_strb_q);
+
+  // Window write registers
+  // The window partitions take their own copy of the write port, so that the
+  // fanout of the registers here stays off the partition outputs. The copy
+  // takes the management write in its last read cycle and the APB write in
+  // every capture cycle. An APB access completes only after a capture cycle
+  // that is not the last read cycle, and an access phase in the commit cycle
+  // captures again, so the copy equals the write port in every write. The
+  // commit cycle follows the last read cycle, so the windows also arm APB
+  // from a copy of the commit state of their own.
+  reg                   win_commit_q;
+  reg  [REG_ADDR_W-1:0] win_addr_q;
+  reg  [REG_DATA_W-1:0] win_wdata_q;
+  reg  [REG_DATA_W-1:0] win_wmask_q;
+  wire                  win_apb_armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_commit_q <= 1'b0;
+    end else begin
+      win_commit_q <= mgt_load;
+    end
+  end
+
+  assign win_apb_armed = apb_ready_q && !win_commit_q && apb_write_q && !apb_err_q &&
+      !apb_fw_refused;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_addr_q  <= {REG_ADDR_W{1'b0}};
+      win_wdata_q <= {REG_DATA_W{1'b0}};
+      win_wmask_q <= {REG_DATA_W{1'b0}};
+    end else if (mgt_load) begin
+      win_addr_q  <= mgt_addr;
+      win_wdata_q <= mgt_value;
+      win_wmask_q <= ALL_ONES;
+    end else if (apb_capture) begin
+      win_addr_q  <= apb_paddr;
+      win_wdata_q <= apb_pwdata;
+      win_wmask_q <= strobe_mask(apb_pstrb);
+    end
+  end
 
   function automatic sw_hit;
     input [REG_ADDR_W-1:0] addr;
@@ -920,11 +964,11 @@ module dsl_csr (
       .rst_n       (rst_n),
       .apb_psel    (apb_psel),
       .apb_penable (apb_penable),
-      .sw_apb_armed(apb_armed),
+      .sw_apb_armed(win_apb_armed),
       .sw_mgt_we   (mgt_commit),
-      .sw_addr     (sw_addr),
-      .sw_wdata    (sw_wdata),
-      .sw_wmask    (sw_wmask),
+      .sw_addr     (win_addr_q),
+      .sw_wdata    (win_wdata_q),
+      .sw_wmask    (win_wmask_q),
       .rd_addr_apb (apb_paddr),
       .rd_data_apb (apb_rd_win),
       .rd_addr_mgt (mgt_addr),

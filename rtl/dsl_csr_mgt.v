@@ -23,6 +23,7 @@ module dsl_csr_mgt (
     fw_done,
     fw_busy,
     commit,
+    wr_load,
     wr_en,
     wr_data
 );
@@ -68,10 +69,11 @@ module dsl_csr_mgt (
   input wire fw_done;
   input wire fw_busy;
 
-  // Write port, used in the commit cycle
+  // Write port, loaded in the last read cycle and used in the commit cycle
   output wire commit;
+  output wire wr_load;
   output wire wr_en;
-  output reg [REG_DATA_W-1:0] wr_data;
+  output wire [REG_DATA_W-1:0] wr_data;
 
   // ==========================================================================
   // Operation state
@@ -90,72 +92,98 @@ module dsl_csr_mgt (
   reg  [  STATUS_W-1:0] status_q;
   reg                   rsp_valid_q;
   reg  [REG_DATA_W-1:0] rsp_rdata_q;
-  reg  [  STATUS_W-1:0] status;
-  reg                   write;
+  reg                   wr_en_q;
   wire                  accept;
   wire                  read_hold;
+  wire                  load;
   wire                  writable;
   wire                  fw_refused;
-  wire                  at_reset;
-  wire                  is_holder;
+  wire [  STATUS_W-1:0] status;
+  wire [  STATUS_W-1:0] status_read;
+  wire                  write_early;
+  wire [REG_DATA_W-1:0] value;
 
   assign accept     = req_valid && ready_q;
   assign read_hold  = apb_write_done || fw_done;
+  assign load       = (state_q == ST_READ) && !read_hold;
   // The attributes are decoded from addr_q, which holds still for the
   // whole operation, so they are used as they stand
   assign writable   = rd_mapped && (rd_access != ACC_RO);
   assign fw_refused = ((rd_access == ACC_FW) || (rd_access == ACC_FWCMD)) && fw_busy;
-  assign at_reset   = (cur_q == rd_reset);
-  assign is_holder  = (mgr_q == cur_q);
 
   // ==========================================================================
   // Commit decision
   // ==========================================================================
-  always @* begin
-    status  = MGT_ST_OK;
-    write   = 1'b0;
-    wr_data = wdata_q;
-    case (op_q)
-      MGT_OP_READ: begin
-        if (!rd_mapped) begin
-          status = MGT_ST_BADADDR;
+  // Status of an operation on the value read. Every operation but a read
+  // writes when its status is OK.
+  function automatic [STATUS_W-1:0] verdict;
+    input [OP_W-1:0] op;
+    input mapped;
+    input writable_reg;
+    input [ACC_W-1:0] access;
+    input refused;
+    input [REG_DATA_W-1:0] current;
+    input [REG_DATA_W-1:0] reset_value;
+    input [MG_MGR_W-1:0] mgr;
+    begin
+      verdict = MGT_ST_OK;
+      case (op)
+        MGT_OP_READ: begin
+          if (!mapped) begin
+            verdict = MGT_ST_BADADDR;
+          end
         end
-      end
-      MGT_OP_WRITE: begin
-        if (!writable) begin
-          status = MGT_ST_BADADDR;
-        end else if (rd_access == ACC_CLAIM) begin
-          status = MGT_ST_DENIED;
-        end else if (fw_refused) begin
-          status = MGT_ST_FAILED;
-        end else begin
-          write = 1'b1;
+        MGT_OP_WRITE: begin
+          if (!writable_reg) begin
+            verdict = MGT_ST_BADADDR;
+          end else if (access == ACC_CLAIM) begin
+            verdict = MGT_ST_DENIED;
+          end else if (refused) begin
+            verdict = MGT_ST_FAILED;
+          end else begin
+            verdict = MGT_ST_OK;
+          end
         end
-      end
-      MGT_OP_CWRITE: begin
-        if (!writable) begin
-          status = MGT_ST_BADADDR;
-        end else if (fw_refused || !at_reset) begin
-          status = MGT_ST_FAILED;
-        end else begin
-          write = 1'b1;
+        MGT_OP_CWRITE: begin
+          if (!writable_reg) begin
+            verdict = MGT_ST_BADADDR;
+          end else if (refused || (current != reset_value)) begin
+            verdict = MGT_ST_FAILED;
+          end else begin
+            verdict = MGT_ST_OK;
+          end
         end
-      end
-      MGT_OP_RESET: begin
-        if (!writable) begin
-          status = MGT_ST_BADADDR;
-        end else if ((rd_access == ACC_CLAIM) && !is_holder) begin
-          status = MGT_ST_DENIED;
-        end else if (fw_refused) begin
-          status = MGT_ST_FAILED;
-        end else begin
-          write   = 1'b1;
-          wr_data = (rd_access == ACC_W1C) ? ALL_ONES : rd_reset;
+        MGT_OP_RESET: begin
+          if (!writable_reg) begin
+            verdict = MGT_ST_BADADDR;
+          end else if ((access == ACC_CLAIM) && (mgr != current)) begin
+            verdict = MGT_ST_DENIED;
+          end else if (refused) begin
+            verdict = MGT_ST_FAILED;
+          end else begin
+            verdict = MGT_ST_OK;
+          end
         end
-      end
-      default: status = MGT_ST_FAILED;
-    endcase
-  end
+        default: verdict = MGT_ST_FAILED;
+      endcase
+    end
+  endfunction
+
+  // The status is taken in the commit cycle from the value read
+  assign status = verdict(op_q, rd_mapped, writable, rd_access, fw_refused, cur_q, rd_reset, mgr_q);
+
+  // The write enable is registered in the last read cycle, from the same
+  // read data that cur_q takes, and the write value is loaded into the write
+  // registers of dsl_csr in that cycle, so the attribute decode and the
+  // compare stay off the window ports. Neither an APB write nor a firewall
+  // result lands in that cycle, so the register, its attributes and fw_busy
+  // are the ones of the commit cycle. The value depends on the operation
+  // registers alone and holds still until the response.
+  assign status_read = verdict(
+      op_q, rd_mapped, writable, rd_access, fw_refused, rd_data, rd_reset, mgr_q
+  );
+  assign write_early = (status_read == MGT_ST_OK) && (op_q != MGT_OP_READ);
+  assign value = (op_q != MGT_OP_RESET) ? wdata_q : ((rd_access == ACC_W1C) ? ALL_ONES : rd_reset);
 
   // ==========================================================================
   // Sequence
@@ -172,8 +200,10 @@ module dsl_csr_mgt (
       status_q    <= MGT_ST_OK;
       rsp_valid_q <= 1'b0;
       rsp_rdata_q <= {REG_DATA_W{1'b0}};
+      wr_en_q     <= 1'b0;
     end else begin
       rsp_valid_q <= 1'b0;
+      wr_en_q     <= load && write_early;
       case (state_q)
         ST_IDLE: begin
           ready_q <= 1'b1;
@@ -212,6 +242,8 @@ module dsl_csr_mgt (
   assign rsp_rdata  = rsp_rdata_q;
   assign rd_addr    = addr_q;
   assign commit     = (state_q == ST_COMMIT);
-  assign wr_en      = commit && write;
+  assign wr_load    = load;
+  assign wr_en      = wr_en_q;
+  assign wr_data    = value;
 
 endmodule

@@ -368,14 +368,23 @@ module dsl_rx_unpk_parse (
   // on in the next is rotated by its start shift as a whole.
   wire parse = valid_a_q && !lnk_loss;
   wire spill_now = parse && spill_any;
-  wire [REM_W-1:0] rem_d = lnk_loss ? {REM_W{1'b0}} : (valid_a_q ? rem_next : rem_q);
+
+  // Next state as if no loss came, for the line range below
+  wire spill_open = valid_a_q && spill_any;
+  wire [REM_W-1:0] rem_open = valid_a_q ? rem_next : rem_q;
+  wire [SHIFT_W-1:0] shift_open = spill_open ? spill_rec[RF_SHIFT+:SHIFT_W] :
+      ((valid_a_q && cont_full) ? (cs_shift_q + BODY_REM[SHIFT_W-1:0]) : cs_shift_q);
+  wire [REM_W-1:0] k0_open = spill_open ? (BODY_REM - {2'd0, spill_pos}) :
+      ((valid_a_q && cont_full) ? (cs_k0_q + BODY_REM) : cs_k0_q);
+  wire [5:0] dend_open = spill_open ? spill_rec[RF_DEND+:6] : cs_dend_q;
+
+  // Loss gate
+  wire [REM_W-1:0] rem_d = lnk_loss ? {REM_W{1'b0}} : rem_open;
   wire [VC_W-1:0] vc_d = lnk_loss ? VC_NONE : (spill_now ? spill_vc : cs_vc_q);
   wire drop_d = !lnk_loss && (spill_now ? !spill_keep : cs_drop_q);
-  wire [SHIFT_W-1:0] shift_d = spill_now ? spill_rec[RF_SHIFT+:SHIFT_W] :
-      ((parse && cont_full) ? (cs_shift_q + BODY_REM[SHIFT_W-1:0]) : cs_shift_q);
-  wire [REM_W-1:0] k0_d = spill_now ? (BODY_REM - {2'd0, spill_pos}) :
-      ((parse && cont_full) ? (cs_k0_q + BODY_REM) : cs_k0_q);
-  wire [5:0] dend_d = spill_now ? spill_rec[RF_DEND+:6] : cs_dend_q;
+  wire [SHIFT_W-1:0] shift_d = lnk_loss ? cs_shift_q : shift_open;
+  wire [REM_W-1:0] k0_d = lnk_loss ? cs_k0_q : k0_open;
+  wire [5:0] dend_d = lnk_loss ? cs_dend_q : dend_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -421,6 +430,7 @@ module dsl_rx_unpk_parse (
   reg  [LINE_VCS*SHIFT_W-1:0] line_shift_q;
   wire [         MSG_VCS-1:0] cont_valid_d;
   wire [           POS_W-1:0] cont_lim_d;
+  wire [           POS_W-1:0] cont_lim_open;
   wire [           REM_W-1:0] cont_left_d;
   wire [           POS_W-1:0] cont_count_d;
   wire [         SHIFT_W-1:0] cont_first_d;
@@ -434,17 +444,22 @@ module dsl_rx_unpk_parse (
     end
   endgenerate
 
-  assign cont_lim_d   = (rem_d >= BODY_REM) ? BODY_END : rem_d[POS_W-1:0];
+  assign cont_lim_d = (rem_d >= BODY_REM) ? BODY_END : rem_d[POS_W-1:0];
+  assign cont_lim_open = (rem_open >= BODY_REM) ? BODY_END : rem_open[POS_W-1:0];
 
   // Line range of a continuation. The body quanta under the limit that still
   // hold data of the message land on cont_count line quanta from cont_first,
   // modulo the line, with the shift of the continuation. A line that takes a
   // start writes every quantum, so the range only serves lines whose shift is
   // this one.
-  assign cont_left_d  = (dend_d > k0_d) ? (dend_d - k0_d) : {REM_W{1'b0}};
-  assign cont_count_d = (cont_left_d < {2'b00, cont_lim_d}) ? cont_left_d[POS_W-1:0] : cont_lim_d;
-  assign cont_first_d = shift_d + BODY_REM[SHIFT_W-1:0];
-  assign cont_end_d   = {1'b0, cont_first_d} + {2'b00, cont_count_d};
+  // The range is formed from the state without the loss gate to keep
+  // lnk_loss off the range arithmetic. After a loss every continuation flag
+  // is clear, so the range of that cycle is never used.
+  assign cont_left_d = (dend_open > k0_open) ? (dend_open - k0_open) : {REM_W{1'b0}};
+  assign cont_count_d = (cont_left_d < {2'b00, cont_lim_open}) ? cont_left_d[POS_W-1:0] :
+      cont_lim_open;
+  assign cont_first_d = shift_open + BODY_REM[SHIFT_W-1:0];
+  assign cont_end_d = {1'b0, cont_first_d} + {2'b00, cont_count_d};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -65,6 +65,15 @@ module dsl_csr_chk #(
     input logic [                 31:0] mgt_rd_data,
     input logic [                 31:0] mgt_cur,
     input logic [                 31:0] mgt_value,
+    input logic [                 31:0] mgt_wdata,
+    input logic [                  1:0] mgt_status,
+    input logic [                 15:0] sw_addr,
+    input logic [                 31:0] sw_wdata,
+    input logic [                 31:0] sw_wmask,
+    input logic [                 15:0] win_addr,
+    input logic [                 31:0] win_wdata,
+    input logic [                 31:0] win_wmask,
+    input logic                         win_commit,
     input logic [                 31:0] port_owner
 );
 
@@ -89,6 +98,38 @@ module dsl_csr_chk #(
                    mgt_commit && mgt_addr == PORT_OWNER && port_owner != OWNER_FREE |->
                    mgt_op == OP_RESET && mgt_mgr == port_owner && mgt_value == OWNER_FREE)
   else $error("dsl_csr: owned port taken by manager %08h", mgt_mgr);
+
+  // ==========================================================================
+  // Management write registered in the read cycle
+  // ==========================================================================
+  localparam logic [2:0] OP_READ = 3'd0;
+  localparam logic [2:0] ACC_W1C = 3'd4;
+  localparam logic [1:0] ST_OK = 2'd0;
+
+  assert property (@(posedge clk) disable iff (!armed) mgt_commit |-> mgt_in_commit)
+  else $error("dsl_csr: management write outside its commit cycle");
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   mgt_in_commit |-> mgt_commit == (mgt_status == ST_OK && mgt_op != OP_READ))
+  else $error("dsl_csr: management write enable %0d against status %0d", mgt_commit, mgt_status);
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   mgt_commit |-> mgt_value == ((mgt_op != OP_RESET) ? mgt_wdata :
+                                                ((mgt_access == ACC_W1C) ? 32'hFFFF_FFFF : mgt_reset)))
+  else $error("dsl_csr: management write value %08h differs from the operation", mgt_value);
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   mgt_commit |-> sw_addr == mgt_addr && sw_wdata == mgt_value && sw_wmask == '1)
+  else $error("dsl_csr: write port holds %04h %08h in a management commit", sw_addr, sw_wdata);
+
+  // The window copy of the write port must equal it in every write
+  assert property (@(posedge clk) disable iff (!armed)
+                   apb_commit || mgt_commit |->
+                   win_addr == sw_addr && win_wdata == sw_wdata && win_wmask == sw_wmask)
+  else $error("dsl_csr: window write copy %04h %08h differs", win_addr, win_wdata);
+
+  assert property (@(posedge clk) disable iff (!armed) win_commit == mgt_in_commit)
+  else $error("dsl_csr: window copy of the commit state differs");
 
   // ==========================================================================
   // APB port: at most one wait state, and only in a management commit cycle
@@ -367,5 +408,14 @@ bind dsl_csr dsl_csr_chk #(
     .mgt_rd_data       (mgt_rd_data),
     .mgt_cur           (u_mgt.cur_q),
     .mgt_value         (mgt_value),
+    .mgt_wdata         (u_mgt.wdata_q),
+    .mgt_status        (u_mgt.status),
+    .sw_addr           (sw_addr),
+    .sw_wdata          (sw_wdata),
+    .sw_wmask          (sw_wmask),
+    .win_addr          (win_addr_q),
+    .win_wdata         (win_wdata_q),
+    .win_wmask         (win_wmask_q),
+    .win_commit        (win_commit_q),
     .port_owner        (port_owner_q)
 );

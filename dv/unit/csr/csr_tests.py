@@ -501,6 +501,64 @@ async def test_apb_mgt_race(dut):
     env.finish()
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_apb_mgt_window_race(dut):
+    """A management WRITE or RESET and an APB write to one window register,
+    with the APB write completing from two cycles before the commit cycle to
+    several after it, including the cycles next to it. The management write
+    enable and value are registered in the read cycle, so the register must
+    end with the value of whichever write took effect last."""
+    env = await start(dut, seed=13)
+    orders = set()
+    adjacent = 0
+    targets = ("OBW_LBASE_LO3", "OBW_CTRL5", "IBW_BASE_HI7", "IBW_CTRL2")
+    for name in targets:
+        reg = BY_NAME[name]
+        target = reg.addr
+        for op in (OP_WRITE, OP_RESET):
+            for offset in range(-2, 8):
+                await env.apb_write(target, env.rng.getrandbits(32))
+                await env.cycles(3)
+                manager = env.rng.getrandbits(32)
+                software = env.rng.getrandbits(32)
+                landed = stored_value(reg, manager) if op == OP_WRITE else reg.reset
+                await FallingEdge(dut.clk)
+                log_start = len(env.apb_log)
+
+                async def apb_side():
+                    await env.cycles(max(offset, 0))
+                    await env.apb_write(target, software)
+
+                if offset < 0:
+                    apb_task = cocotb.start_soon(apb_side())
+                    await env.cycles(-offset)
+                    request = await env.mgt(op, target, manager, 0)
+                else:
+                    request = env.mgt_submit(op, target, manager, 0)
+                    apb_task = cocotb.start_soon(apb_side())
+                    await request.done.wait()
+                await apb_task
+                await env.cycles(2)
+                apb_done = [entry["done_cycle"] for entry in env.apb_log[log_start:]
+                            if entry["addr"] == target and entry["write"]][0]
+                commit = request.rsp_cycle - 2
+                assert apb_done != commit, "APB completed in a commit cycle"
+                if abs(apb_done - commit) == 1:
+                    adjacent += 1
+                final = await env.apb_read(target)
+                assert (request.status, request.rdata) == (ST_OK, landed)
+                if apb_done < commit:
+                    orders.add("apb first")
+                    assert final == landed, f"{name}: {final:#x}, management wrote {landed:#x}"
+                else:
+                    orders.add("management first")
+                    assert final == stored_value(reg, software), \
+                        f"{name}: {final:#x}, APB wrote {stored_value(reg, software):#x}"
+    assert orders == {"apb first", "management first"}, f"only {orders} was exercised"
+    assert adjacent >= len(targets) * 2, f"only {adjacent} APB writes next to a commit cycle"
+    env.finish()
+
+
 # ----------------------------------------------------------------------------
 # Configuration outputs
 # ----------------------------------------------------------------------------

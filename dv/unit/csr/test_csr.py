@@ -32,6 +32,7 @@ TESTS = [
     "test_mgt_back_to_back",
     "test_mgt_random",
     "test_apb_mgt_race",
+    "test_apb_mgt_window_race",
     "test_cfg_outputs",
     "test_reset_first_cycle",
     "test_first_cycle_reads",

@@ -126,6 +126,39 @@ def spilling_message(vc, length, rng):
     return make_management(rng)
 
 
+def window_sequence(vc, opcode, extra, span, end, rng):
+    """A message of `vc` whose last quantum falls at body position `end` of
+    the flit `span` flits after its start, behind a message of another VC
+    that sets its start position, and followed by a management message when
+    it fits. Empty when no start position gives that end."""
+    # Start position and data length that put the last quantum at `end`
+    choices = []
+    for pos in range(BODY_QUANTA - HEADER_QUANTA[vc] + 1):
+        length = (span - 1) * BODY_QUANTA + end + 1 - pos
+        if 1 <= length - extra <= 32:
+            choices.append((pos, length - extra))
+    if not choices:
+        return []
+    pos, data = rng.choice(choices)
+    offset = 8 * rng.randint(0, 32 - data)
+    if vc == VC_REQ:
+        target = make_request(rng, opcode=opcode, nbytes=8 * data, offset=offset)
+    else:
+        target = make_response(rng, opcode=opcode, status=0, nbytes=8 * data, offset=offset)
+    sequence = []
+    if pos:
+        lead_vc = VC_RSP if vc == VC_REQ else VC_REQ
+        sequence.append(message_of_length(lead_vc, BODY_QUANTA + pos, rng))
+    first = len(sequence[0]) if pos else 0
+    sequence.append(target)
+    if BODY_QUANTA - 1 - end >= HEADER_QUANTA[VC_MGT]:
+        sequence.append(make_management(rng))
+    last = first + len(target) - 1
+    assert last % BODY_QUANTA == end, "setup missed the end position"
+    assert last // BODY_QUANTA - first // BODY_QUANTA == span - 1, "setup missed the span"
+    return sequence
+
+
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
@@ -502,34 +535,10 @@ async def continuation_window(dut):
         for span in (2, 3):
             for end in range(BODY_QUANTA):
                 for gaps in (False, True):
-                    # Start position and data length that put the last
-                    # quantum at `end` of the flit `span` flits on
-                    choices = []
-                    for pos in range(BODY_QUANTA - HEADER_QUANTA[vc] + 1):
-                        length = (span - 1) * BODY_QUANTA + end + 1 - pos
-                        if 1 <= length - extra <= 32:
-                            choices.append((pos, length - extra))
-                    if not choices:
+                    sequence = window_sequence(vc, opcode, extra, span, end, rng)
+                    if not sequence:
                         continue
-                    pos, data = rng.choice(choices)
-                    offset = 8 * rng.randint(0, 32 - data)
-                    if vc == VC_REQ:
-                        target = make_request(rng, opcode=opcode, nbytes=8 * data, offset=offset)
-                    else:
-                        target = make_response(rng, opcode=opcode, status=0, nbytes=8 * data,
-                                               offset=offset)
-                    sequence = []
-                    if pos:
-                        lead_vc = VC_RSP if vc == VC_REQ else VC_REQ
-                        sequence.append(message_of_length(lead_vc, BODY_QUANTA + pos, rng))
-                    first = len(sequence[0]) if pos else 0
-                    sequence.append(target)
-                    if BODY_QUANTA - 1 - end >= HEADER_QUANTA[VC_MGT]:
-                        sequence.append(make_management(rng))
                     flits = pack_sequence(sequence, rng)
-                    last = first + len(target) - 1
-                    assert last % BODY_QUANTA == end, "setup missed the end position"
-                    assert last // BODY_QUANTA - first // BODY_QUANTA == span - 1, "setup missed the span"
                     for message in sequence:
                         expected[message.vc].append(message)
                     all_flits += flits
@@ -543,3 +552,66 @@ async def continuation_window(dut):
     if cases < 150:
         raise BenchError(f"only {cases} continuation cases were set up")
     dut._log.info(f"{cases} continuation cases, {len(all_flits)} flits")
+
+
+@watchdog(200000)
+async def loss_meets_continuation(dut):
+    """A loss in the cycle of a flit that starts a message running on, in the
+    cycle of its continuation, or one cycle after its start, followed after
+    zero to two idle cycles by a message that runs into the next flit and
+    ends at every body position. The line range is formed from the parse
+    state without the loss gate, so the range of the loss cycle must never
+    be written and the first continuation after the loss must take its own
+    range."""
+    bench = UnpkBench(dut)
+    await bench.start()
+    rng = new_rng(cocotb.RANDOM_SEED, "loss_range")
+    sent_all = []
+    cases = 0
+    longest = {VC_REQ: 34, VC_RSP: 33}
+    kinds = {VC_REQ: (OPC_WR, 2), VC_RSP: (OPC_RD_RSP, 1)}
+    for vc in (VC_REQ, VC_RSP):
+        opcode, extra = kinds[vc]
+        for end in range(BODY_QUANTA):
+            for mode in ("start", "continuation", "after"):
+                # Cut stream: a lead message filling the first flit and the
+                # start of the second, then a message running over three flits
+                lead_vc = VC_RSP if vc == VC_REQ else VC_REQ
+                pos = rng.randint(0, BODY_QUANTA - HEADER_QUANTA[vc])
+                length = rng.randint(2 * BODY_QUANTA + 1 - pos, longest[vc])
+                cut = pack_sequence([message_of_length(lead_vc, BODY_QUANTA + pos, rng),
+                                     spilling_message(vc, length, rng)], rng)
+                count = 3 if mode == "continuation" else 2
+                for index, flit in enumerate(cut[:count]):
+                    loss = mode != "after" and index == count - 1
+                    sent_all.append((await bench.send(flit, loss=loss), flit))
+                if mode == "after":
+                    await bench.loss()
+                await bench.idle(rng.randint(0, 2))
+
+                # New stream straight after the loss
+                sequence = window_sequence(vc, opcode, extra, 2, end, rng)
+                for flit in pack_sequence(sequence, rng):
+                    sent_all.append((await bench.send(flit), flit))
+                await bench.idle(rng.randint(0, 3))
+                cases += 1
+    await bench.drain()
+
+    # A message is delivered when no loss falls between its last flit and
+    # its delivery
+    expected = {vc: [] for vc in VCS}
+    credits = []
+    losses = set(bench.losses)
+    for arrival, flit in sent_all:
+        if flit.cvc and arrival not in losses:
+            credits.append((flit.cvc, flit.ccnt))
+        mark_done(arrival, flit)
+        for message in flit.completes:
+            if not any(edge in losses for edge in range(arrival, arrival + message.edges + 1)):
+                expected[message.vc].append(message)
+    delivered = sum(len(messages) for messages in expected.values())
+    if delivered < 2 * cases:
+        raise BenchError(f"only {delivered} messages expected after {cases} losses")
+    bench.check(expected, malformed=0, credits=credits)
+    check_latency(bench, expected)
+    dut._log.info(f"{cases} losses, {delivered} messages delivered")

@@ -31,6 +31,7 @@ RULES_OFF = "+dsl_rx_unpk_chk_rules_off"
         "reset_mid_traffic",
         "start_meets_continuation",
         "continuation_window",
+        "loss_meets_continuation",
     ],
 )
 def test_rx_unpk(testcase):
