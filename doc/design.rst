@@ -44,7 +44,6 @@ budget of each unit. They come from the flow's synthesis of the unit alone (make
 The slack is taken at the slow corner before placement, with the port budgets of
 syn/constraints.sdc. The design total is measured by make synth. The dsl_ob_trk figures
 predate its stale request drop, which adds 11 flops by estimate and has not been synthesized.
-The dsl_ib_exe cell count was taken before its write queue head lookahead.
 
 ===================  ========  ========  ========  ============
 Unit                 Budget    Flops     Cells     Slack (ps)
@@ -52,14 +51,14 @@ Unit                 Budget    Flops     Cells     Slack (ps)
 dsl_ob_axi              9,000     8,856    50,386         586.2
 dsl_ob_trk             12,000    11,982    86,400         574.5
 dsl_tx_pack            11,000    10,101   168,524         515.8
-dsl_tx_rply             8,000     6,533    41,467         571.5
+dsl_tx_rply             8,000     6,533    41,570         539.8
 dsl_rx_chk              4,500     4,388    23,280         684.0
 dsl_rx_unpk             7,000     6,986   109,884         690.5
-dsl_ib_exe             12,000    11,961    68,458         575.0
+dsl_ib_exe             12,000    11,961    69,911         575.0
 dsl_mgt                 2,500     1,838    10,765         511.8
-dsl_csr                 8,000     7,777    75,946         651.8
+dsl_csr                 8,000     7,830    75,422         638.8
 dsl_lnk and dsl_crd     1,000       317     3,668         529.6
-Sum of the units       75,000    70,739
+Sum of the units       75,000    70,792
 ===================  ========  ========  ========  ============
 
 The sections below give the storage of each reworked unit: what is kept where, how the read
@@ -1820,8 +1819,9 @@ err_count                     Contexts          Issue and checks  Error queue co
 job_*                         Issue and checks  Write data        Issue stage 2 registers
 arr_slot                      Issue and checks  Write data        Slot index register (alloc_index_q)
 job_count, free_*             Write data        Issue and checks  Job queue count, read register
-sw_addr, sw_wdata, sw_wmask   Registers         Both windows      APB or management registers
-sw_apb_armed, sw_mgt_we       Registers         Both windows      APB flags, management state
+sw_addr, sw_wdata, sw_wmask   Registers         Both windows      Window copy of the write port
+sw_mgt_we                     Registers         Both windows      Management write enable register
+sw_apb_armed                  Registers         Both windows      APB flags and management state
 obw_*                         Outbound windows  Registers         Window registers
 ibw_*                         Inbound windows   Registers         Window registers
 ============================  ================  ================  =====================================
@@ -1875,24 +1875,58 @@ exe_csr_fw_rdata.
 
 The registers partition of dsl_csr held the inbound windows (2,336 flops) with their write
 decode, and grew to 52,594 cells with the outbound read multiplexers. The inbound windows are
-therefore cut out as a partition of their own (dsl_csr_part_ib). The dsl_csr partitions alone
-(make synth-units UNITS=<configuration>) are given in the following table. dsl_csr as a whole
-leaves 651.8 ps with 7,777 flops and 75,946 cells.
+therefore cut out as a partition of their own (dsl_csr_part_ib).
+
+A management operation reads its register in the read cycle and writes it in the commit
+cycle, as given in the register map. The write enable is decided at the end of the last read
+cycle from the value read in that cycle, which cur_q also takes, and is registered. The write
+value depends on the operation registers alone (the request data, or the reset value or all
+ones for RESET). In the last read cycle no APB write completes and exe_csr_fw_done is low, so
+the register, fw_busy and the decision are those of the commit cycle. The status is still
+formed in the commit cycle from cur_q.
+
+The window partitions take their own copy of the write port (win_addr_q, win_wdata_q and
+win_wmask_q) and of the commit state (win_commit_q), from which they arm APB writes, while the
+registers of dsl_csr keep the write port selected from the APB capture registers and the
+management operation as before. The management operation loads the copy in
+its last read cycle, and APB loads it in every capture cycle. An APB access completes only after
+a capture cycle, which cannot be the last read cycle because the commit cycle holds PREADY low,
+and an access phase that falls in the commit cycle captures again. The copy therefore equals
+the write port in every write, and the order of APB and management writes is unchanged. The
+checker asserts that the registered enable agrees with the status of the commit cycle, that
+the write port holds the management address, value and a full mask in every management write,
+and that the window copy equals the write port in every write and the commit state in every
+cycle.
+
+The management write value crossed to both window partitions through the attribute decode of
+the management address and a select on the commit state, and left 24.0 ps. The window copy of
+the write port, the copy of the commit state and the registered write enable put a flop
+directly behind every signal to the windows, and those outputs now leave 610.6 ps. The
+registered enable moves the compare of the read value into the read cycle, behind the
+management read multiplexer, and that path from the status inputs (lnk_state) is now the worst
+of the partition. The partitions alone are given in the following table.
 
 =====================================  =======  =======  ==========  ==========================================
 Partition (configuration)              Flops    Cells    Slack (ps)  Worst path
 =====================================  =======  =======  ==========  ==========================================
 Outbound windows (dsl_csr_part_ob)      3,776   20,017       672.3   en_q to obw_en
 Inbound windows (dsl_csr_part_ib)       2,304   12,198       684.2   en_q to ibw_en
-Registers (dsl_csr_part_regs)           1,697   49,059        24.0   mgt_addr of dsl_csr_mgt through the
-                                                                     attribute decode and the management
-                                                                     write value to sw_wdata (port)
+Registers (dsl_csr_part_regs)           1,750   47,784       494.1   lnk_state (port) through the management
+                                                                     read multiplexer and the compare into
+                                                                     the write enable register of
+                                                                     dsl_csr_mgt
 =====================================  =======  =======  ==========  ==========================================
 
-The registers partition does not meet the rule. The management write value (mgt_value) is formed
-from the attributes of the management address in the commit cycle and leaves the partition as
-sw_wdata, so the table of signals above does not yet hold for it. The same path crossed to the
-outbound windows before the split, and was not timed then.
+The window partitions were run on this change before the window copy was added, and their own
+logic is unchanged. dsl_csr as a whole leaves 638.8 ps with 7,830 flops and 75,422 cells. The
+registers partition still misses the rule by 25.9 ps. The write enable only has to follow
+registers that a management operation can write, so a compare fed from a read of the writable
+registers alone, without the status inputs, would take this path off the rule. That change has
+not been made.
+
+The unit test test_apb_mgt_window_race sends a management WRITE or RESET and an APB write to
+one window register of each set, with the APB write completing from two cycles before the
+commit cycle to several after it, and checks that the register ends with the later write.
 
 Before the storage changes, make synth-units with the port budgets of syn/constraints.sdc left
 406.2 ps in dsl_ib_exe, from unpk_exe_valid through the shared address

@@ -104,90 +104,96 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Idle latency, inbound flit to local AR | at most 14 cycles | 12 cycles | `make coverage` (`target_idle_latency`) |
 | Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make coverage` (`target_write_stream`) |
 | 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.4% | `make coverage` (`target_read_stream`) |
-| Flip-flops outside SRAM macros, whole design | at most 85,000 | 69,870 (595,494 cells) | `make synth` |
-| Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 675.9 ps (dsl_rx_unpk parse position into its malformed-message flag); the credit loop leaves 924.8 ps | `make synth` |
-| RTL lines and branches covered, whole design and every unit | at least 90% | 99.7% of lines and 99.1% of branches; every unit at least 95.8% of lines and 91.8% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
-| Cover points of the test plan | every one hit | 170 of 170 hit | `make coverage` |
+| Flip-flops outside SRAM macros, whole design | at most 85,000 | @@FLOPS@@ | `make synth` |
+| Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | @@SLACK@@ | `make synth` |
+| Worst setup slack before placement, every unit and partition alone with its port budgets | at least 520 ps | not met in 5 of the 28 units and partitions timed alone (tables below) | `make synth-units` |
+| RTL lines and branches covered, whole design and every unit | at least 90% | @@COV@@ | `make coverage` (in `make ci`) |
+| Cover points of the test plan | every one hit | @@COVPTS@@ | `make coverage` |
 | Formal proofs | every one passes, bounded ones state their depth | 13 jobs pass: 8 unbounded (among them the completion of every tag marked at a loss, per tag class), 4 bounded (link 21 cycles, link between two ends 20, tags 10 from reset, dsl_ib_exe as a unit 11 from reset), 1 reachability job | `make formal` (in `make ci`) |
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
-| Control outputs after reset from X, synthesized netlist in Icarus | all known | all 16 known for 2,600 cycles on the 595,494-cell netlist of the whole design (RTL before the partition port work); the run without reset fails at cycle 0 as required; 42 min, 6.5 GB peak | `make netlist-xreset` |
-| rw_directed with the synthesized netlist as instance a | passes | no result: the Verilator build passes 10 GB, also one unit at a time (dsl_tx_pack alone passed 11 GB) | `make netlist-test` |
-| Netlist of each unit laid out whole equal to its RTL | proved | on netlists of the RTL before this release's unit changes: proved for dsl_lnk, dsl_crd, dsl_mgt and dsl_ob_axi, each with a changed netlist found different; undecided: dsl_rx_chk (769 s, 1,806 of 8,776 flops left), dsl_tx_rply (not finished in 1,500 s) | `make equiv` |
-| Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | pass, variants fail as expected; the slowest model 202 s on a loaded machine | `make model` |
-| Mutants (deliberate one-line faults) | every one killed, at most two waived | 44 rows: 42 killed, 2 waived (M008 left the table with its line) | `make mutants` (in `make ci`) |
-| Layout of every unit or partition | routed, no DRC, no negative setup slack at WC or hold slack at BC | not met: dsl_tx_rply attempted three times, the third globally routed with 255.3 ps setup slack at WC and -0.08 ps hold slack at BC, detailed routing not finished; no other partition run (see below) | `make pnr` |
+| Control outputs after reset from X, synthesized netlist in Icarus | all known | all 16 known for 2,600 cycles on the 595,494-cell netlist of the whole design of an earlier release; the run without reset fails at cycle 0 as required; 42 min, 6.5 GB peak | `make netlist-xreset` |
+| rw_directed with the synthesized netlist as instance a | passes | @@NETLIST@@ | `make netlist-test` |
+| Netlist of each unit laid out whole equal to its RTL | proved | proved for all six (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply; 31.7 min for the whole target on a shared machine, 0.2 GB | `make equiv` |
+| Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | pass, variants fail as expected; the slowest model 202 s on a loaded machine (not run again in this release) | `make model` |
+| Mutants (deliberate one-line faults) | every one killed, at most two waived | 42 rows: 40 killed, 2 waived (M008, M028 and M052 left the table with their lines) | `make mutants` (in `make ci`) |
+| Layout of every unit or partition | routed, no DRC, no negative setup slack at WC or hold slack at BC | not met: 4 of 23 partitions routed clean (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk); dsl_tx_rply taken to clock tree synthesis only; 18 not run (see below) | `make pnr` |
 
 The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
 before the measurement window opens.
 
 The flops, cells and worst setup slack before placement of each unit alone are given below,
 with the unit budgets of the architecture. The slack was taken at the slow corner with the port
-budgets of `syn/constraints.sdc` (section Timing closure and layout of the Design Description),
-on the RTL of this release. The whole-design figures above (`make synth`) are of the RTL before
-the partition port work and were not run again.
+budgets of `syn/constraints.sdc` (section Timing closure and layout of the Design Description).
+Rows marked with an asterisk were not synthesized again after the last change of the unit.
 
 | Unit | Budget | Flops | Cells | Slack (ps) | Target |
 |---|---|---|---|---|---|
 | dsl_ob_axi | 9,000 | 8,856 | 50,386 | 586.2 | `make synth-units` |
-| dsl_ob_trk | 12,000 | 11,950 | see partitions | see partitions | `make synth-units` |
-| dsl_tx_pack | 11,000 | 10,080 | 146,416 | -48.8 | `make synth-units` |
-| dsl_tx_rply | 8,000 | 6,533 | 41,467 | 571.5 | `make synth-units` |
+| dsl_ob_trk | 12,000 | 11,982* | 86,400* | 574.5* (before the stale request drop, which adds about 11 flops) | `make synth-units` |
+| dsl_tx_pack | 11,000 | 10,101 | 168,524 | 515.8 (shadow read pointer to `pack_axi_rd_valid`) | `make synth-units` |
+| dsl_tx_rply | 8,000 | 6,533 | 41,570 | 539.8 | `make synth-units` |
 | dsl_rx_chk | 4,500 | 4,388 | 23,280 | 684.0 | `make synth-units` |
-| dsl_rx_unpk | 7,000 | 6,975 | 110,642 | 690.5 | `make synth-units` |
-| dsl_ib_exe | 12,000 | 11,907 | 68,586 | 507.2 | `make synth-units` |
-| dsl_mgt | 2,500 | 1,838 | 9,690 | 518.8 | `make synth-units` |
-| dsl_csr | 8,000 | 7,777 | 72,556 | 652.5 | `make synth-units` |
+| dsl_rx_unpk | 7,000 | 6,986 | 109,884 | 690.5 | `make synth-units` |
+| dsl_ib_exe | 12,000 | 11,961 | 69,911 | 575.0 | `make synth-units` |
+| dsl_mgt | 2,500 | 1,838 | 10,765 | 511.8 (`NTF_REG` through the slot pick into the message register) | `make synth-units` |
+| dsl_csr | 8,000 | 7,830 | 75,422 | 638.8 | `make synth-units` |
 | dsl_lnk and dsl_crd | 1,000 | 317 | 3,668 | 529.6 (dsl_crd), 626.4 (dsl_lnk) | `make synth-units` |
-| Sum of the units | 75,000 | 70,621 | | | |
+| Sum of the units | 75,000 | 70,792 | | | |
 
-The partitions that were timed alone with their budgets are given below. Each figure is the
-worst setup slack before placement at the slow corner.
+The layout partitions of the five larger units, each timed alone with its budgets, are given
+below (`make synth-units UNITS=<partition>`, slow corner, before placement).
 
-| Partition | Cells | Flops | Slack (ps) | Worst path | Target |
-|---|---|---|---|---|---|
-| dsl_ob_trk_tags (read and write tags) | 24,865 | 2,641 | 207.0 | `fresh_active_q` to the `alloc_tag` output | `make synth-units UNITS=dsl_ob_trk_tags` |
-| dsl_ob_trk_part_core | 26,763 | 6,668 | 95.1 | the clock passed to the cut tag instances, timed as data; since excluded in `syn/constraints.sdc`, next the `pre_id` output at 384.9 ps | `make synth-units UNITS=dsl_ob_trk_part_core` |
-| dsl_ib_exe contexts (u_ctx as a module) | 28,068 | 5,727 | -13.4 | `fill_bucket` through the same-cycle list append into the done queue | module alone, as `make synth-units` |
-| dsl_ib_exe write data (u_wr as a module) | 29,236 | 4,826 | 575.7 | `arr_opcode` to the data SRAM enable | module alone |
-| dsl_csr outbound windows (u_ob as a module) | 20,028 | 3,776 | 684.0 | `en_q` to `obw_en` | module alone |
-| dsl_rx_unpk parse (u_parse as a module) | 15,860 | 2,106 | 671.2 | stage A body to `cont_body` | module alone |
-| dsl_rx_unpk line assembler (request settings) | 33,825 | | 424.3 | `cont_dend` through the window mask into the line register | module alone |
-| dsl_rx_unpk mask | 15,598 | | 601.7 | | module alone |
-| dsl_rx_unpk management | 13,704 | | 707.2 | | module alone |
-
-The area of each unit in the whole-design synthesis is given below, split into standard cells
-and SRAM or register-file macros, in square micrometres rounded to 100.
-
-| Unit | Logic | Macros | Total | Target |
+| Partition | Cells | Flops | Slack (ps) | Worst path |
 |---|---|---|---|---|
-| dsl_ob_axi | 6,800 | 13,700 | 20,500 | `make synth` |
-| dsl_ob_trk | 10,400 | 31,700 | 42,100 | `make synth` |
-| dsl_tx_pack | 17,000 | 200 | 17,200 | `make synth` |
-| dsl_tx_rply | 6,000 | 11,000 | 17,000 | `make synth` |
-| dsl_rx_chk | 3,800 | 0 | 3,800 | `make synth` |
-| dsl_rx_unpk | 12,800 | 0 | 12,800 | `make synth` |
-| dsl_ib_exe | 9,700 | 34,600 | 44,400 | `make synth` |
-| dsl_mgt | 1,400 | 0 | 1,400 | `make synth` |
-| dsl_csr | 8,300 | 0 | 8,300 | `make synth` |
-| dsl_lnk and dsl_crd | 400 | 0 | 400 | `make synth` |
-| Whole design | 76,700 | 91,300 | 168,000 | `make synth` |
+| dsl_ob_trk_tags (read and write tags) | 26,003 | 2,657 | 434.0 | `alloc_id` through the per-ID list valid to `last_q` |
+| dsl_ob_trk_part_core | 26,769 | 6,668 | 515.3 | `s2_err_q` through the local failure test to `alloc_want` |
+| dsl_ib_exe_part_issue | 17,873 | 1,330 | 622.2 | slot index register to the `arr_slot` port |
+| dsl_ib_exe_part_ctx | 28,865 | 5,802 | 580.7 | `out_quanta0_q` to `exe_pack_rsp_data` |
+| dsl_ib_exe_part_wdata | 29,236 | 4,826 | 575.7 | `arr_opcode` to the data SRAM enable (module unchanged since) |
+| dsl_csr_part_ob | 20,017 | 3,776 | 672.3 | `en_q` to `obw_en` |
+| dsl_csr_part_ib | 12,198 | 2,304 | 684.2 | `en_q` to `ibw_en` |
+| dsl_csr_part_regs | 47,784 | 1,750 | 494.1 | `lnk_state` through the management read multiplexer and the compare to the write enable register |
+| dsl_rx_unpk_part_parse | 26,458 | 2,117 | 625.3 |  |
+| dsl_rx_unpk_part_req | 49,602 | 2,434 | 575.8 | `cont_k0` to the mask register |
+| dsl_rx_unpk_part_rsp | 45,774 | 2,435 | 707.4 | |
+| dsl_tx_pack_part_ctl | 6,855 | 1,439 | 524.7 | shadow read pointer to `pack_axi_rd_line` |
+| dsl_tx_pack_part_line | 34,829 | 2,304 | 707.6 | line register to its output |
+| dsl_tx_pack_part_rsp | 29,626 | 2,112 | 708.6 | response data register to its output |
+| dsl_tx_pack_part_body | 25,187 | 1,942 | 698.2 | output valid to `pack_rply_valid` |
+| dsl_tx_pack_part_cont_next | 42,430 | 960 | 665.8 | `plan_pos` to the continuation register |
+| dsl_tx_pack_part_cont_rest | 32,859 | 1,344 | 680.4 | `req_has_line` to the continuation register |
 
-The layout attempts are given in the following table. The replay partition (dsl_tx_rply) was
-run first because it holds the replay SRAM. Its RTL has not changed since these runs. Setup is
-judged at the slow corner (WC) and hold at the fast corner (BC).
+@@AREA@@
 
-| Partition | Cells | Macros | Result | Run time | Target |
-|---|---|---|---|---|---|
-| dsl_tx_rply, attempt 1 | 41,298 | 4 x fakeram7_256x256 | Stopped in clock tree synthesis: hold repair reached its buffer limit after 9,571 buffers, with -376 ps of hold slack on the replay SRAM write data. The ports were timed from an ideal clock while the macro clock pins were reached about 530 ps (WC) after the clock root, and the two ready outputs ran from inputs without a flop. Both are fixed since (port clock latency in `syn/constraints.sdc`, registered readies). | 56 min to the stop | `make pnr` |
-| dsl_tx_rply, attempt 2 | 41,467 | 4 x fakeram7_256x256 | Stopped in the power grid: with a macro halo of 2 um the macro placer left a 1.1 um channel between two replay SRAMs that the grid could not repair (PDN-0179). The halo is 5 um since. | 8 min to the stop | `make pnr` |
-| dsl_tx_rply, attempt 3 | 58,048 after global route (8,057 hold buffers in clock tree synthesis, 777 after global route) | 4 x fakeram7_256x256 | Placed, clock tree built and globally routed. After global route: worst setup slack 255.3 ps at WC with no negative path (period limit 1,513.9 ps), worst hold slack -0.08 ps at BC on one `pcs_tx_flit` output, standard-cell area 18,362 um2. Detailed routing left 10,439 violations after its first iteration and had not finished when the run was stopped, so no routed result, DRC count or final slack exists. | 3 h 40 min from the floorplan on (synthesis of attempt 2 reused), on a machine shared with eight other jobs; the router peaked at 20.3 GB | `make pnr` (the flow's `finish` target in the same folder, macro halo 5 um) |
+The layout results are given in the following table. Each partition was laid out by the
+flow's `finish` target from its configuration and the one `syn/constraints.sdc`, with the port
+delays taken from a flop of the partition once the clock tree is built (`syn/cts_latency.tcl`).
+Setup is judged at the slow corner (WC) and hold at the fast corner (BC), each by
+`scripts/pnr_check.py`. Run times are wall times on a machine of 8 cores shared with other
+layouts, synthesis and simulation, and peak memory is that of the largest flow step.
 
-No other partition has been laid out. The configurations of all 20 partitions are in
-`syn/units` and `syn/parts` and are listed in `PARTITIONS` of the Makefile (section Partition
-configurations of the Design Description). The partitions of the five larger units were not run
-because they miss the pre-placement rule (known issues); dsl_ob_axi, dsl_rx_chk, dsl_mgt, dsl_lnk
-and dsl_crd meet it or come within 2 ps of it, but were not run, because one layout at a time
-fits the memory of this machine and the dsl_tx_rply run held it throughout.
+| Partition | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | DRC | Run time | Peak memory | Target |
+|---|---|---|---|---|---|---|---|---|---|
+| dsl_lnk | 2,978 | 244 | 0 | 547.4 | 28.4 | 0 | 19 min | 2.1 GB | `make pnr` |
+| dsl_crd | 1,919 | 214 | 0 | 417.4 | 29.5 | 0 | 16 min | 1.4 GB | `make pnr` |
+| dsl_mgt | 12,778 | 1,604 | 0 | 183.6 | 28.1 | 0 | 49 min | 4.8 GB | `make pnr` |
+| dsl_rx_chk | 26,894 | 4,120 | 0 | 588.0 | 28.0 | 0 | 67 min | 9.9 GB | `make pnr` |
+
+dsl_mgt was laid out from its RTL before the change of its output message register (section
+Units laid out whole of the Design Description); the other three units have not changed since
+their layout. The first runs of dsl_lnk, dsl_crd and dsl_rx_chk, with the virtual port clock
+kept after clock tree synthesis, failed hold at BC on their outputs (down to -256 ps before
+repair) or ran out of hold buffers (dsl_rx_chk), which led to the reference flop of
+`syn/cts_latency.tcl`. dsl_lnk and dsl_mgt also needed a larger die for their ports (2,123 and
+1,551), which their configurations state.
+
+dsl_tx_rply, attempt 4, was run to the end of clock tree synthesis only, to find where the
+hold buffers of attempt 3 went. With the reference flop, the step inserted 4,504 hold buffers
+(8,057 in attempt 3). Most sit on the write data pins of the four replay SRAMs, which
+`pack_rply_body` reaches from the partition input without a flop, against the macro's hold
+time of 50 ps and the 20 ps minimum input delay of the port. Routing was not started, because
+the earlier attempt needed more than 3 h 40 min and the time was given to synthesis. dsl_ob_axi
+and the partitions of the five larger units were not run.
 
 The unit tests of every unit, the pure-Python model tests and the top-level tests in `dv/top`
 run under `make coverage` in CI and under `make test`. A top-level test that fails is listed in
@@ -207,9 +213,8 @@ found by review, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout not complete | dsl_tx_rply, the replay partition, was attempted three times and has no routed result (best: globally routed, setup 255.3 ps at WC, hold -0.08 ps at BC, detailed routing unfinished with 10,439 violations after its first iteration). The other 19 partitions were not run: the partitions of the five larger units miss the pre-placement rule, and the units laid out whole wait for a machine that can hold more than one layout at a time (the router took 20 GB of 23). |
-| Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each partition alone with its port budgets (`make synth-units`). Missed after two rounds of pipeline work: dsl_tx_pack -48.8 ps (`pack_rply_valid`, which must fall in the first cycle of a loss and so cannot leave a flop without a change in dsl_lnk or dsl_tx_rply) and its internal partition boundaries (the claim leaves the control partition at -790.0 ps, and the rotators still run from a partition input to a partition output; no regrouping of the present instances closes them within about 50,000 cells per partition), dsl_ob_trk_tags 207.0 ps (`alloc_tag` and `alloc_gen` leave through the tag source multiplexer) and 436.1 ps (`dlv_tag`), dsl_ob_trk_part_core 384.9 ps (`pre_id`), the dsl_ib_exe contexts partition -13.4 ps (same-cycle list append into the done queue), dsl_ib_exe 507.2 ps (`exe_csr_fw_rdata`, whose register would add a cycle to the firewall access bound of the specification), the dsl_rx_unpk line assembler 424.3 ps (`cont_dend` into the line register) and dsl_mgt 518.8 ps (measured before its last change). |
-| dsl_csr Registers partition above the partition size | 52,594 cells against about 50,000, after the outbound window read multiplexers moved into it. |
+| Layout not complete | 4 of the 23 partitions are routed clean (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk). dsl_tx_rply has no routed result after four attempts: the best (attempt 3) was globally routed with 255.3 ps setup slack at WC and -0.08 ps hold slack at BC, and attempt 4 stopped after clock tree synthesis by choice, with 4,504 hold buffers, most of them on the replay SRAM write data that `pack_rply_body` reaches from the partition input without a flop. dsl_ob_axi and the 17 partitions of the five larger units were not run in the time available, and the partitions that miss the pre-placement rule wait for their RTL. |
+| Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each unit and partition alone with its port budgets (`make synth-units`). Missed after three rounds of pipeline work: dsl_ob_trk_tags 434.0 ps (`alloc_id` through the per-ID list valid to `last_q`), dsl_ob_trk_part_core 515.3 ps (`s2_err_q` through the local failure test to `alloc_want`), dsl_tx_pack alone 515.8 ps (shadow read pointer to `pack_axi_rd_valid`; every packer partition alone meets the rule), dsl_mgt 511.8 ps (`NTF_REG` through the slot pick), and dsl_csr_part_regs 494.1 ps (`lnk_state` through the management read multiplexer and the compare to the registered write enable). |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
 | Read tags may use the atomic reserve during quarantine | While a quarantined read tag is ready, a plain read may take one of the four read tags kept for data atomics, so an atomic can then wait behind plain reads. Without it, plain reads deadlocked once every read tag was quarantined. |
 | Formal proofs are partial | The link proofs are bounded at 21 cycles (one end) and 20 cycles (two ends), use a stand-in that flags every corrupted flit instead of the CRC, and have no link state machine. The tag proof is bounded at 10 cycles from reset, so tag reuse from the rings is not reached. Completion of every tag marked at a loss is proved per tag class, with the refused sweep cycles S added to the bound, the other class, responses and drops as free inputs, and nothing bounding S. dsl_ib_exe is proved as a unit only to 11 cycles from reset, with its contexts and memories cut free, so slot reuse and the eventual release of every slot are not reached. |
@@ -222,7 +227,10 @@ found by review, with its reason.
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
 | Ack coalescing registers rarely act | Every flit carries the current ack, so ACK_COAL can only place an ack-only flit ahead of new DATA after a cycle with no flit selected. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
-| Netlist test and two unit proofs open | `make netlist-xreset` passes on the 595,494-cell netlist of the whole design (RTL before the partition port work), but `make netlist-test` has no result, because Verilator passes 10 GB on the netlist, also one unit at a time (dsl_tx_pack alone passed 11 GB). `make equiv` leaves dsl_rx_chk and dsl_tx_rply, the two units with the flit CRC-32, undecided. |
-| Whole-design synthesis not repeated | `make synth` was last run on the RTL before the partition port work (69,870 flops, 675.9 ps). The units were synthesized again alone (`make synth-units`), and their flops sum to 70,621. |
+@@NETLISTISSUE@@
+@@SYNTHISSUE@@
+| Flop count of dsl_ob_trk | The stale request drop at a loss adds about 11 flops to the 11,982 measured alone before it (budget 12,000); @@OBTRKFLOPS@@ |
+| Layout of dsl_mgt | The routed dsl_mgt is of its RTL before the output message register change, which was synthesized (511.8 ps) and proved equal to its netlist but not laid out again. |
+| ob_trk unit bench with other seeds | With seeds 5, 11, 19 and 23 the dv/unit/ob_trk bench stops at time 0, before reset, in the ring or abort checkers, on the RTL before and after this release. CI runs the fixed seed 1, where every test passes. |
 | Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 202 s on a loaded machine, and a variant of the handshake model once reached the five-minute limit under load. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
 | cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream; with its default depth of 2 the stream measured 66.7%. |
