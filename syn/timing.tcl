@@ -30,14 +30,15 @@ report_checks -path_delay max -scenes WC -group_path_count 20 -endpoint_path_cou
   -fields {fanout} -digits 1
 
 # The credit loop runs from the dsl_crd counters through the packer's start
-# decision and back into the counters in one cycle
+# decision and back into the counters in one cycle. dsl_tx_pack has no logic
+# of its own, so its modules are instances u_tx_pack.<name> of the top.
 set crd_cells [get_cells -quiet u_crd/*]
 if {[llength $crd_cells] > 0} {
   puts "Credit loop, dsl_crd through dsl_tx_pack and back"
   report_checks -path_delay max -scenes WC -from $crd_cells -to $crd_cells -fields {fanout} \
     -digits 1
   puts "Credit loop, dsl_tx_pack into dsl_crd"
-  report_checks -path_delay max -scenes WC -from [get_cells u_tx_pack/*] -to $crd_cells \
+  report_checks -path_delay max -scenes WC -from [get_cells u_tx_pack*/*] -to $crd_cells \
     -fields {fanout} -digits 1
 }
 sta::redirect_file_end

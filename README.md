@@ -104,8 +104,8 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Idle latency, inbound flit to local AR | at most 14 cycles | 12 cycles | `make coverage` (`target_idle_latency`) |
 | Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make coverage` (`target_write_stream`) |
 | 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.4% | `make coverage` (`target_read_stream`) |
-| Flip-flops outside SRAM macros, whole design | at most 85,000 | @@FLOPS@@ | `make synth` |
-| Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | @@SLACK@@ | `make synth` |
+| Flip-flops outside SRAM macros, whole design | at most 85,000 | 70,727 (613,432 cells), before the last changes named below the area table, which add about 75 flops by the unit figures | `make synth` |
+| Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 698.8 ps (dsl_rx_unpk parse position into the continuation range); the credit loop leaves 1,230.0 ps | `make synth` |
 | Worst setup slack before placement, every unit and partition alone with its port budgets | at least 520 ps | not met in 5 of the 28 units and partitions timed alone (tables below) | `make synth-units` |
 | RTL lines and branches covered, whole design and every unit | at least 90% | @@COV@@ | `make coverage` (in `make ci`) |
 | Cover points of the test plan | every one hit | @@COVPTS@@ | `make coverage` |
@@ -163,7 +163,26 @@ below (`make synth-units UNITS=<partition>`, slow corner, before placement).
 | dsl_tx_pack_part_cont_next | 42,430 | 960 | 665.8 | `plan_pos` to the continuation register |
 | dsl_tx_pack_part_cont_rest | 32,859 | 1,344 | 680.4 | `req_has_line` to the continuation register |
 
-@@AREA@@
+The area of each unit in the whole-design synthesis is given below, split into standard cells
+and SRAM or register-file macros, in square micrometres rounded to 100. `make synth` ran on the
+RTL before the last timing changes of dsl_ib_exe (write queue head lookahead), dsl_tx_pack
+(continuation split), dsl_rx_unpk (line range before the loss gate) and dsl_csr (registered
+management write enable), which were synthesized by unit only. It took 43 minutes with a peak
+of 2.9 GB.
+
+| Unit | Logic | Macros | Total | Target |
+|---|---|---|---|---|
+| dsl_ob_axi | 7,100 | 13,700 | 20,800 | `make synth` |
+| dsl_ob_trk | 10,900 | 31,700 | 42,600 | `make synth` |
+| dsl_tx_pack | 18,100 | 200 | 18,400 | `make synth` |
+| dsl_tx_rply | 6,100 | 11,000 | 17,100 | `make synth` |
+| dsl_rx_chk | 3,800 | 0 | 3,800 | `make synth` |
+| dsl_rx_unpk | 12,800 | 0 | 12,800 | `make synth` |
+| dsl_ib_exe | 9,700 | 34,600 | 44,400 | `make synth` |
+| dsl_mgt | 1,500 | 0 | 1,500 | `make synth` |
+| dsl_csr | 8,600 | 0 | 8,600 | `make synth` |
+| dsl_lnk and dsl_crd | 400 | 0 | 400 | `make synth` |
+| Whole design | 79,000 | 91,300 | 170,300 | `make synth` |
 
 The layout results are given in the following table. Each partition was laid out by the
 flow's `finish` target from its configuration and the one `syn/constraints.sdc`, with the port
@@ -228,8 +247,7 @@ found by review, with its reason.
 | Ack coalescing registers rarely act | Every flit carries the current ack, so ACK_COAL can only place an ack-only flit ahead of new DATA after a cycle with no flit selected. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
 @@NETLISTISSUE@@
-@@SYNTHISSUE@@
-| Flop count of dsl_ob_trk | The stale request drop at a loss adds about 11 flops to the 11,982 measured alone before it (budget 12,000); @@OBTRKFLOPS@@ |
+| Flop count of dsl_ob_trk | The stale request drop at a loss adds about 11 flops to the 11,982 measured alone before it (budget 12,000); the whole-design synthesis, which includes the drop, does not report units alone. |
 | Layout of dsl_mgt | The routed dsl_mgt is of its RTL before the output message register change, which was synthesized (511.8 ps) and proved equal to its netlist but not laid out again. |
 | ob_trk unit bench with other seeds | With seeds 5, 11, 19 and 23 the dv/unit/ob_trk bench stops at time 0, before reset, in the ring or abort checkers, on the RTL before and after this release. CI runs the fixed seed 1, where every test passes. |
 | Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 202 s on a loaded machine, and a variant of the handshake model once reached the five-minute limit under load. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
