@@ -603,6 +603,8 @@ c_ib_err_dstmis                                                     ib_exe      
 c_ib_err_malformed                                                  ib_exe            Malformed inbound request (SLVERR)
 c_ib_err_nowin                                                      ib_exe            Inbound request outside every window (DECERR)
 c_ib_err_{bresp,rresp}_{slverr,decerr}                              ib_exe            The manager port returns the error status
+c_head_atomic_{set,cleared}                                         ib_exe            An atomic of the write queue head's bucket starts or ends
+c_head_list_{set,emptied}                                           ib_exe            The AW list of the write queue head's bucket fills or empties
 atomic store {add,clr,eor,set,smax,smin,umax,umin} size {1,2,4,8}   bench             AtomicStore of the operation and size answered OKAY
 atomic load {add,clr,eor,set,smax,smin,umax,umin} size {1,2,4,8}    bench             AtomicLoad of the operation and size answered OKAY
 atomic swap size {1,2,4,8}                                          bench             AtomicSwap of the size answered OKAY
