@@ -244,10 +244,13 @@ pnr: filelists
 # Gate-level netlist
 # ----------------------------------------------------------------------------
 # These targets read the results of `make synth` and `make synth-units` in the
-# same BUILD folder. A missing netlist is an error.
-GATE_TOP      := $(TOP)_gate
-GATE_SYNTH     = $(BUILD_ABS)/synth/$(TOP)/results/asap7/$(TOP)/base/1_2_yosys.v
-GATE_DIR       = $(BUILD_ABS)/netlist/$(TOP)
+# same BUILD folder. A missing netlist is an error. GATE_UNIT=<unit> selects
+# the netlist of one unit from make synth-units for netlist-test.
+GATE_UNIT     ?=
+GATE_DESIGN    = $(or $(GATE_UNIT),$(TOP))
+GATE_TOP       = $(GATE_DESIGN)_gate
+GATE_SYNTH     = $(BUILD_ABS)/synth/$(GATE_DESIGN)/results/asap7/$(GATE_DESIGN)/base/1_2_yosys.v
+GATE_DIR       = $(BUILD_ABS)/netlist/$(GATE_DESIGN)
 GATE_STAMP     = $(GATE_DIR)/netlist.done
 CELL_MODELS    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 MACRO_MODELS   = $(sort $(wildcard syn/models/*.v))
@@ -257,7 +260,7 @@ VVP           ?= vvp
 # Wall time and peak memory of the long steps, where GNU time is installed
 TIME = $(if $(wildcard /usr/bin/time),/usr/bin/time -f "time: %e s wall and %M kB peak memory")
 
-# Simulation netlists with the top renamed, for Icarus and for Verilator
+# Cell netlist for Icarus with every module renamed
 netlist-gate:
 	@test -n "$(FLOW_HOME)" -a -d "$(CELL_MODELS)" \
 	  || { echo "error: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
@@ -270,22 +273,29 @@ netlist-gate:
 	else \
 	  rm -f $(GATE_STAMP); \
 	  echo "netlist-gate: $(GATE_SYNTH)"; \
-	  DSL_NETLIST=$(GATE_SYNTH) DSL_DESIGN=$(TOP) DSL_GATE_TOP=$(GATE_TOP) DSL_GATE_DIR=$(GATE_DIR) \
+	  DSL_NETLIST=$(GATE_SYNTH) DSL_DESIGN=$(GATE_DESIGN) DSL_GATE_TOP=$(GATE_TOP) DSL_GATE_DIR=$(GATE_DIR) \
 	    yosys -q -l $(GATE_DIR)/netlist.log -c dv/netlist/gate_netlist.tcl \
 	    || { tail -n 20 $(GATE_DIR)/netlist.log; exit 1; }; \
 	  touch $(GATE_STAMP); \
 	fi
 
-# rw_directed with the netlist as instance a and the RTL as instance b
+# rw_directed in Icarus with the netlist as instance a and the RTL as
+# instance b. DSL_GATE_TEST=rw_directed_target sends the requests from b
+# instead. With GATE_UNIT, instance a is the RTL with that unit's netlist.
+# The integrated netlist runs for hours, so the log path is printed first.
 netlist-test: netlist-gate
-	DSL_BUILD_DIR=$(BUILD_ABS)/netlist DSL_GATE_NETLIST=$(GATE_DIR)/$(GATE_TOP)_sim.v \
-	  $(PYTEST) -p no:xdist dv/netlist/netlist_test.py
+	@test -n "$(MACRO_MODELS)" || { echo "error: no macro model in syn/models" >&2; exit 1; }
+	@echo "netlist-test: log in $(BUILD_ABS)/netlist/icarus/$(GATE_DESIGN)/$(or $(DSL_GATE_TEST),rw_directed)/sim.log"
+	DSL_BUILD_DIR=$(BUILD_ABS)/netlist DSL_GATE_NETLIST=$(GATE_DIR)/$(GATE_TOP)_cells.v \
+	  DSL_GATE_UNIT=$(GATE_UNIT) DSL_CELL_MODELS=$(CELL_MODELS) \
+	  $(TIME) $(PYTEST) -p no:xdist dv/netlist/netlist_test.py
 
 # Reset from unknown state in Icarus with the ASAP7 cell models. The run
 # without reset must see unknown outputs, or the check proves nothing. The
 # reset run takes tens of minutes on the integrated netlist, so its last
 # progress line is printed every minute.
 netlist-xreset: netlist-gate
+	@test -z "$(GATE_UNIT)" || { echo "error: netlist-xreset runs the whole netlist, unset GATE_UNIT" >&2; exit 1; }
 	@test -n "$(MACRO_MODELS)" || { echo "error: no macro model in syn/models" >&2; exit 1; }
 	@if grep -qw initial $(GATE_DIR)/$(GATE_TOP)_cells.v; then \
 	  echo "error: the netlist sets initial values" >&2; exit 1; \
