@@ -559,10 +559,14 @@ module dsl_csr (
     end
   end
 
+  // Every signal is an argument, so a continuous assignment that calls this
+  // is evaluated again whenever the write port changes
   function automatic sw_hit;
+    input we;
+    input [REG_ADDR_W-1:0] write_addr;
     input [REG_ADDR_W-1:0] addr;
     begin
-      sw_hit = sw_we && (sw_addr == addr);
+      sw_hit = we && (write_addr == addr);
     end
   endfunction
 
@@ -601,7 +605,8 @@ module dsl_csr (
   end
 
   // The identifier flag is loaded with the identifier, never a cycle late
-  assign dev_id_next    = sw_hit(REG_DEV_ID) ? merge(dev_id_q, sw_wdata, sw_wmask) : dev_id_q;
+  assign dev_id_next    = sw_hit(sw_we, sw_addr, REG_DEV_ID) ?
+      merge(dev_id_q, sw_wdata, sw_wmask) : dev_id_q;
   assign link_ctrl_next = merge(link_ctrl_word, sw_wdata, sw_wmask);
 
   always @(posedge clk or negedge rst_n) begin
@@ -615,10 +620,10 @@ module dsl_csr (
     end else begin
       dev_id_q <= dev_id_next;
       id_set_q <= (dev_id_next != RST_DEV_ID);
-      if (sw_hit(REG_PORT_OWNER)) begin
+      if (sw_hit(sw_we, sw_addr, REG_PORT_OWNER)) begin
         port_owner_q <= merge(port_owner_q, sw_wdata, sw_wmask);
       end
-      if (sw_hit(REG_LINK_CTRL)) begin
+      if (sw_hit(sw_we, sw_addr, REG_LINK_CTRL)) begin
         link_en_q <= link_ctrl_next[LINK_CTRL_EN];
       end
       if (evt_q[CNT_ATTACH]) begin
@@ -749,29 +754,29 @@ module dsl_csr (
       ack_timer_q      <= RST_ACK_COAL[ACK_COAL_TIMER_LSB+:ACK_COAL_TIMER_W];
       param_interval_q <= RST_PARAM_INTERVAL[PARAM_INTERVAL_W-1:0];
     end else begin
-      if (sw_hit(REG_TMO_TICK)) begin
+      if (sw_hit(sw_we, sw_addr, REG_TMO_TICK)) begin
         tmo_tick_q <= tmr_next[0][TMO_TICK_W-1:0];
       end
-      if (sw_hit(REG_ABORT_BOUND)) begin
+      if (sw_hit(sw_we, sw_addr, REG_ABORT_BOUND)) begin
         abort_bound_q <= tmr_next[1][ABORT_BOUND_W-1:0];
       end
-      if (sw_hit(REG_QUARANTINE)) begin
+      if (sw_hit(sw_we, sw_addr, REG_QUARANTINE)) begin
         quarantine_q <= tmr_next[2][QUARANTINE_W-1:0];
       end
-      if (sw_hit(REG_REPLAY_TMO)) begin
+      if (sw_hit(sw_we, sw_addr, REG_REPLAY_TMO)) begin
         replay_tmo_q <= tmr_next[3][REPLAY_TMO_W-1:0];
       end
-      if (sw_hit(REG_RETRAIN_LIMIT)) begin
+      if (sw_hit(sw_we, sw_addr, REG_RETRAIN_LIMIT)) begin
         retrain_limit_q <= tmr_next[4][RETRAIN_LIMIT_W-1:0];
       end
-      if (sw_hit(REG_RETRAIN_TMO)) begin
+      if (sw_hit(sw_we, sw_addr, REG_RETRAIN_TMO)) begin
         retrain_tmo_q <= tmr_next[5][RETRAIN_TMO_W-1:0];
       end
-      if (sw_hit(REG_ACK_COAL)) begin
+      if (sw_hit(sw_we, sw_addr, REG_ACK_COAL)) begin
         ack_count_q <= tmr_next[6][ACK_COAL_COUNT_LSB+:ACK_COAL_COUNT_W];
         ack_timer_q <= tmr_next[6][ACK_COAL_TIMER_LSB+:ACK_COAL_TIMER_W];
       end
-      if (sw_hit(REG_PARAM_INTERVAL)) begin
+      if (sw_hit(sw_we, sw_addr, REG_PARAM_INTERVAL)) begin
         param_interval_q <= tmr_next[7][PARAM_INTERVAL_W-1:0];
       end
     end
@@ -817,7 +822,7 @@ module dsl_csr (
   assign fw_row_next = (fw_row_q & ~sw_wmask[FW_ROW_IDX_W-1:0]) |
       (sw_wdata[FW_ROW_IDX_W-1:0] & sw_wmask[FW_ROW_IDX_W-1:0]);
   assign fw_cmd_next = merge(fw_cmd_word, sw_wdata, sw_wmask);
-  assign fw_start = sw_hit(REG_FW_CMD) && fw_cmd_next[FW_CMD_START];
+  assign fw_start = sw_hit(sw_we, sw_addr, REG_FW_CMD) && fw_cmd_next[FW_CMD_START];
   assign fw_finish = fw_busy_q && exe_csr_fw_done;
 
   always @(posedge clk or negedge rst_n) begin
@@ -828,21 +833,21 @@ module dsl_csr (
       fw_busy_q  <= 1'b0;
       fw_done_q  <= 1'b0;
     end else begin
-      if (sw_hit(REG_FW_ROW)) begin
+      if (sw_hit(sw_we, sw_addr, REG_FW_ROW)) begin
         fw_row_q <= fw_row_next;
       end
-      if (sw_hit(REG_FW_DATA_LO)) begin
+      if (sw_hit(sw_we, sw_addr, REG_FW_DATA_LO)) begin
         fw_data_q[0+:REG_DATA_W] <= merge(fw_data_q[0+:REG_DATA_W], sw_wdata, sw_wmask);
       end else if (fw_finish && !fw_write_q) begin
         fw_data_q[0+:REG_DATA_W] <= exe_csr_fw_rdata[0+:REG_DATA_W];
       end
-      if (sw_hit(REG_FW_DATA_HI)) begin
+      if (sw_hit(sw_we, sw_addr, REG_FW_DATA_HI)) begin
         fw_data_q[REG_DATA_W+:REG_DATA_W] <=
             merge(fw_data_q[REG_DATA_W+:REG_DATA_W], sw_wdata, sw_wmask);
       end else if (fw_finish && !fw_write_q) begin
         fw_data_q[REG_DATA_W+:REG_DATA_W] <= exe_csr_fw_rdata[REG_DATA_W+:REG_DATA_W];
       end
-      if (sw_hit(REG_FW_CMD)) begin
+      if (sw_hit(sw_we, sw_addr, REG_FW_CMD)) begin
         fw_write_q <= fw_cmd_next[FW_CMD_WRITE];
       end
       if (fw_start) begin
@@ -893,9 +898,8 @@ module dsl_csr (
   assign irq_set[IRQ_STALE] = evt_q[CNT_TRK_STALE] || evt_q[CNT_EXE_STALE] || (flush_q != 0);
 
   // A new event wins over a clear of the same bit
-  assign irq_clear = sw_hit(
-      REG_IRQ_STATUS
-  ) ? (sw_wdata[IRQ_W-1:0] & sw_wmask[IRQ_W-1:0]) : {IRQ_W{1'b0}};
+  assign irq_clear = sw_hit(sw_we, sw_addr, REG_IRQ_STATUS) ?
+      (sw_wdata[IRQ_W-1:0] & sw_wmask[IRQ_W-1:0]) : {IRQ_W{1'b0}};
   assign irq_enable_next = (irq_enable_q & ~sw_wmask[IRQ_W-1:0]) |
       (sw_wdata[IRQ_W-1:0] & sw_wmask[IRQ_W-1:0]);
 
@@ -906,7 +910,7 @@ module dsl_csr (
       irq_q        <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-      if (sw_hit(REG_IRQ_ENABLE)) begin
+      if (sw_hit(sw_we, sw_addr, REG_IRQ_ENABLE)) begin
         irq_enable_q <= irq_enable_next;
       end
       irq_q <= |(irq_status_q & irq_enable_q);
@@ -926,7 +930,7 @@ module dsl_csr (
   // Flushed responses add to the inbound stale count, up to three per cycle
   generate
     for (k = 0; k < CNT_NUM; k = k + 1) begin : g_cnt_in
-      assign cnt_clear[k] = sw_hit(REG_CNT_CRC + 4 * k);
+      assign cnt_clear[k] = sw_hit(sw_we, sw_addr, REG_CNT_CRC + 4 * k);
       if (k == CNT_EXE_STALE) begin : g_stale
         assign cnt_inc[k*CNT_INC_W+:CNT_INC_W] = flush_q + {{(CNT_INC_W - 1) {1'b0}}, evt_q[k]};
       end else begin : g_single

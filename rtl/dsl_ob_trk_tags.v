@@ -378,17 +378,23 @@ module dsl_ob_trk_tags #(
   // The liveness of each tail candidate is looked up before pre_land, a port
   // late in the cycle, picks one of them
   function automatic tail_open;
+    input [NUM_TAGS-1:0] live;
+    input prom_valid;
+    input [TAG_W-1:0] prom_tag;
     input [TAG_W-1:0] tag;
     begin
-      tail_open = tail_live_q[tag] & ~(prom_valid_q & (prom_tag_q == tag));
+      tail_open = live[tag] & ~(prom_valid & (prom_tag == tag));
     end
   endfunction
 
   assign app_live = !pre_land ? tail_open(
+      tail_live_q, prom_valid_q, prom_tag_q,
       tail_hold_q
   ) : (pre_fwd_q ? tail_open(
+      tail_live_q, prom_valid_q, prom_tag_q,
       pre_fwd_tag_q
   ) : tail_open(
+      tail_live_q, prom_valid_q, prom_tag_q,
       tail_rdata
   ));
   assign app_link = app_move & app_live;
