@@ -1057,7 +1057,7 @@ error when a netlist is absent, so a missing netlist is never a pass.
 Target          What it does
 ==============  ===============================================================================
 netlist-test    Runs rw_directed with the netlist as instance a of tb_dual and the RTL as
-                instance b, under Verilator
+                instance b, in Icarus through cocotb
 netlist-xreset  Starts the cell netlist from unknown state in Icarus, holds reset, and checks
                 the control outputs every cycle after release
 equiv           Proves the netlist of every unit in EQUIV_UNITS equal to its RTL from reset,
@@ -1067,24 +1067,78 @@ equiv           Proves the netlist of every unit in EQUIV_UNITS equal to its RTL
 Simulation netlists
 ===================
 
-dv/netlist/gate_netlist.tcl renames the top to dsl_top_gate and writes two files into
-$(BUILD)/netlist/dsl_top. The cell netlist (dsl_top_gate_cells.v) is simulated in Icarus with
-the PDK's RVT cell models from $FLOW_HOME. Verilator cannot read the UDP tables of those
-models, so its netlist (dsl_top_gate_sim.v) also holds a model of every used cell written by
-Yosys from the cell's Liberty function. That netlist is not flattened, because flattening the
-integrated design in Yosys passed 12 GB. The SRAM macros stay instances in both and take their
-models from syn/models. Tap, filler and decap cells are deleted.
+dv/netlist/gate_netlist.tcl writes the cell netlist dsl_top_gate_cells.v into
+$(BUILD)/netlist/dsl_top. The top is renamed to dsl_top_gate, and every other
+module takes that name as a prefix, because the bench also holds the RTL
+modules of the same names. Module and macro instances are renamed without
+dots, which VPI takes for hierarchy, and dsl_top_gate_macros.txt lists the
+path of every SRAM macro. The netlist is simulated in Icarus with the PDK's
+RVT cell models from $FLOW_HOME, and the macros take their models from
+syn/models. Tap, filler and decap cells are deleted.
 
 Netlist test
 ============
 
-With DSL_GATE_A defined, tb_dual.sv instantiates dsl_top_gate as u_a. dv/netlist/netlist_test.py
-builds the bench with dsl_top_gate_sim.v and runs rw_directed of dv/top/top_tests.py unchanged
-(DSL_GATE_TEST selects another test). The checkers bind to RTL modules, so they watch instance b
-only. The build turns off --public-flat-rw and makes only the ports of tb_dual public
-(dv/netlist/gate_public.vlt), because the tests reach nothing else and a public net per
-netlist wire would keep Verilator from optimizing the netlist. The file is not named test_*.py,
-so make test does not collect it.
+With DSL_GATE_A defined, tb_dual.sv instantiates dsl_top_gate as u_a.
+dv/netlist/netlist_test.py builds the bench in Icarus with the cell netlist
+and runs the cocotb test rw_directed of dv/netlist/netlist_tests.py. That test
+is rw_directed of dv/top/top_tests.py with one change: the reset quarantine is
+lowered to 400 cycles over APB before the first request, so the netlist does
+not idle for 4,096 cycles. Every AXI response, every read beat and the
+memories at the end are checked against the reference model, as in the RTL
+test. The bound checkers are not compiled, because Icarus does not run
+concurrent assertions. DSL_GATE_TEST=rw_directed_target runs the same
+transfers with the requests from instance b, so that the netlist serves them
+at its manager port. The file is not named test_*.py, so make test does not
+collect it.
+
+Icarus starts every variable at X, and the RTL tests start Verilator with
+every variable without reset at a random value. The netlist test makes the
+start alike in three steps, so that a byte the link carries as a don't-care
+(an unwritten byte of a partial write) does not make the flit CRC unknown:
+
+* Flops without reset in the netlist (the DFFHQN, DFFHQ, DFFLQN and DFFLQ
+  cells) are simulated with the UDP models of dv/netlist/gate_flops.v, which
+  start at 0. The PDK models of these cells are left out of the build, and
+  netlist-xreset keeps them. A UDP can only start at a constant, and an
+  always block per flop made the Icarus compile of the integrated netlist
+  run for more than half an hour.
+* Ten cycles into reset, every RTL flop of instance b (every name assigned
+  with <= in its module) and every word of the SRAM macros of instance a is
+  given random bits where it holds X, from the cocotb seed.
+* Every input of tb_dual is set to 0 before the agents start.
+
+The following table lists the runs of the test.
+
+==============================  ==========  ===========  ===========  ======
+Instance a                      Result      Cycles       Wall time    Peak
+==============================  ==========  ===========  ===========  ======
+RTL with dsl_lnk netlist        passes      8,799        68 s         0.2 GB
+RTL with dsl_crd netlist        passes      8,799        77 s         0.2 GB
+RTL with dsl_mgt netlist        passes      8,799        113 s        0.2 GB
+Integrated netlist              stopped     5,499 of     26 min       6.4 GB
+                                            8,799
+==============================  ==========  ===========  ===========  ======
+
+The integrated netlist is that of make synth at an earlier commit of this release (604,121
+cells, 70,620 flops, 97 macros). Its run simulated about 3.3 cycles a second, passed every check
+up to cycle 5,499 and was stopped there, so it has no verdict. A copy of that netlist with one
+cell of dsl_ob_trk_rgen changed (an OA22x2 at the D input of an R data flop made an AO22x2)
+fails at cycle 3,971 with unknown read data on an R beat, where the clean run had passed.
+
+GATE_UNIT=<unit> puts the netlist of one unit from make synth-units in place
+of that unit's RTL in instance a, so that a run takes about a minute. A
+dsl_lnk netlist with one cell changed was run this way. Two of the four
+changes make the test fail, and two are not reached by rw_directed:
+
+==================================================  ==============================================
+Changed cell of dsl_lnk                             Result
+==================================================  ==============================================
+AND2x2 made an OR2x2 (first AND2x2 of the netlist)  fails, the link never comes up
+BUFx2 driving lnk_rply_ctrl_body[800] made INVx1    fails, CTRL flits carry a reserved bit
+INVx1 driving lnk_crd_peer_req[0] made BUFx2        passes
+BUFx2 driving lnk_peer_epoch[0] made INVx1          passes
+==================================================  ==============================================
 
 Reset from unknown state
 ========================
@@ -1214,7 +1268,7 @@ Liberty cell models                                   Verilog, not used further
 make netlist-xreset thus passed on the second netlist in 42 minutes, with every control
 output known after reset. The Verilator runs show that a split of the netlist by unit does not
 keep Verilator within 10 GB, because the largest unit alone (dsl_tx_pack) passed 11 GB. The
-requirement of a passing top-level test on the netlist therefore has no result. The bench itself was checked before by
+Verilator route was then left for Icarus (section Netlist test). The bench itself was checked before by
 running rw_directed with a copy of the RTL renamed dsl_top_gate as instance a, which passed,
 and tb_xreset.v was checked the same way in Icarus at f1ada5c, where the RTL passed with reset
 and failed with +no_reset.

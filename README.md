@@ -107,12 +107,12 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Flip-flops outside SRAM macros, whole design | at most 85,000 | 70,727 (613,432 cells), before the last changes named below the area table, which add about 75 flops by the unit figures | `make synth` |
 | Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 698.8 ps (dsl_rx_unpk parse position into the continuation range); the credit loop leaves 1,230.0 ps | `make synth` |
 | Worst setup slack before placement, every unit and partition alone with its port budgets | at least 520 ps | not met in 5 of the 28 units and partitions timed alone (tables below) | `make synth-units` |
-| RTL lines and branches covered, whole design and every unit | at least 90% | @@COV@@ | `make coverage` (in `make ci`) |
-| Cover points of the test plan | every one hit | @@COVPTS@@ | `make coverage` |
+| RTL lines and branches covered, whole design and every unit | at least 90% | 99.7% of lines and 99.1% of branches; every unit at least 95.8% of lines and 91.8% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
+| Cover points of the test plan | every one hit | 174 of 174 hit | `make coverage` |
 | Formal proofs | every one passes, bounded ones state their depth | 13 jobs pass: 8 unbounded (among them the completion of every tag marked at a loss, per tag class), 4 bounded (link 21 cycles, link between two ends 20, tags 10 from reset, dsl_ib_exe as a unit 11 from reset), 1 reachability job | `make formal` (in `make ci`) |
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
 | Control outputs after reset from X, synthesized netlist in Icarus | all known | all 16 known for 2,600 cycles on the 595,494-cell netlist of the whole design of an earlier release; the run without reset fails at cycle 0 as required; 42 min, 6.5 GB peak | `make netlist-xreset` |
-| rw_directed with the synthesized netlist as instance a | passes | @@NETLIST@@ | `make netlist-test` |
+| rw_directed with the synthesized netlist as instance a | passes | no result on the whole netlist yet: the run in Icarus on the 604,121-cell netlist of an earlier commit was stopped at cycle 5,499 of about 8,799 with every check passing so far (3.3 cycles/s, 6.4 GB peak with the build); passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (8,799 cycles, 1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
 | Netlist of each unit laid out whole equal to its RTL | proved | proved for all six (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply; 31.7 min for the whole target on a shared machine, 0.2 GB | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | pass, variants fail as expected; the slowest model 202 s on a loaded machine (not run again in this release) | `make model` |
 | Mutants (deliberate one-line faults) | every one killed, at most two waived | 42 rows: 40 killed, 2 waived (M008, M028 and M052 left the table with their lines) | `make mutants` (in `make ci`) |
@@ -246,7 +246,7 @@ found by review, with its reason.
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
 | Ack coalescing registers rarely act | Every flit carries the current ack, so ACK_COAL can only place an ack-only flit ahead of new DATA after a cycle with no flit selected. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
-@@NETLISTISSUE@@
+| Netlist test on the whole netlist | `make netlist-test` now runs in Icarus through cocotb and passes with the netlist of one unit in place of its RTL (dsl_lnk, dsl_crd, dsl_mgt). On the whole netlist it has no finished run: it needs about 45 minutes and was stopped at cycle 5,499 of about 8,799 with every check passing so far. A whole netlist with one cell changed in dsl_ob_trk_rgen fails it at cycle 3,971. `make netlist-xreset` was not run on this release's netlist. |
 | Flop count of dsl_ob_trk | The stale request drop at a loss adds about 11 flops to the 11,982 measured alone before it (budget 12,000); the whole-design synthesis, which includes the drop, does not report units alone. |
 | Layout of dsl_mgt | The routed dsl_mgt is of its RTL before the output message register change, which was synthesized (511.8 ps) and proved equal to its netlist but not laid out again. |
 | ob_trk unit bench with other seeds | With seeds 5, 11, 19 and 23 the dv/unit/ob_trk bench stops at time 0, before reset, in the ring or abort checkers, on the RTL before and after this release. CI runs the fixed seed 1, where every test passes. |
