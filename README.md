@@ -85,9 +85,10 @@ make ci
 
 It runs `lint`, `elab`, `coverage` (every unit and top-level test on builds with line, branch
 and user coverage, in place of the plain `test` run), `xreset` (the RTL started from X in
-Icarus), `formal` and `mutants`, about 40 minutes on 8 cores. `.ci/run` installs the packages and runs
+Icarus), `formal` and `mutants`. From a fresh clone it took 25 minutes on 8 cores and 120
+minutes of processor time, so about an hour on 2 cores. `.ci/run` installs the packages and runs
 the same command. Other targets are `test` (the same tests without coverage), `model` (rumur,
-outside CI), `synth` (full design, flop count and timing before placement, about 50 minutes),
+outside CI), `synth` (full design, flop count and timing before placement, about 45 minutes),
 `synth-units` (one unit or partition alone, `UNITS=`), `synth-parts` (every layout partition
 alone), `pnr` (layout of every partition in `PARTITIONS`, judged by `scripts/pnr_check.py`),
 `netlist-xreset` and `netlist-test` (the synthesized netlist of `make synth` from X in Icarus,
