@@ -43,9 +43,9 @@ An APB read is sampled in the cycle before the cycle in which PREADY is high,
 which for a zero-wait access is the setup phase. An APB write takes effect at
 the end of its last access cycle, and bytes whose PSTRB bit is clear keep their
 value. PREADY is high in the access phase, so accesses complete with zero wait
-states. The exception is the commit cycle of a management operation (section
-1.3), in which PREADY is low, so an access phase that falls in that cycle gets
-one wait state. PREADY is low while the block is in reset and in the first
+states. The exception is the commit cycle of a management operation (see
+Ordering below), in which PREADY is low, so an access phase that falls in that
+cycle gets one wait state. PREADY is low while the block is in reset and in the first
 cycle after reset. An access phase that falls in that first cycle completes one
 cycle later, and an access whose setup phase lies in it completes normally.
 PPROT is not checked.
@@ -362,7 +362,6 @@ Device, link and notification fields
 ====================================
 
 The fields of the device, link and notification registers are given below.
-Registers not listed hold one field at bit 0 of the width given.
 
 .. list-table::
    :header-rows: 1
@@ -393,6 +392,10 @@ Registers not listed hold one field at bit 0 of the width given.
      - ID
      - Identifier. Bits [9:0] drive cfg_node_id. cfg_id_set is 1 while the
        identifier differs from 0xFFFF_FFFF.
+   * - PORT_OWNER
+     - [31:0]
+     - OWNER
+     - Manager id of the port owner, zero while the port is unclaimed
    * - EVT_STATUS
      - [7:0]
      - ATTACH
@@ -414,6 +417,10 @@ Registers not listed hold one field at bit 0 of the width given.
      - [2:0]
      - STATE
      - Link state: 0 DISABLED, 1 WAIT_PCS, 2 PARAM, 3 UP, 4 RETRAIN
+   * - NTF_REG
+     - [31:0]
+     - MANAGER
+     - Manager id of the registrant, zero while the entry is free
    * - NTF_ROUTE0
      - [7:0]
      - LEN
@@ -422,14 +429,14 @@ Registers not listed hold one field at bit 0 of the width given.
    * - NTF_ROUTE0
      - [17:8]
      - NODE
-     - Destination node id of an ID-addressed notification, read only while LEN is zero
+     - Destination node id of an ID-addressed notification, used only while LEN is zero
        (these bits are route bytes 0 and 1 otherwise)
    * - NTF_ROUTE0..3
      - 8 bits each
      - route bytes
-     - Byte k of the 16 route bytes (k = 0 is LEN) is bits [8(k mod 4)+7 :
-       8(k mod 4)] of NTF_ROUTE(k / 4), the byte order of quanta 2 and 3 of a
-       management message.
+     - Byte k of the 16 bytes (k = 0 is LEN, k = 1 to 15 are route bytes 0 to
+       14) is bits [8(k mod 4)+7 : 8(k mod 4)] of NTF_ROUTE(k / 4), the byte
+       order of quanta 2 and 3 of a management message.
    * - NTF_TIMING
      - [15:0]
      - INTERVAL
@@ -568,6 +575,10 @@ listed below.
      - [9:0]
      - ROW
      - Row, the source node id
+   * - FW_DATA_LO, FW_DATA_HI
+     - [31:0]
+     - DATA
+     - Row bits [31:0] in FW_DATA_LO and bits [63:32] in FW_DATA_HI
    * - FW_CMD
      - [0]
      - START
@@ -780,4 +791,5 @@ low. A firewall access or management operation in progress at reset is
 abandoned without a response. The names, addresses, fields and reset values of
 this chapter are available as localparams in rtl/include/dsl_regs.vh (prefix
 REG\_ for addresses, RST\_ for reset values) and as C macros with the prefix
-DSL\_ in sw/dsl_regs.h.
+DSL\_ in sw/dsl_regs.h. The header also gives the access type of each register
+or register group (DSL_ACC\_ followed by its name).

@@ -245,9 +245,13 @@
 /* ------------------------------------------------------------------------ */
 /* Reset values of whole registers */
 /* ------------------------------------------------------------------------ */
+#define DSL_RST_DEV_VENDOR                   0x00030D51u
+#define DSL_RST_DEV_VERSION                  0x00010100u
 #define DSL_RST_DEV_ID                       0xFFFFFFFFu
 #define DSL_RST_PORT_OWNER                   0x00000000u
 #define DSL_RST_LINK_CTRL                    0x00000001u
+#define DSL_RST_EVT_STATUS                   0x00000000u
+#define DSL_RST_LINK_STATUS                  0x00000000u
 #define DSL_RST_NTF_REG                      0x00000000u
 #define DSL_RST_NTF_ROUTE                    0x00000000u
 #define DSL_RST_NTF_TIMING                   0x04000040u
@@ -264,6 +268,7 @@
 #define DSL_RST_FW_ROW                       0x00000000u
 #define DSL_RST_FW_DATA                      0x00000000u
 #define DSL_RST_FW_CMD                       0x00000000u
+#define DSL_RST_FW_STATUS                    0x00000000u
 #define DSL_RST_CNT                          0x00000000u
 #define DSL_RST_WIN_CTRL                     0x00000C00u
 #define DSL_RST_WIN_BASE                     0x00000000u
@@ -279,6 +284,35 @@
 #define DSL_ACC_W1C                          4u
 #define DSL_ACC_FW                           5u
 #define DSL_ACC_FWCMD                        6u
+
+/* Access type of each register */
+#define DSL_ACC_DEV_VENDOR                   DSL_ACC_RO
+#define DSL_ACC_DEV_VERSION                  DSL_ACC_RO
+#define DSL_ACC_DEV_ID                       DSL_ACC_RW
+#define DSL_ACC_PORT_OWNER                   DSL_ACC_CLAIM
+#define DSL_ACC_EVT_STATUS                   DSL_ACC_RO
+#define DSL_ACC_LINK_CTRL                    DSL_ACC_RW
+#define DSL_ACC_LINK_STATUS                  DSL_ACC_RO
+#define DSL_ACC_NTF_REG                      DSL_ACC_CLAIM
+#define DSL_ACC_NTF_ROUTE                    DSL_ACC_RW
+#define DSL_ACC_NTF_TIMING                   DSL_ACC_RW
+#define DSL_ACC_TMO_TICK                     DSL_ACC_RW
+#define DSL_ACC_ABORT_BOUND                  DSL_ACC_RW
+#define DSL_ACC_QUARANTINE                   DSL_ACC_RW
+#define DSL_ACC_REPLAY_TMO                   DSL_ACC_RW
+#define DSL_ACC_RETRAIN_LIMIT                DSL_ACC_RW
+#define DSL_ACC_RETRAIN_TMO                  DSL_ACC_RW
+#define DSL_ACC_ACK_COAL                     DSL_ACC_RW
+#define DSL_ACC_PARAM_INTERVAL               DSL_ACC_RW
+#define DSL_ACC_IRQ_STATUS                   DSL_ACC_W1C
+#define DSL_ACC_IRQ_ENABLE                   DSL_ACC_RW
+#define DSL_ACC_FW_ROW                       DSL_ACC_FW
+#define DSL_ACC_FW_DATA                      DSL_ACC_FW
+#define DSL_ACC_FW_CMD                       DSL_ACC_FWCMD
+#define DSL_ACC_FW_STATUS                    DSL_ACC_RO
+#define DSL_ACC_CNT                          DSL_ACC_RC
+#define DSL_ACC_WIN_CTRL                     DSL_ACC_RW
+#define DSL_ACC_WIN_BASE                     DSL_ACC_RW
 
 /* ------------------------------------------------------------------------ */
 /* Addresses of table entries */

@@ -153,3 +153,92 @@ def header_constants() -> dict:
         if match:
             values[match.group(1)] = int(match.group(2), 0)
     return values
+
+
+# ----------------------------------------------------------------------------
+# Fields of every register
+# ----------------------------------------------------------------------------
+FIELD_HEADER = ("Register", "Bits", "Field", "Description")
+TIMING_HEADER = ("Register", "Bits", "Output", "Reset")
+IRQ_HEADER = ("Bit", "Name", "Set by")
+ROUTE_BYTES = "8 bits each"
+
+
+@dataclass
+class DocField:
+    register: str  # name of the register table
+    name: str
+    lsb: int
+    width: int
+    description: str
+
+    @property
+    def mask(self) -> int:
+        return ((1 << self.width) - 1) << self.lsb
+
+
+def register_cell(cell: str, names: list) -> list:
+    """Register table names that the register cell of a field row covers:
+    one name, names separated by commas, NAME0..3, or *SUFFIX."""
+    cell = cell.strip()
+    wildcard = re.fullmatch(r"\\?\*(\w+)", cell)
+    span = re.fullmatch(r"(\w*?)(\d+)\.\.(\d+)", cell)
+    if wildcard:
+        found = [name for name in names if name.endswith(wildcard.group(1))]
+    elif span:
+        found = [f"{span.group(1)}{k}" for k in range(int(span.group(2)), int(span.group(3)) + 1)]
+    else:
+        found = [part.strip() for part in cell.split(",")]
+    missing = [name for name in found if name not in names]
+    if not found or missing:
+        raise DocError(f"field row of {cell!r} names registers missing from the register table: {missing}")
+    return found
+
+
+def doc_fields(text: str) -> list:
+    """Every field of the register chapter, one entry per register of the
+    register table that holds it: the field tables, the timing table, the
+    interrupt bits of IRQ_STATUS and IRQ_ENABLE and the counter width."""
+    names = [reg.name for reg in doc_registers(text)]
+    tables = list_tables(text)
+    fields = []
+    field_tables = [rows for rows in tables if rows and tuple(rows[0]) == FIELD_HEADER]
+    if not field_tables:
+        raise DocError("no field table")
+    for rows in field_tables:
+        for register, bits, field, description in rows[1:]:
+            for name in register_cell(register, names):
+                if bits.strip() == ROUTE_BYTES:
+                    fields += [DocField(name, f"{field} {k}", 8 * k, 8, description) for k in range(4)]
+                else:
+                    lsb, width = bit_range(bits)
+                    fields.append(DocField(name, field, lsb, width, description))
+    for register, bits, output, reset in table_with(tables, TIMING_HEADER):
+        lsb, width = bit_range(bits)
+        fields += [DocField(name, output, lsb, width, f"reset {reset}") for name in register_cell(register, names)]
+    if "IRQ_STATUS and IRQ_ENABLE share the bit layout" not in " ".join(text.split()):
+        raise DocError("the interrupt table does not name its registers")
+    for bit, field, set_by in table_with(tables, IRQ_HEADER):
+        fields += [DocField(name, field, number(bit), 1, set_by) for name in ("IRQ_STATUS", "IRQ_ENABLE")]
+    width = re.search(r"Each counter is (\d+) bits wide", text)
+    if width is None:
+        raise DocError("the counter width is not stated")
+    fields.append(DocField("CNT_*", "COUNT", 0, int(width.group(1)), "event count"))
+    for field in fields:
+        if field.lsb + field.width > 32:
+            raise DocError(f"{field.register}.{field.name} reaches past bit 31")
+    return fields
+
+
+def read_back_range(field: DocField):
+    """(low, high) when the field reads back limited to a range, else None."""
+    if "reads back limited to that range" not in " ".join(field.description.split()):
+        return None
+    match = re.search(r"(\d+) to (\d+)", field.description)
+    if match is None:
+        raise DocError(f"{field.register}.{field.name} gives no range")
+    return int(match.group(1)), int(match.group(2))
+
+
+def reads_as_zero(field: DocField) -> bool:
+    return "Reads as 0" in field.description

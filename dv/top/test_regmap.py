@@ -1,9 +1,12 @@
 # ============================================================================
-# test_regmap.py : register chapter against dsl_regs.vh and dsl_regs.h
+# test_regmap.py : register chapter against constant files and APB
 # ============================================================================
 import re
 import sys
 from pathlib import Path
+
+import cocotb
+import pytest
 
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent):
@@ -12,12 +15,15 @@ for folder in (HERE, HERE.parent):
 
 from regmap_doc import (  # noqa: E402
     bit_range,
+    doc_fields,
     doc_registers,
     doc_text,
     header_constants,
     include_constants,
     list_tables,
     number,
+    read_back_range,
+    reads_as_zero,
     table_with,
 )
 from model import refmodel  # noqa: E402
@@ -75,6 +81,8 @@ FIELD_NAMES = {
     ("DEV_VERSION", "VERSION"):       ("DEV_VERSION_LSB", "DEV_VERSION_W"),
     ("DEV_VERSION", "PORTS"):         ("DEV_PORTS_LSB", "DEV_PORTS_W"),
     ("DEV_ID", "ID"):                 (0, "REG_DATA_W"),
+    ("PORT_OWNER", "OWNER"):          (0, "REG_DATA_W"),
+    ("NTF_REG", "MANAGER"):           (0, "REG_DATA_W"),
     ("EVT_STATUS", "ATTACH"):         ("EVT_ATTACH_LSB", "EVT_ATTACH_W"),
     ("EVT_STATUS", "DETACH"):         ("EVT_DETACH_LSB", "EVT_DETACH_W"),
     ("EVT_STATUS", "STATE"):          ("EVT_STATE_LSB", "EVT_STATE_W"),
@@ -90,6 +98,7 @@ FIELD_NAMES = {
     ("\\*BASE_LO", "ADDR_LO"):        ("WIN_BASE_LO_LSB", "WIN_BASE_LO_W"),
     ("\\*BASE_HI", "ADDR_HI"):        ("WIN_BASE_HI_LSB", "WIN_BASE_HI_W"),
     ("FW_ROW", "ROW"):                (0, "FW_ROW_IDX_W"),
+    ("FW_DATA_LO, FW_DATA_HI", "DATA"): (0, "REG_DATA_W"),
     ("FW_CMD", "START"):              ("FW_CMD_START", 1),
     ("FW_CMD", "WRITE"):              ("FW_CMD_WRITE", 1),
     ("FW_STATUS", "BUSY"):            ("FW_STATUS_BUSY", 1),
@@ -386,3 +395,337 @@ def test_counters_and_interrupts():
     if extra:
         audit.problems.append(f"interrupt bits in dsl_regs.vh that the document does not list: {extra}")
     audit.done()
+
+
+def test_every_register_has_fields():
+    """Every register of the register table holds at least one documented
+    field, so the bits checked over APB cover the whole table."""
+    text = doc_text()
+    fields = doc_fields(text)
+    empty = [reg.name for reg in doc_registers(text) if not any(f.register == reg.name for f in fields)]
+    assert not empty, f"registers with no field in the document: {empty}"
+
+
+# ----------------------------------------------------------------------------
+# Fields over APB
+# ----------------------------------------------------------------------------
+# Every register of the document is driven over APB on instance a of the
+# two-instance bench, and every expected value is taken from the document's
+# tables: reset values, the bits of every field, the access type and the
+# firewall, interrupt and counter fields used to make status bits change.
+APB_PATTERNS = (0xFFFF_FFFF, 0x0000_0000, 0xA5A5_A5A5, 0x5A5A_5A5A)
+PARTIAL_WRITES = ((0x3C3C_3C3C, 0b0101), (0xC3C3_C3C3, 0b1010), (0x9696_9696, 0b0001))
+WRITABLE = ("RW", "RWC", "RWF")
+FW_ROW_WRITTEN = 0x155
+FW_DATA_WRITTEN = (0x1234_5678, 0x9ABC_DEF0)
+APB_WAIT_LIMIT = 8
+FW_LIMIT = 4000
+
+
+class DocMap:
+    """The register chapter as the APB audit uses it."""
+
+    def __init__(self, text):
+        self.registers = doc_registers(text)
+        self.fields = doc_fields(text)
+        ranges = dict(index_ranges(text), i=len(table_with(list_tables(text), COUNTER_HEADER)))
+        self.instances = []  # (address, label, DocRegister)
+        for reg in self.registers:
+            for k in range(ranges[reg.index]):
+                label = f"{reg.name}({k})" if reg.index else reg.name
+                self.instances.append((reg.base + k * reg.stride, label, reg))
+        self.by_name = {reg.name: reg for reg in self.registers}
+
+    def field(self, register, name):
+        found = [f for f in self.fields if f.register == register and f.name == name]
+        assert len(found) == 1, f"{register}.{name}: {len(found)} fields in the document"
+        return found[0]
+
+    def bit(self, register, name):
+        return 1 << self.field(register, name).lsb
+
+    def mask(self, register):
+        value = 0
+        for f in self.fields:
+            if f.register == register:
+                value |= f.mask
+        return value
+
+    def stored(self, register, value):
+        """Value read back after value was written to a writable register."""
+        result = 0
+        for f in self.fields:
+            if f.register != register or reads_as_zero(f):
+                continue
+            part = (value & f.mask) >> f.lsb
+            limits = read_back_range(f)
+            if limits is not None:
+                part = min(max(part, limits[0]), limits[1])
+            result |= part << f.lsb
+        return result
+
+    def state_code(self, name):
+        description = self.field("LINK_STATUS", "STATE").description
+        codes = {state: int(code) for code, state in re.findall(r"(\d+) (\w+)", description)}
+        assert name in codes, f"LINK_STATUS does not list {name}"
+        return codes[name]
+
+
+def byte_mask(strobes):
+    return sum(0xFF << (8 * k) for k in range(4) if strobes >> k & 1)
+
+
+def other_lanes(bit):
+    """PSTRB of the three bytes that do not hold bit."""
+    return 0xF & ~(1 << ((bit.bit_length() - 1) // 8))
+
+
+async def apb(env, addr, write=False, value=0, strobes=0xF):
+    """One APB access of instance a driven pin by pin, returning (prdata,
+    pslverr). Writes with a partial strobe keep the other bytes."""
+    from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+    dut = env.dut
+    pins = {pin: getattr(dut, f"a_apb_{pin}") for pin in
+            ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "pready", "prdata", "pslverr")}
+    await FallingEdge(dut.clk)
+    pins["pwrite"].value = int(write)
+    pins["paddr"].value = addr
+    pins["pwdata"].value = value if write else 0
+    pins["pstrb"].value = strobes if write else 0
+    pins["pprot"].value = 0
+    pins["penable"].value = 0
+    pins["psel"].value = 1
+    await FallingEdge(dut.clk)
+    pins["penable"].value = 1
+    for _ in range(APB_WAIT_LIMIT):
+        await ReadOnly()
+        if int(pins["pready"].value):
+            break
+        await FallingEdge(dut.clk)
+    else:
+        raise AssertionError(f"APB access of {addr:#06x} never completed")
+    data, error = int(pins["prdata"].value), int(pins["pslverr"].value)
+    await RisingEdge(dut.clk)
+    pins["psel"].value = 0
+    pins["penable"].value = 0
+    if write:
+        env.system.nodes["a"].csr.apb_write(addr, value, strobes)
+    return data, error
+
+
+class ApbAudit:
+    def __init__(self, env, doc):
+        self.env = env
+        self.doc = doc
+        self.errors = env.errors
+
+    async def read(self, addr, label, register):
+        value, error = await apb(self.env, addr)
+        if error:
+            self.errors.append(f"{label}: PSLVERR on a read")
+        extra = value & ~self.doc.mask(register.name)
+        if extra:
+            self.errors.append(f"{label}: bits {extra:#010x} outside the documented fields read as 1")
+        return value
+
+    async def write(self, addr, label, value, refused, strobes=0xF):
+        _, error = await apb(self.env, addr, write=True, value=value, strobes=strobes)
+        if bool(error) != refused:
+            self.errors.append(f"{label}: write of {value:#010x} with PSTRB {strobes:#x} gave PSLVERR {error}, "
+                               f"expected {int(refused)}")
+
+    async def wait_state(self, state, limit=20000):
+        """Polls LINK_STATUS over the bench's own APB driver."""
+        addr, _, reg = next(entry for entry in self.doc.instances if entry[1] == "LINK_STATUS")
+        field = self.doc.field("LINK_STATUS", "STATE")
+        for _ in range(limit // 16):
+            value = await self.read(addr, "LINK_STATUS", reg)
+            if (value & field.mask) >> field.lsb == state:
+                return
+            await self.env.cycles(16)
+        raise AssertionError(f"LINK_STATUS did not reach state {state}")
+
+    def expect(self, label, what, got, expected):
+        if got != expected:
+            self.errors.append(f"{label}: {what} read {got:#010x}, expected {expected:#010x}")
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def regmap_fields_apb(dut):
+    """Reset value, writable and read-only bits, byte strobes, write-1-to-
+    clear and clear-on-write of every register of the register chapter."""
+    from release_tests import start_at_reset
+    from top_env import BenchError, Env
+
+    env = Env(dut)
+    doc = DocMap(doc_text())
+    audit = ApbAudit(env, doc)
+    regs = doc.by_name
+    instances = doc.instances
+    at = {label: (addr, reg) for addr, label, reg in instances}
+    live_states = (doc.state_code("DISABLED"), doc.state_code("WAIT_PCS"))
+    await start_at_reset(env)
+
+    # Link held down first, so no event changes a register
+    addr, reg = at["LINK_CTRL"]
+    audit.expect("LINK_CTRL", "after reset", await audit.read(addr, "LINK_CTRL", reg), reg.reset)
+    link_en = doc.bit("LINK_CTRL", "EN")
+    await audit.write(addr, "LINK_CTRL", 0, refused=False)
+
+    # Firewall registers before the first access
+    firewall = ("FW_ROW", "FW_DATA_LO", "FW_DATA_HI", "FW_CMD", "FW_STATUS", "IRQ_STATUS")
+    for label in firewall:
+        addr, reg = at[label]
+        audit.expect(label, "after reset", await audit.read(addr, label, reg), reg.reset)
+
+    # An access started just after reset waits for the firewall clear, so
+    # every firewall register can be written while BUSY is high
+    busy, done = doc.bit("FW_STATUS", "BUSY"), doc.bit("FW_STATUS", "DONE")
+    start, fw_write = doc.bit("FW_CMD", "START"), doc.bit("FW_CMD", "WRITE")
+    fw_done = doc.bit("IRQ_STATUS", "FW_DONE")
+    row_mask = doc.mask("FW_ROW")
+    held = {"FW_ROW": FW_ROW_WRITTEN & row_mask, "FW_DATA_LO": FW_DATA_WRITTEN[0],
+            "FW_DATA_HI": FW_DATA_WRITTEN[1]}
+    for label, value in held.items():
+        await audit.write(at[label][0], label, value, refused=False)
+    await audit.write(at["FW_CMD"][0], "FW_CMD", start | fw_write, refused=False)
+    status = await audit.read(at["FW_STATUS"][0], "FW_STATUS", regs["FW_STATUS"])
+    if not status & busy:
+        raise BenchError(f"FW_STATUS {status:#x} right after an access started after reset, BUSY expected")
+    for label, value in held.items():
+        addr, reg = at[label]
+        await audit.write(addr, label, ~value & 0xFFFF_FFFF, refused=True)
+        audit.expect(label, "after a write while BUSY", await audit.read(addr, label, reg), value)
+    addr, reg = at["FW_CMD"]
+    before = await audit.read(addr, "FW_CMD", reg)
+    await audit.write(addr, "FW_CMD", start, refused=True)
+    audit.expect("FW_CMD", "after a write while BUSY", await audit.read(addr, "FW_CMD", reg), before)
+    status = await audit.read(at["FW_STATUS"][0], "FW_STATUS", regs["FW_STATUS"])
+    if not status & busy:
+        raise BenchError("the firewall access completed before the refused writes were checked")
+
+    # Reset values of the other registers, the link state aside
+    for addr, label, reg in instances:
+        if label in firewall or label == "LINK_CTRL":
+            continue
+        value = await audit.read(addr, label, reg)
+        if reg.name in ("LINK_STATUS", "EVT_STATUS"):
+            state = doc.field(reg.name, "STATE")
+            if (value & state.mask) >> state.lsb in live_states:
+                value &= ~state.mask
+        audit.expect(label, "after reset", value, reg.reset)
+
+    # Completion, FW_DONE and its write-1-to-clear under byte strobes
+    for _ in range(FW_LIMIT // 4):
+        status = await audit.read(at["FW_STATUS"][0], "FW_STATUS", regs["FW_STATUS"])
+        if status & done and not status & busy:
+            break
+    else:
+        raise BenchError("the firewall write access never completed")
+    addr, reg = at["IRQ_STATUS"]
+    irq_mask = doc.mask("IRQ_STATUS")
+    audit.expect("IRQ_STATUS", "after the firewall access", await audit.read(addr, "IRQ_STATUS", reg), fw_done)
+    await audit.write(addr, "IRQ_STATUS", irq_mask & ~fw_done, refused=False)
+    audit.expect("IRQ_STATUS", "after writing 0 to FW_DONE", await audit.read(addr, "IRQ_STATUS", reg), fw_done)
+    await audit.write(addr, "IRQ_STATUS", 0xFFFF_FFFF, refused=False, strobes=other_lanes(fw_done))
+    audit.expect("IRQ_STATUS", "after writing 1 without its byte strobe", await audit.read(addr, "IRQ_STATUS", reg),
+                 fw_done)
+    await audit.write(addr, "IRQ_STATUS", fw_done, refused=False)
+    audit.expect("IRQ_STATUS", "after writing 1 to FW_DONE", await audit.read(addr, "IRQ_STATUS", reg), 0)
+
+    # A read access returns the row written above
+    for label in ("FW_DATA_LO", "FW_DATA_HI"):
+        await audit.write(at[label][0], label, 0, refused=False)
+    await audit.write(at["FW_CMD"][0], "FW_CMD", start, refused=False)
+    for _ in range(FW_LIMIT // 4):
+        status = await audit.read(at["FW_STATUS"][0], "FW_STATUS", regs["FW_STATUS"])
+        if status & done and not status & busy:
+            break
+    else:
+        raise BenchError("the firewall read access never completed")
+    for label, value in zip(("FW_DATA_LO", "FW_DATA_HI"), FW_DATA_WRITTEN):
+        addr, reg = at[label]
+        audit.expect(label, "after reading the row back", await audit.read(addr, label, reg), value)
+    await audit.write(at["IRQ_STATUS"][0], "IRQ_STATUS", 0xFFFF_FFFF, refused=False)
+    await audit.wait_state(doc.state_code("DISABLED"))
+
+    # Every register with whole and partial writes
+    for addr, label, reg in instances:
+        access = reg.access
+        value = await audit.read(addr, label, reg)
+        writes = [(pattern, 0xF) for pattern in APB_PATTERNS] + list(PARTIAL_WRITES)
+        if access in WRITABLE:
+            writes.append((reg.reset, 0xF))
+        for pattern, strobes in writes:
+            if reg.name == "LINK_CTRL":
+                pattern &= ~link_en
+            if access == "CMD":
+                pattern &= ~start
+            lanes = byte_mask(strobes)
+            await audit.write(addr, label, pattern, refused=access == "RO", strobes=strobes)
+            if access in WRITABLE or access == "CMD":
+                expected = doc.stored(reg.name, (value & ~lanes) | (pattern & lanes))
+            elif access == "RO":
+                expected = value
+            elif access == "RC":
+                expected = value & ~lanes
+            elif access == "W1C":
+                expected = value & ~(pattern & lanes)
+            else:
+                raise BenchError(f"{label}: access {access} has no rule in this test")
+            value = await audit.read(addr, label, reg)
+            audit.expect(label, f"after writing {pattern:#010x} with PSTRB {strobes:#x}", value, expected)
+
+    # Link up: ATTACH is set and counted, then cleared by byte
+    await audit.write(at["LINK_CTRL"][0], "LINK_CTRL", link_en, refused=False)
+    await audit.wait_state(doc.state_code("UP"))
+    attach = doc.bit("IRQ_STATUS", "ATTACH")
+    addr, reg = at["IRQ_STATUS"]
+    value = await audit.read(addr, "IRQ_STATUS", reg)
+    audit.expect("IRQ_STATUS", "once UP", value & attach, attach)
+    await audit.write(addr, "IRQ_STATUS", attach, refused=False, strobes=other_lanes(attach))
+    value = await audit.read(addr, "IRQ_STATUS", reg)
+    audit.expect("IRQ_STATUS", "ATTACH after writing 1 without its byte strobe", value & attach, attach)
+    await audit.write(addr, "IRQ_STATUS", attach, refused=False, strobes=0xF & ~other_lanes(attach))
+    value = await audit.read(addr, "IRQ_STATUS", reg)
+    audit.expect("IRQ_STATUS", "ATTACH after writing 1", value & attach, 0)
+    counters = table_with(list_tables(doc_text()), COUNTER_HEADER)
+    address = next(number(row[0]) for row in counters if row[2] == "CNT_ATTACH")
+    label = next(label for addr, label, _ in instances if addr == address)
+    reg = regs["CNT_*"]
+    count = await audit.read(address, label, reg)
+    evt = regs["EVT_STATUS"]
+    events = await audit.read(at["EVT_STATUS"][0], "EVT_STATUS", evt)
+    attach_count = doc.field("EVT_STATUS", "ATTACH")
+    if count == 0 or (events & attach_count.mask) >> attach_count.lsb != count & 0xFF:
+        audit.errors.append(f"CNT_ATTACH {count}, EVT_STATUS {events:#x} once UP, one attach count expected in both")
+    await audit.write(address, label, 0, refused=False, strobes=0b1110)
+    audit.expect(label, "after a write without byte 0", await audit.read(address, label, reg), count & 0xFF)
+    await audit.write(address, label, 0, refused=False, strobes=0b0001)
+    audit.expect(label, "after a write of byte 0", await audit.read(address, label, reg), 0)
+
+    await audit.write(at["LINK_CTRL"][0], "LINK_CTRL", 0, refused=False)
+    await audit.wait_state(doc.state_code("DISABLED"))
+    dut._log.info("measured: %d register instances, %d fields of %d registers checked by mask",
+                  len(instances), len(doc.fields), len(doc.registers))
+    await env.finish(memories=False)
+
+
+def test_regmap_apb():
+    """Runs regmap_fields_apb on the two-instance bench."""
+    from sim import BuildError, build_and_test, read_filelist
+
+    try:
+        sources, includes, defines = read_filelist("rtl/dsl_top.f")
+        build_and_test(
+            toplevel="tb_dual",
+            sources=[str(s) for s in sources] + ["dv/top/tb_dual.sv"],
+            defines=defines,
+            extra_args=[f"-I{d}" for d in includes] + ["-Wno-fatal"],
+            test_module="test_regmap",
+            test_dir=HERE,
+            testcase="regmap_fields_apb",
+        )
+    except BuildError as error:
+        pytest.fail(f"top-level bench did not build: {error}", pytrace=False)
