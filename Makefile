@@ -333,10 +333,16 @@ netlist-xreset: netlist-gate
 
 # Each unit's netlist against its RTL, sequentially from reset, with yosys-abc
 # on a Yosys miter whose XOR trees are rebuilt in one order. A proof that does
-# not finish within EQUIV_TIMEOUT seconds is a failure. Netlists with one AND2
-# made an OR2, outside the CRC and inside it, must then be found different, or
-# the proof means nothing. Every unit is tried, and the target fails if one is
-# not proved.
+# not finish within EQUIV_TIMEOUT seconds is a failure. Netlists with one AND
+# gate made an OR, outside the CRC and inside it, must then be found
+# different, or the proof means nothing. Every unit is tried, and the target
+# fails if one is not proved.
+#
+# EQUIV_UNITS may also name layout partitions (syn/parts, syn/units). The RTL
+# of a partition is cut by syn/partition_cut.tcl with the DESIGN_NAME,
+# DSL_PART_KEEP and DSL_PART_CUT of its configuration, as the flow cuts it,
+# for example make equiv EQUIV_UNITS='$(PARTITIONS)'. The netlist of make
+# synth-units is taken, and where it is missing the flat one of make pnr.
 EQUIV_UNITS   ?= $(or $(EQUIV_UNIT),dsl_lnk dsl_crd dsl_mgt dsl_rx_chk dsl_ob_axi dsl_tx_rply)
 EQUIV_TIMEOUT ?= 900
 
@@ -346,9 +352,13 @@ equiv: filelists
 	@mkdir -p $(BUILD)/equiv
 	@failed=; \
 	for unit in $(EQUIV_UNITS); do \
-	  netlist=$(BUILD_ABS)/synth/$$unit/results/asap7/$$unit/base/1_2_yosys.v; \
-	  if [ ! -f $$netlist ]; then \
-	    echo "equiv: $$unit FAIL, netlist $$netlist is missing, run make synth-units UNITS=$$unit first"; \
+	  netlist=; \
+	  for stage in synth pnr; do \
+	    candidate=$(BUILD_ABS)/$$stage/$$unit/results/asap7/$$unit/base/1_2_yosys.v; \
+	    if [ -f $$candidate ]; then netlist=$$candidate; break; fi; \
+	  done; \
+	  if [ -z "$$netlist" ]; then \
+	    echo "equiv: $$unit FAIL, no netlist in $(BUILD_ABS)/synth or $(BUILD_ABS)/pnr, run make synth-units UNITS=$$unit first"; \
 	    failed="$$failed $$unit"; continue; \
 	  fi; \
 	  echo "equiv: $$unit $$netlist"; \

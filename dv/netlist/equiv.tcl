@@ -2,7 +2,8 @@
 # equiv.tcl : AIGER miters of one unit's RTL and netlists
 # ============================================================================
 # Run as `yosys -c dv/netlist/equiv.tcl` from the repository root with
-# FLOW_HOME, DSL_FILELIST, DSL_UNIT, DSL_NETLISTS and DSL_EQUIV_DIR set.
+# FLOW_HOME, DSL_FILELIST, DSL_UNIT, DSL_NETLISTS and DSL_EQUIV_DIR set, and
+# DSL_PART_KEEP or DSL_PART_CUT for a layout partition (equiv_rtl.tcl).
 # DSL_NETLISTS holds pairs of run name and netlist path. Each run gets
 # <run>/miter.aig, whose output is high where the RTL and that netlist differ.
 
@@ -24,10 +25,13 @@ if {[llength $cell_libs] != 5} {
 # The flops start in their reset state. The netlist keeps reset flops in
 # cells that store the inverted value, so an all-zero start would not be the
 # same state on both sides. One cycle with rst_n low sets the reset flops,
-# and the flops without reset start at zero on both sides.
-proc cut_and_reset {} {
+# and the flops without reset start at zero on both sides. A partition
+# without rst_n (a datapath such as dsl_tx_pack_part_line) has no reset flops.
+proc cut_and_reset {top} {
   yosys expose -evert t:fakeram* t:fakeregfile*
-  yosys sim -resetn rst_n -rstlen 1 -n 1 -w
+  if {[yosys tee -q -s result.string select -list $top/i:rst_n] ne ""} {
+    yosys sim -resetn rst_n -rstlen 1 -n 1 -w
+  }
   yosys setundef -undriven -init -zero
 }
 
@@ -44,8 +48,8 @@ while {[gets $handle line] >= 0} {
 }
 close $handle
 
-yosys read_slang -DSYNTHESIS --keep-hierarchy --top $unit -f $file_list syn/macros_bb.v
-yosys hierarchy -check -top $unit
+source dv/netlist/equiv_rtl.tcl
+read_rtl
 yosys proc
 foreach name $kept {
   yosys setattr -mod -set keep_hierarchy 1 $name
@@ -63,7 +67,7 @@ yosys opt_clean
 yosys setattr -mod -unset keep_hierarchy
 yosys flatten
 yosys hierarchy -top $unit
-cut_and_reset
+cut_and_reset $unit
 yosys rename $unit rtl
 yosys design -stash rtl
 
@@ -92,7 +96,7 @@ foreach {run netlist} $netlists {
   yosys hierarchy -top $unit
   yosys select -assert-none t:*_ASAP7_75t_*
   yosys opt_clean
-  cut_and_reset
+  cut_and_reset $unit
   yosys rename $unit gate
   yosys design -stash gate
 

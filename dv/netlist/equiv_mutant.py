@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 # ============================================================================
-# equiv_mutant.py : netlist copy with one AND2 made an OR2
+# equiv_mutant.py : netlist copy with one AND gate made an OR
 # ============================================================================
-"""Only an AND2 that drives a flop's D pin or an output port, directly or
-through one more cell, is changed, so that the change reaches state or an
-output within a cycle. In a flattened netlist the cells of an inner block are
-told by the instance path in the name of the flop they drive.
+"""Only an AND gate that drives a flop's D pin or an output port, directly
+or through one more cell, is changed, so that the change reaches state or an
+output within a cycle. An AND2 is taken where one qualifies, and an AND3 to
+AND5 otherwise, because a netlist mapped without ABC can have no AND2 near its
+flops. In a flattened netlist the cells of an inner block are told by the
+instance path in the name of the flop they drive.
 """
 
 import argparse
@@ -16,7 +18,7 @@ MODULE = re.compile(r"^module\s+(\\\S+|\w+)\s*\(.*?^endmodule", re.MULTILINE | r
 CELL = re.compile(r"^\s*(\w+)\s+(\\\S+\s|\w+)\s*\((.*?)\);", re.MULTILINE | re.DOTALL)
 PIN = re.compile(r"\.(\w+)\(\s*(\\\S+\s|[^()\s]+(?:\s*\[\d+\])?)\s*\)")
 OUTPUT = re.compile(r"^\s*output\s+(?:\[[^\]]*\]\s*)?(\\\S+\s|\w+)\s*;", re.MULTILINE)
-AND2 = re.compile(r"AND2x(\d+)_ASAP7_75t_R")
+AND = re.compile(r"AND([2-5])x(\d+)_ASAP7_75t_R")
 FLOP = re.compile(r"^(DFF|ASYNC_DFF)")
 
 
@@ -56,7 +58,7 @@ def candidates(text, inside, inside_paths, outside):
         for rank in (target, near):
             for cell, pins in cells:
                 net = pins.get("Y")
-                if not AND2.fullmatch(cell.group(1)) or net not in rank or cell.start() in taken:
+                if not AND.fullmatch(cell.group(1)) or net not in rank or cell.start() in taken:
                     continue
                 inner = inner_module or any(rank[net].startswith(path) for path in inside_paths)
                 if inner == outside:
@@ -77,11 +79,12 @@ def main():
 
     text = open(args.netlist).read()
     found = list(candidates(text, args.inside, args.inside_path, args.outside))
+    found.sort(key=lambda candidate: AND.fullmatch(candidate[2]).group(1))
     if len(found) <= args.skip:
-        sys.exit(f"equiv_mutant: no AND2 candidate number {args.skip + 1} ({len(found)} found)")
+        sys.exit(f"equiv_mutant: no AND candidate number {args.skip + 1} ({len(found)} found)")
 
     module, start, cell_type, instance, net = found[args.skip]
-    new_type = AND2.sub(r"OR2x\1_ASAP7_75t_R", cell_type)
+    new_type = AND.sub(r"OR\1x\2_ASAP7_75t_R", cell_type)
     open(args.target, "w").write(text[:start] + new_type + text[start + len(cell_type) :])
     print(f"{instance} in {module} driving {net} from {cell_type} to {new_type}")
 

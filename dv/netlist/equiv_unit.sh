@@ -3,9 +3,9 @@
 # equiv_unit.sh : sequential equivalence of one unit's netlist and RTL
 # ============================================================================
 # Usage: equiv_unit.sh <unit> <netlist> <work folder> <timeout in s> <file list>
-# Run from the repository root. Prints one result line starting with
-# "equiv: <unit>" and exits with 0 only when the netlist is proved equal and
-# every changed netlist is found different.
+# Run from the repository root. The unit may be a layout partition. Prints one
+# result line starting with "equiv: <unit>" and exits with 0 only when the
+# netlist is proved equal and every changed netlist is found different.
 
 set -u
 unit=$1
@@ -29,19 +29,49 @@ rm -rf "$dir" && mkdir -p "$dir"
 start=$(date +%s)
 
 # ----------------------------------------------------------------------------
+# Configuration
+# ----------------------------------------------------------------------------
+# The module and the cut of a layout partition come from its flow
+# configuration, read by make as the flow reads it. A unit without one is its
+# own module, uncut.
+top=$unit
+keep=
+cut=
+config=$(ls "syn/units/$unit.mk" "syn/parts/$unit.mk" 2> /dev/null | head -n 1)
+if [ -n "$config" ]; then
+  settings=$(printf '%s\n' "include $config" \
+      '$(info top=$(DESIGN_NAME))' '$(info keep=$(DSL_PART_KEEP))' '$(info cut=$(DSL_PART_CUT))' \
+      'equiv-config: ;@:' \
+    | env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -s -f - equiv-config) \
+    || fail "$config was not read"
+  top=$(sed -n 's/^top=//p' <<< "$settings")
+  keep=$(sed -n 's/^keep=//p' <<< "$settings")
+  cut=$(sed -n 's/^cut=//p' <<< "$settings")
+  [ -n "$top" ] || fail "$config sets no DESIGN_NAME"
+fi
+unset DSL_PART_KEEP DSL_PART_CUT
+[ -z "$keep" ] || export DSL_PART_KEEP=$keep
+[ -z "$cut" ] || export DSL_PART_CUT=$cut
+if [ "$top" != "$unit" ]; then
+  echo "equiv: $unit is $top${keep:+ keeping $keep}${cut:+ without $cut}"
+fi
+
+# ----------------------------------------------------------------------------
 # Changed netlists
 # ----------------------------------------------------------------------------
-# One AND2 is made an OR2 outside the inner blocks, and one inside each inner
+# One AND gate is made an OR outside the inner blocks, and one inside each inner
 # block that the unit contains. An inner block is found by its module in a
 # hierarchical netlist, or by its instance path in flop names once flattened.
-rtl_modules=$(yosys -q -p "read_slang -DSYNTHESIS --keep-hierarchy --top $unit -f $file_list syn/macros_bb.v; tee -o /dev/stdout ls" 2> /dev/null) \
-  || fail "the RTL was not read"
+DSL_FILELIST=$file_list DSL_UNIT=$top DSL_MODULE_LIST=$dir/rtl_modules.txt \
+  yosys -q -l "$dir/rtl_modules.log" -c dv/netlist/equiv_rtl.tcl > /dev/null 2>&1 \
+  || { tail -n 20 "$dir/rtl_modules.log"; fail "the RTL was not read"; }
+rtl_modules=$(cat "$dir/rtl_modules.txt")
 
 mutants=(logic)
 outside_args=(--outside)
 declare -A inner_args
 for module in $inner_modules; do
-  paths=$(sed -n "s/^ *$module\\\$$unit\\.//p" <<< "$rtl_modules")
+  paths=$(sed -n "s/^ *$module\\\$$top\\.//p" <<< "$rtl_modules")
   [ -n "$paths" ] || continue
   if grep -qE "^module \\\\?$module[$]" "$netlist"; then
     inner_args[$module]="--inside $module"
@@ -60,7 +90,7 @@ make_mutant() {
     select=(${inner_args[$name]})
   fi
   change=$(python3 dv/netlist/equiv_mutant.py "$netlist" "$dir/$name.v" "${select[@]}" --skip "$skip") \
-    || fail "no AND2 of the $name logic to change"
+    || fail "no AND gate of the $name logic to change"
   echo "equiv: $unit $name change: $change"
 }
 
@@ -68,7 +98,7 @@ make_mutant() {
 # Miters
 # ----------------------------------------------------------------------------
 build_miters() {
-  DSL_FILELIST=$file_list DSL_UNIT=$unit DSL_NETLISTS="$*" DSL_EQUIV_DIR=$dir \
+  DSL_FILELIST=$file_list DSL_UNIT=$top DSL_NETLISTS="$*" DSL_EQUIV_DIR=$dir \
     yosys -q -l "$dir/miter_${1}.log" -c dv/netlist/equiv.tcl > /dev/null 2>&1 \
     || { tail -n 20 "$dir/miter_${1}.log"; fail "the miters were not built"; }
 }
@@ -102,6 +132,15 @@ prove() {
     fail "yosys-abc failed on the $run miter"
   elif grep -q "was asserted in frame" "$run_dir/dprove.log"; then
     verdict="different, $(grep -m 1 -o "asserted in frame [0-9]*" "$run_dir/dprove.log")"
+  elif grep -q "^The network has no latches" "$run_dir/dprove.log"; then
+    # Where &scorr merges every flop, dprove checks the combinational rest
+    # alone and reports whether the miter output can be set at all.
+    case $(grep -E -m 1 -o '^(UNSATISFIABLE|SATISFIABLE|UNDECIDED)' "$run_dir/dprove.log") in
+      UNSATISFIABLE) verdict=equal ;;
+      SATISFIABLE) verdict=different ;;
+      UNDECIDED) verdict=undecided ;;
+      *) verdict="no verdict" ;;
+    esac
   else
     verdict=$(grep -E '^Networks are' "$run_dir/dprove.log" | tail -n 1 | sed 's/ *Time =.*//')
     case ${verdict,,} in
