@@ -16,17 +16,33 @@ module dsl_ob_trk_abort_chk (
     input logic [23:0] timer_load
 );
 
+  // Checks are armed by the first reset, so the random power-up state before
+  // it is never checked. The reset record is a queue because it starts empty,
+  // while a flag would start random. Time 0 is skipped because there the
+  // port copies of rst_n start at independent random values and can show an
+  // edge that the design never saw.
+  logic reset_seen[$];
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
+    end
+  end
+
+  assign armed = rst_n && (reset_seen.size() != 0);
+
   localparam logic [1:0] ES_IDLE = 2'd0;
   localparam logic [1:0] ES_RUN = 2'd1;
   localparam logic [1:0] ES_FLUSH = 2'd2;
 
   // A running deadline only counts down, so no loss extends it
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    state0 == ES_RUN && timer0 != 0 |=> state0 == ES_RUN && timer0 == $past(
       timer0
   ) - 24'd1)
   else $error("ob_trk abort: epoch 0 deadline moved");
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    state1 == ES_RUN && timer1 != 0 |=> state1 == ES_RUN && timer1 == $past(
       timer1
   ) - 24'd1)
@@ -47,29 +63,29 @@ module dsl_ob_trk_abort_chk (
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    $past(rst_n) && $stable(cfg_abort_bound) |->
                    timer_load == ((cfg_abort_bound > SWEEP_ALLOW) ? cfg_abort_bound - SWEEP_ALLOW : 24'd0))
   else $error("ob_trk abort: deadline load differs from the bound less the sweep allowance");
 
-  assert property (@(posedge clk) disable iff (!rst_n) state0 == ES_RUN |-> timer0 <= load_max)
+  assert property (@(posedge clk) disable iff (!armed) state0 == ES_RUN |-> timer0 <= load_max)
   else $error("ob_trk abort: epoch 0 deadline beyond every programmed bound");
-  assert property (@(posedge clk) disable iff (!rst_n) state1 == ES_RUN |-> timer1 <= load_max)
+  assert property (@(posedge clk) disable iff (!armed) state1 == ES_RUN |-> timer1 <= load_max)
   else $error("ob_trk abort: epoch 1 deadline beyond every programmed bound");
 
   // Tags are marked only into a started epoch
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    mark_valid |-> (mark_epoch ? state1 : state0) != ES_IDLE)
   else $error("ob_trk abort: tags marked into an idle epoch");
 
   // An epoch that still holds tags stays busy
-  assert property (@(posedge clk) disable iff (!rst_n) marked[0] |-> state0 != ES_IDLE)
+  assert property (@(posedge clk) disable iff (!armed) marked[0] |-> state0 != ES_IDLE)
   else $error("ob_trk abort: epoch 0 idle while tags hold its deadline");
-  assert property (@(posedge clk) disable iff (!rst_n) marked[1] |-> state1 != ES_IDLE)
+  assert property (@(posedge clk) disable iff (!armed) marked[1] |-> state1 != ES_IDLE)
   else $error("ob_trk abort: epoch 1 idle while tags hold its deadline");
 
   c_both_epochs_busy :
-  cover property (@(posedge clk) rst_n && state0 != ES_IDLE && state1 != ES_IDLE);
+  cover property (@(posedge clk) armed && state0 != ES_IDLE && state1 != ES_IDLE);
 
 endmodule
 

@@ -81,6 +81,22 @@ module dsl_ob_trk_chk (
     input logic [   2:0] wstate          [256]
 );
 
+  // Checks are armed by the first reset, so the random power-up state before
+  // it is never checked. The reset record is a queue because it starts empty,
+  // while a flag would start random. Time 0 is skipped because there the
+  // port copies of rst_n start at independent random values and can show an
+  // edge that the design never saw.
+  logic reset_seen[$];
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
+    end
+  end
+
+  assign armed = rst_n && (reset_seen.size() != 0);
+
   // The outstanding maps of the completion logic follow the tag tables
   function automatic logic [255:0] out_vector(input logic [2:0] state[256]);
     for (int k = 0; k < 256; k++) begin
@@ -88,13 +104,13 @@ module dsl_ob_trk_chk (
     end
   endfunction
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    rout_map == out_vector(rstate) && wout_map == out_vector(wstate))
   else $error("ob_trk: outstanding map differs from the tag table");
 
   // Outputs held until taken. A request may be withdrawn while the link is
   // down, as the packer allows.
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    trk_pack_req_valid && !trk_pack_req_ready && lnk_up |=>
                    trk_pack_req_valid && $stable(
       trk_pack_req_hdr
@@ -103,7 +119,7 @@ module dsl_ob_trk_chk (
   ))
   else $error("ob_trk: request dropped or changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    trk_axi_r_valid && !trk_axi_r_ready |=>
                    trk_axi_r_valid && $stable(
       trk_axi_r_id
@@ -116,7 +132,7 @@ module dsl_ob_trk_chk (
   ))
   else $error("ob_trk: R beat dropped or changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    trk_axi_b_valid && !trk_axi_b_ready |=>
                    trk_axi_b_valid && $stable(
       trk_axi_b_id
@@ -126,13 +142,13 @@ module dsl_ob_trk_chk (
   else $error("ob_trk: B dropped or changed while stalled");
 
   // Never EXOKAY, exclusive accesses are answered OKAY
-  assert property (@(posedge clk) disable iff (!rst_n) trk_axi_r_valid |-> trk_axi_r_resp != 2'd1)
+  assert property (@(posedge clk) disable iff (!armed) trk_axi_r_valid |-> trk_axi_r_resp != 2'd1)
   else $error("ob_trk: R with EXOKAY");
-  assert property (@(posedge clk) disable iff (!rst_n) trk_axi_b_valid |-> trk_axi_b_resp != 2'd1)
+  assert property (@(posedge clk) disable iff (!armed) trk_axi_b_valid |-> trk_axi_b_resp != 2'd1)
   else $error("ob_trk: B with EXOKAY");
 
   // Drops always sink
-  assert property (@(posedge clk) disable iff (!rst_n) drop_push_valid |-> drop_push_ready)
+  assert property (@(posedge clk) disable iff (!armed) drop_push_valid |-> drop_push_ready)
   else $error("ob_trk: drop queue overflow");
 
   // Requests of a lost session. Each piece that takes its tags for a
@@ -152,26 +168,26 @@ module dsl_ob_trk_chk (
     if (s2_req_move) req_losses <= s2_held ? s2_losses : losses;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    trk_pack_req_valid && trk_pack_req_ready |-> req_losses == losses)
   else $error("ob_trk: request of a lost session taken by the packer");
 
   // Requests held at a loss are dropped before the link is up again
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    lnk_up && !lnk_up_q |-> !trk_pack_req_valid && !s2_held)
   else $error("ob_trk: request of a lost session still held when the link came up");
 
   // A local completion is queued exactly when its piece leaves stage 2
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    (local_push_valid && local_push_ready) == (s2_fire && s2_local))
   else $error("ob_trk: local completion and allocation disagree");
 
   // Wrap masks are 2^k - 1
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    axi_trk_rd_valid && axi_trk_rd_ready |->
                    ((axi_trk_rd_wrap_mask + 8'd1) & axi_trk_rd_wrap_mask) == 8'd0)
   else $error("ob_trk: read piece wrap mask is not one less than a power of two");
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    axi_trk_wr_valid && axi_trk_wr_ready |->
                    ((axi_trk_wr_wrap_mask + 8'd1) & axi_trk_wr_wrap_mask) == 8'd0)
   else $error("ob_trk: write piece wrap mask is not one less than a power of two");
@@ -184,29 +200,29 @@ module dsl_ob_trk_chk (
   end
 
   // The registered credit tests follow the counts
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    rd_credit == ((rcredit > 9'd4) || (r_quar_ready && rcredit != 9'd0)) &&
                    r_any == (rcredit != 9'd0) && w_any == (wcredit != 9'd0))
   else $error("ob_trk: registered credit test differs from the credit count");
 
   // Tag credits stay within the tag count, and a piece is admitted only
   // against a credit of each kind it needs
-  assert property (@(posedge clk) disable iff (!rst_n) rcredit <= 9'd256 && wcredit <= 9'd256)
+  assert property (@(posedge clk) disable iff (!armed) rcredit <= 9'd256 && wcredit <= 9'd256)
   else $error("ob_trk: tag credit above the tag count");
-  assert property (@(posedge clk) disable iff (!rst_n) s1_take && pick_write |-> wcredit != 9'd0)
+  assert property (@(posedge clk) disable iff (!armed) s1_take && pick_write |-> wcredit != 9'd0)
   else $error("ob_trk: write piece admitted without a write tag credit");
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    s1_take && !pick_write |-> rcredit > 9'd4 || (r_quar_ready && rcredit != 9'd0))
   else $error("ob_trk: read piece admitted into the tags kept for atomics");
 
   // A tag offered to the waiting piece stays offered until it is taken
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    r_alloc_wait && r_alloc_valid && !r_alloc_fire |=>
                    r_alloc_valid && $stable(
       r_alloc
   ))
   else $error("ob_trk: offered read tag changed before it was taken");
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    w_alloc_wait && w_alloc_valid && !w_alloc_fire |=>
                    w_alloc_valid && $stable(
       w_alloc
@@ -214,41 +230,41 @@ module dsl_ob_trk_chk (
   else $error("ob_trk: offered write tag changed before it was taken");
 
   // Both tag tables read the tail of the piece that the core offers
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    s1_valid |-> r_pre_id == s1_id && w_pre_id == s1_id)
   else $error("ob_trk: tail read ID of the tag tables differs from the chosen piece");
 
   // The tag tables take a tag exactly when the allocation stage does
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    r_tags_fire == r_alloc_fire && w_tags_fire == w_alloc_fire)
   else $error("ob_trk: tag tables and allocation stage disagree on a take");
 
   // Sweep grants and record lookups are chosen alike on both sides
-  assert property (@(posedge clk) disable iff (!rst_n) tags_grant == cmp_grant)
+  assert property (@(posedge clk) disable iff (!armed) tags_grant == cmp_grant)
   else $error("ob_trk: tag tables and completion logic disagree on a sweep grant");
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    r_tags_look == cmp_rlook && w_tags_look == cmp_wlook &&
                    (!cmp_rlook || r_tags_look_tag == cmp_rlook_tag) &&
                    (!cmp_wlook || w_tags_look_tag == cmp_wlook_tag))
   else $error("ob_trk: tag tables look up another record than the completion logic");
 
   // A piece takes its tags once, and a held piece leaves only as a request
-  assert property (@(posedge clk) disable iff (!rst_n) s2_held |-> !s2_take && !s2_local)
+  assert property (@(posedge clk) disable iff (!armed) s2_held |-> !s2_take && !s2_local)
   else $error("ob_trk: piece holding its tags takes tags again or fails locally");
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    s2_held && !s2_fire |=> s2_held && $stable(
       trk_pack_req_hdr
   ) || !trk_pack_req_valid)
   else $error("ob_trk: held tags lost before the request register loaded");
 
   // Every tag is quarantined until the reset quarantine ends
-  assert property (@(posedge clk) disable iff (!rst_n) !boot_done |-> !s1_take && !s2_fire)
+  assert property (@(posedge clk) disable iff (!armed) !boot_done |-> !s1_take && !s2_fire)
   else $error("ob_trk: tag handed out during the reset quarantine");
-  assert property (@(posedge clk) disable iff (!rst_n) boot_done |=> boot_done)
+  assert property (@(posedge clk) disable iff (!armed) boot_done |=> boot_done)
   else $error("ob_trk: reset quarantine started again");
 
   // The registered line write still finds its tag outstanding
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    line_wr_q |-> line_wr_state inside {3'd1, 3'd2, 3'd3, 3'd5})
   else $error("ob_trk: registered line write for a tag that is not outstanding");
 
@@ -352,23 +368,39 @@ module dsl_ob_trk_cmp_chk (
     input logic       evt_timeout
 );
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(evt_abort && evt_timeout))
+  // Checks are armed by the first reset, so the random power-up state before
+  // it is never checked. The reset record is a queue because it starts empty,
+  // while a flag would start random. Time 0 is skipped because there the
+  // port copies of rst_n start at independent random values and can show an
+  // edge that the design never saw.
+  logic reset_seen[$];
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
+    end
+  end
+
+  assign armed = rst_n && (reset_seen.size() != 0);
+
+  assert property (@(posedge clk) disable iff (!armed) !(evt_abort && evt_timeout))
   else $error("ob_trk cmp: one completion counted as timeout and abort");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match_sources))
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(match_sources))
   else $error("ob_trk cmp: more than one completion source in the match stage");
 
   // Forwarding keeps two neighbouring completions off one tag
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    match_rvalid && write_rvalid |-> match_rtag != write_rtag)
   else $error("ob_trk cmp: read tag completed in two neighbouring cycles");
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    match_wvalid && write_wvalid |-> match_wtag != write_wtag)
   else $error("ob_trk cmp: write tag completed in two neighbouring cycles");
 
   // A line is written only for an outstanding read tag that is not
   // completing in stage 2 or in the write stage
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    line_wr_valid |-> line_tag_out &&
                    !(match_rvalid && match_rtag == line_wr_tag) &&
                    !(write_rvalid && write_rtag == line_wr_tag))
@@ -437,6 +469,22 @@ module dsl_ob_trk_tags_chk (
     input logic [1:0] deliver_status
 );
 
+  // Checks are armed by the first reset, so the random power-up state before
+  // it is never checked. The reset record is a queue because it starts empty,
+  // while a flag would start random. Time 0 is skipped because there the
+  // port copies of rst_n start at independent random values and can show an
+  // edge that the design never saw.
+  logic reset_seen[$];
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
+    end
+  end
+
+  assign armed = rst_n && (reset_seen.size() != 0);
+
   localparam logic [2:0] TS_FREE = 3'd0;
   localparam logic [2:0] TS_NEW = 3'd1;
   localparam logic [2:0] TS_SENT = 3'd2;
@@ -453,37 +501,37 @@ module dsl_ob_trk_tags_chk (
 
   // The offer and delivery ports leave registers loaded with the next value
   // of their source multiplexers, and match them in every cycle
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    alloc_valid == offer_valid && alloc_quar == quar_ready &&
                    (!offer_valid || (alloc_tag == offer_tag && alloc_gen == offer_gen)))
   else $error("ob_trk tags: offered tag register differs from its sources");
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    dlv_valid == deliver_valid &&
                    (!deliver_valid || (dlv_tag == deliver_tag && dlv_status == deliver_status)))
   else $error("ob_trk tags: delivery register differs from the ring heads");
 
   // Tag life cycle FREE -> outstanding -> DONE -> FREE. Completion only of an
   // outstanding tag is what makes every generation complete at most once.
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    alloc_fire |-> alloc_valid && alloc_state == TS_FREE)
   else $error("ob_trk tags: allocation of a tag that is not free");
 
-  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> is_out(cmp_state))
+  assert property (@(posedge clk) disable iff (!armed) cmp_valid |-> is_out(cmp_state))
   else $error("ob_trk tags: completion of a tag that is not outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> is_done(free_state))
+  assert property (@(posedge clk) disable iff (!armed) free_valid |-> is_done(free_state))
   else $error("ob_trk tags: free of a tag that has not completed");
 
-  assert property (@(posedge clk) disable iff (!rst_n) dlv_valid && dlv_ready |-> is_done(
+  assert property (@(posedge clk) disable iff (!armed) dlv_valid && dlv_ready |-> is_done(
       dlv_state
   ))
   else $error("ob_trk tags: delivery of a tag that has not completed");
 
-  assert property (@(posedge clk) disable iff (!rst_n) dlv_valid |-> dlv_status == dlv_state[1:0])
+  assert property (@(posedge clk) disable iff (!armed) dlv_valid |-> dlv_status == dlv_state[1:0])
   else $error("ob_trk tags: delivered status differs from the tag state");
 
   // A successor still in its list is outstanding or done, never free
-  assert property (@(posedge clk) disable iff (!rst_n) prom_has_next |-> is_out(
+  assert property (@(posedge clk) disable iff (!armed) prom_has_next |-> is_out(
       prom_next_state
   ) || is_done(
       prom_next_state
@@ -491,13 +539,13 @@ module dsl_ob_trk_tags_chk (
   else $error("ob_trk tags: promoted successor is free");
 
   // One tag enters the deliverable rings at most once per cycle
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    prom_push && cmp_push |-> prom_next != cmp_tag)
   else $error("ob_trk tags: tag pushed to both deliverable rings");
 
   // Every tag of one kind in quarantine at once
   c_quar_ring_full :
-  cover property (@(posedge clk) rst_n && quar_count == 10'd256);
+  cover property (@(posedge clk) armed && quar_count == 10'd256);
 
   // Tags of one ID are delivered in allocation order: each tag takes the
   // next number of its ID at allocation, and deliveries of the ID count up
@@ -524,7 +572,7 @@ module dsl_ob_trk_tags_chk (
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    dlv_valid && dlv_ready |-> tag_rank[dlv_tag] == id_served[tag_id[dlv_tag]])
   else $error("ob_trk tags: tag %0d delivered out of its ID's allocation order", dlv_tag);
 
@@ -599,6 +647,22 @@ module dsl_ob_trk_tags_life_chk (
     input logic [7:0] rel_tag
 );
 
+  // Checks are armed by the first reset, so the random power-up state before
+  // it is never checked. The reset record is a queue because it starts empty,
+  // while a flag would start random. Time 0 is skipped because there the
+  // port copies of rst_n start at independent random values and can show an
+  // edge that the design never saw.
+  logic reset_seen[$];
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
+    end
+  end
+
+  assign armed = rst_n && (reset_seen.size() != 0);
+
   localparam logic [2:0] TS_FREE = 3'd0;
 
   logic [255:0] in_free_q;
@@ -663,7 +727,7 @@ module dsl_ob_trk_tags_life_chk (
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) misplaced == '0)
+  assert property (@(posedge clk) disable iff (!armed) misplaced == '0)
   else
     $error(
         "ob_trk tags: tag %0d not in exactly one of free, outstanding, completed, quarantined",
@@ -671,17 +735,17 @@ module dsl_ob_trk_tags_life_chk (
     );
 
   // Never handed out twice
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !held_q[alloc_tag])
+  assert property (@(posedge clk) disable iff (!armed) alloc_fire |-> !held_q[alloc_tag])
   else $error("ob_trk tags: tag %0d handed out while held", alloc_tag);
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> held_q[free_tag])
+  assert property (@(posedge clk) disable iff (!armed) free_valid |-> held_q[free_tag])
   else $error("ob_trk tags: tag %0d freed while not held", free_tag);
 
   // Each generation completes at most once, and the next one is handed out
-  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> !done_once_q[cmp_tag])
+  assert property (@(posedge clk) disable iff (!armed) cmp_valid |-> !done_once_q[cmp_tag])
   else $error("ob_trk tags: tag %0d completed twice in one generation", cmp_tag);
-  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> held_q[cmp_tag])
+  assert property (@(posedge clk) disable iff (!armed) cmp_valid |-> held_q[cmp_tag])
   else $error("ob_trk tags: tag %0d completed while not held", cmp_tag);
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> alloc_gen == gen_q[alloc_tag])
+  assert property (@(posedge clk) disable iff (!armed) alloc_fire |-> alloc_gen == gen_q[alloc_tag])
   else
     $error(
         "ob_trk tags: tag %0d handed out with generation %0d, expected %0d",
@@ -731,10 +795,26 @@ module dsl_ob_trk_rgen_chk (
     input logic capture
 );
 
+  // Checks are armed by the first reset, so the random power-up state before
+  // it is never checked. The reset record is a queue because it starts empty,
+  // while a flag would start random. Time 0 is skipped because there the
+  // port copies of rst_n start at independent random values and can show an
+  // edge that the design never saw.
+  logic reset_seen[$];
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
+    end
+  end
+
+  assign armed = rst_n && (reset_seen.size() != 0);
+
   // Writes own the ports
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !line_wr_q)
+  assert property (@(posedge clk) disable iff (!armed) issue |-> !line_wr_q)
   else $error("ob_trk rgen: line read issued against a receive-side write");
-  assert property (@(posedge clk) disable iff (!rst_n) info_issue |-> !info_wr_q)
+  assert property (@(posedge clk) disable iff (!armed) info_issue |-> !info_wr_q)
   else $error("ob_trk rgen: information read issued against an allocation write");
 
   // A line is read once, or twice when a speculative read found the output
@@ -751,10 +831,10 @@ module dsl_ob_trk_rgen_chk (
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> reads_of_tag < 2)
+  assert property (@(posedge clk) disable iff (!armed) issue |-> reads_of_tag < 2)
   else $error("ob_trk rgen: a line was read more than twice");
 
-  assert property (@(posedge clk) disable iff (!rst_n) land_q |-> !issue)
+  assert property (@(posedge clk) disable iff (!armed) land_q |-> !issue)
   else $error("ob_trk rgen: read issued while one lands");
 
 endmodule
@@ -784,6 +864,22 @@ module dsl_ob_trk_drain_chk (
     input logic        cmp_valid,
     input logic [ 7:0] cmp_tag
 );
+
+  // Checks are armed by the first reset, so the random power-up state before
+  // it is never checked. The reset record is a queue because it starts empty,
+  // while a flag would start random. Time 0 is skipped because there the
+  // port copies of rst_n start at independent random values and can show an
+  // edge that the design never saw.
+  logic reset_seen[$];
+  logic armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
+    end
+  end
+
+  assign armed = rst_n && (reset_seen.size() != 0);
 
   localparam int TAGS = 256;
   localparam logic [2:0] TS_ABT0 = 3'd3;
@@ -850,7 +946,7 @@ module dsl_ob_trk_drain_chk (
   end
 
   for (genvar t = 0; t < TAGS; t++) begin : g_tag
-    assert property (@(posedge clk) disable iff (!rst_n) !late[t])
+    assert property (@(posedge clk) disable iff (!armed) !late[t])
     else $error("ob_trk: tag %0d marked at a loss not completed within the abort bound", t);
   end
 

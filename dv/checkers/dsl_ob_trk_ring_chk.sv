@@ -20,15 +20,20 @@ module dsl_ob_trk_ring_chk #(
     input logic [      1:0] buf_count
 );
 
-  // Checks start one cycle after the first reset
+  // Checks are armed by the first reset, and the model checks start one
+  // cycle after it. The reset record is a queue because it starts empty,
+  // while a flag would start random. Time 0 is skipped because there the
+  // port copies of rst_n start at independent random values and can show an
+  // edge that the design never saw.
   logic reset_seen[$];
   logic active_q;
+  logic armed;
   logic checking;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
-      if (reset_seen.size() == 0) begin
+      if ($time != 0 && reset_seen.size() == 0) begin
         reset_seen.push_back(1'b1);
       end
     end else begin
@@ -36,6 +41,7 @@ module dsl_ob_trk_ring_chk #(
     end
   end
 
+  assign armed = rst_n && (reset_seen.size() != 0);
   assign checking = active_q && (reset_seen.size() != 0);
 
   // Reference queue
@@ -76,14 +82,14 @@ module dsl_ob_trk_ring_chk #(
   end
 
   // Read and buffer bounds
-  assert property (@(posedge clk) disable iff (!rst_n) file_read |-> !file_empty)
+  assert property (@(posedge clk) disable iff (!armed) file_read |-> !file_empty)
   else $error("ob_trk ring: file read while empty");
   // The head stays offered, unchanged, until it is taken
   assert property (@(posedge clk) disable iff (!checking)
                    pop_valid && !pop_ready |=> pop_valid && $stable(pop_data))
   else $error("ob_trk ring: head withdrawn or changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    land |-> buf_count != 2'd3 || (pop_valid && pop_ready))
   else $error("ob_trk ring: landing entry finds the buffer full");
 

@@ -139,6 +139,30 @@ class Bench:
         """Configure and reset. A bench that follows another on the same
         unit passes clock=False, so the running clock is kept."""
         dut = self.dut
+        self.drive_idle(tmo_tick, abort_bound, quarantine)
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        else:
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def power_up(self, cycles):
+        """Start the clock with reset not yet asserted, so the unit and its
+        checkers run from the random power-up state. start(clock=False)
+        follows."""
+        dut = self.dut
+        self.drive_idle()
+        dut.rst_n.value = 1
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+
+    def drive_idle(self, tmo_tick=0, abort_bound=0, quarantine=0):
+        dut = self.dut
         dut.cfg_node_id.value = NODE_ID
         dut.cfg_id_set.value = self.id_set
         dut.cfg_tmo_tick.value = tmo_tick
@@ -160,15 +184,6 @@ class Bench:
         dut.unpk_trk_valid.value = 0
         dut.unpk_trk_hdr.value = 0
         dut.unpk_trk_data.value = 0
-        if clock:
-            cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-        else:
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 0
-        for _ in range(3):
-            await RisingEdge(dut.clk)
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
 
     def loss(self):
         """Pulse lnk_loss for one cycle and take the link down. Like tx_pack,

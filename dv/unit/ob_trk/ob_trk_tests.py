@@ -135,6 +135,19 @@ async def full_rate(dut):
     await bench.drain()
 
 
+@watchdog(30000)
+async def clocks_before_reset(dut):
+    """The clock runs from the random power-up state for some cycles before
+    reset is first asserted, with every input idle. Mixed traffic after the
+    reset then runs as usual."""
+    bench = Bench(dut, "power-up")
+    await bench.power_up(40)
+    await bench.start(clock=False)
+    feed, made = feeder(bench, 200, ids=IDS_MANY, dsts=DSTS, atomic_prob=0.08)
+    await run_until_made(bench, feed, made, 200, 15000)
+    await bench.drain()
+
+
 # ----------------------------------------------------------------------------
 # B flows while R is stalled
 # ----------------------------------------------------------------------------

@@ -158,3 +158,21 @@ async def reset_mid_traffic(dut):
         for _ in range(200):
             await bench.cycle(bench.rng.random() < 0.6, bench.rng.random() < 0.6)
     assert bench.pops > 500
+
+
+@watchdog(20000)
+async def clocks_before_reset(dut):
+    """The clock runs from the random power-up state for some cycles before
+    reset is first asserted, with push and pop idle. After the reset the ring
+    is empty and random traffic runs as usual."""
+    bench = RingBench(dut, "power-up")
+    bench.idle()
+    dut.rst_n.value = 1
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+    await bench.reset()
+    assert int(dut.pop_valid.value) == 0, "pop_valid after the first reset"
+    for _ in range(3000):
+        await bench.cycle(bench.rng.random() < 0.6, bench.rng.random() < 0.5)
+    assert bench.pops > 1000, f"only {bench.pops} pops"

@@ -50,6 +50,7 @@ TESTS = [
     "free_ring_refill",
     "reset_quarantine_burst",
     "tail_pick_reserve",
+    "clocks_before_reset",
 ]
 
 

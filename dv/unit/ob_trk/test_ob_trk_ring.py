@@ -19,6 +19,7 @@ TESTS = [
     "full_and_empty",
     "push_and_pop_same_cycle",
     "reset_mid_traffic",
+    "clocks_before_reset",
 ]
 
 
