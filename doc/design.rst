@@ -19,9 +19,10 @@ platform's one-read one-write macros (fakeregfile_128x64, fakeregfile_64x64 and 
 A flop array has at most one write port and one read port, and only a few bits per entry (valid,
 state, age, abort epoch, generation) are seen by several ports in one cycle. One register holds
 each 2,048-bit line between two units, and the receiving unit writes it into its memory in the
-cycle it is presented. The response line is the exception, because dsl_ob_trk registers it once
-more next to its reorder SRAM for timing. The flops that stay are pipeline and staging registers
-read and written every cycle.
+cycle it is presented. The response and request lines are the exceptions, because dsl_ob_trk
+registers the response line once more next to its reorder SRAM and the request line in its
+request register toward the packer, both for timing. The flops that stay are pipeline and
+staging registers read and written every cycle.
 
 The macros of each unit are listed in the following table.
 
@@ -43,7 +44,8 @@ The flops, cells and worst setup slack of each unit are given in the following t
 budget of each unit. They come from the flow's synthesis of the unit alone (make synth-units).
 The slack is taken at the slow corner before placement, with the port budgets of
 syn/constraints.sdc. The design total is measured by make synth. The dsl_ob_trk figures
-predate its stale request drop, which adds 11 flops by estimate and has not been synthesized.
+predate its stale request drop, which adds about 11 flops by estimate. make synth includes the
+drop, but the unit has not been synthesized alone with it.
 
 ===================  ========  ========  ========  ============
 Unit                 Budget    Flops     Cells     Slack (ps)
@@ -61,9 +63,6 @@ dsl_lnk and dsl_crd     1,000       317     3,668         529.6
 Sum of the units       75,000    70,792
 ===================  ========  ========  ========  ============
 
-The sections below give the storage of each reworked unit: what is kept where, how the read
-latency of each macro is absorbed, and how each linked queue still moves one entry per cycle.
-
 ===========================================================================
 Outbound AXI unit storage
 ===========================================================================
@@ -74,9 +73,8 @@ Design
 dsl_ob_axi decodes AW and AR in two decoder stages each, queues write piece descriptors, assembles
 W data into a two-beat line register and writes each complete piece once into the outbound write
 SRAM (64 lines x 2304 bits). Read pieces and write pieces leave on separate channels to
-dsl_ob_trk (axi_trk_rd and axi_trk_wr). The rework removes full-width registers that only
-repeat data another register already holds. The assembly register and the SRAM port are
-unchanged.
+dsl_ob_trk (axi_trk_rd and axi_trk_wr). No full-width register repeats data that another
+register already holds.
 
 Window decision
 ===============
@@ -118,10 +116,11 @@ s_axi_awaddr to AW slice entry     417               1,098.6
 cfg_obw_* to AW or AR slice entry  833               724.5
 =================================  ================  ============
 
-What goes
-=========
+Registers left out
+==================
 
-The registers removed are given in the following table.
+The registers that the unit does without are given in the following table, with what takes
+their place.
 
 =============================  =======  ========================================================
 Register                       Bits     Replacement
@@ -173,7 +172,7 @@ the idle latency budget of 3 cycles of this unit holds. The
 window compare adds no stage, because it works in the handshake cycle ahead of the slice.
 Writes keep one W beat per cycle and one 256-byte piece every two cycles, because the go flag
 stays set across piece boundaries while the next descriptor and a free line are ready. W beats
-are no longer taken ahead of their descriptor. A beat that arrives before its AW waits at the
+are not taken ahead of their descriptor. A beat that arrives before its AW waits at the
 port until the descriptor reaches the assembly stage (AXI allows WREADY to wait for AW). The
 first beat of an idle write is taken three cycles after the AW handshake instead of at once,
 which is outside every target.
@@ -198,12 +197,13 @@ SRAM read output register      2,304       2,304
 Piece output                   488         244
 Line map and control           ~100        ~100
 Total (table)                  ~11,600     ~8,850
-Measured (tool estimate)       11,554      8,856
+Counted                        11,554      8,856
 =============================  ==========  ==========
 
-The before figure includes the split piece channels (11,324 with the single channel). The
-measured before figure is the quick Yosys count, and the after figure is the flop count of make
-synth-units for the unit alone. Moving the descriptor queue into
+The Before column is an earlier design of the unit with split piece channels (11,324 with a
+single channel). Its counted figure comes from a Yosys run of the unit without ABC, which is not
+a make target. The counted After figure is the flop count of make synth-units for the unit alone
+(make synth-units UNITS=dsl_ob_axi). Moving the descriptor queue into
 a register file with a prefetched head would save about 360 more bits, but it needs a second
 head register to keep one descriptor per cycle for single-beat pieces. It is left out while the
 unit is under its budget.
@@ -237,8 +237,8 @@ tail_live       1      The tag is the tail of its list and has not been popped
 last            1      No successor has been appended to the tag
 ==============  =====  =======================================================================
 
-The completion status is folded into the state, so the separate 2-bit status array and the sent
-bit are gone. The done and promoted rings carry the status with the tag, so delivery reads no
+The completion status is folded into the state, so no separate 2-bit status array or sent bit
+is kept. The done and promoted rings carry the status with the tag, so delivery reads no
 state. The completion logic keeps its own copy of the outstanding bit of every tag (256 x 1 per
 class), set at allocation and cleared by the completion write stage. The match and the reorder
 line write look the bit up there, so no lookup runs from the core partition into a tag partition
@@ -299,7 +299,7 @@ A register file returns data in the cycle after the read and only in that cycle.
 absorbs it as follows.
 
 * Match records are read in match stage 1 with the tag that the stage already selects, and the
-  data is compared in stage 2, which used registered copies before. The paired write tag of a
+  data is compared in stage 2. The paired write tag of a
   data atomic is needed only in stage 2.
 * The per-ID tail is read in every cycle with the AXI ID of the piece at the slice output. The
   core marks the cycle after a piece has entered stage 2 (pre_land), when the read data belongs
@@ -307,7 +307,7 @@ absorbs it as follows.
   same ID in the read cycle writes the file, so its tag is forwarded instead of the unknown read
   data. The liveness of each tail candidate is looked up before pre_land picks one.
 * The order-next pointer of a popped tag is read in the pop cycle and used in the promotion
-  stage of the next cycle, which is where the flop array was read before. An append to the
+  stage of the next cycle. An append to the
   popped tag in the pop cycle is forwarded.
 * The write info is read when a write tag enters the B piece stage, from the delivery port or
   from the skid register behind it, and used in the B piece stage, with a holding register
@@ -384,7 +384,7 @@ The write happens before gen and src are compared. A mismatching response can on
 line of a tag whose own response has not committed yet, and that response writes the line again
 when it arrives. The commit of the response itself is written into the tag state one cycle after
 the line, so the R generator cannot read the line before it is written. Line reads wait while the
-write register holds a line, as they waited for the receive-side write before.
+write register holds a line.
 
 Link-loss abort
 ===============
@@ -543,7 +543,8 @@ UNITS=dsl_ob_trk) are given in the following table. The offer and delivery regis
 per tag class after synthesis, because alloc_quar_q has the same input as quar_ready_q and is
 merged with it, and the promotion forward copy (8 flops per class) is removed. The measured total
 was taken before the stale request drop, whose nine-entry drop queue and pointers add 11 flops to
-the match and completion block by estimate. That figure has not been measured.
+the match and completion block by estimate. The unit has not been synthesized alone with the
+drop.
 
 ==========================  ===========
 Block                       Flops
@@ -566,18 +567,18 @@ Measured total              11,982
 Layout partitions
 =================
 
-dsl_ob_trk is laid out as three partitions of its RTL hierarchy, given in the following table
-with the cells of the flow's hierarchical synthesis (make synth-units), taken before the offer and
-delivery registers were added. Every instance is in
-exactly one partition, and the parent's own logic is in the core partition. Synthesis flattens
-the FIFOs and the input slices into their parents, so they are counted there.
+dsl_ob_trk is laid out as three partitions of its RTL hierarchy, given in the following table with
+the cells of the syntheses of its partition configurations (make synth-units UNITS=dsl_ob_trk_tags
+and UNITS=dsl_ob_trk_part_core). Every instance is in exactly one partition, and the parent's own
+logic is in the core partition. Synthesis flattens the FIFOs and the input slices into their
+parents, so they are counted there.
 
 ============  ==============================================================  ========
 Partition     Instances                                                       Cells
 ============  ==============================================================  ========
-Read tags     u_rtags with its eight register-file wrappers                     24,067
-Write tags    u_wtags with its eight register-file wrappers                     24,779
-Core          dsl_ob_trk's own logic (u_rd_slice, u_wr_slice, u_cmp with        23,363
+Read tags     u_rtags with its eight register-file wrappers                     26,003
+Write tags    u_wtags with its eight register-file wrappers                     26,003
+Core          dsl_ob_trk's own logic (u_rd_slice, u_wr_slice, u_cmp with        26,769
               u_drop_fifo, u_drop_head and u_local_fifo), u_abort, u_rgen
               with u_info_ram and u_line_ram, u_bgen with u_info_file
 ============  ==============================================================  ========
@@ -640,12 +641,12 @@ s2_err_q to alloc_want (core)               515.3 ps    Local failure test (erro
                                                         the want
 ==========================================  ==========  ===========================================
 
-The first path was reported at 529.1 ps before this change, with the same logic on it. A list
-valid bit looked up when the piece enters stage 2, with the retire and allocation of the same ID
-forwarded, would remove the lookup from the path. The second needs the local failure test taken
+The first path left 529.1 ps without the offer and delivery registers, with the same logic on it. A
+list valid bit looked up when the piece enters stage 2, with the retire and allocation of the same
+ID forwarded, would remove the lookup from the path. The second needs the local failure test taken
 into a register with the stage-2 fields. None of these figures includes the stale request drop,
-which has not been synthesized. It adds pack_trk_drop to the load term of the request register,
-one more OR level towards s1_ready.
+which has not been synthesized alone. It adds pack_trk_drop to the load term of the request
+register, one more OR level towards s1_ready.
 
 ===========================================================================
 Transmit packer storage
@@ -653,20 +654,19 @@ Transmit packer storage
 
 The packer holds four kinds of state: the request queue ahead of the staging slots, the staging
 slots themselves, the continuation of the message in progress, and the output register pair
-towards dsl_tx_rply. Before the rework it held 14,964 flop bits against a budget of 11,000. Most
-of them sat in two copies of lines that already have a register in the sending unit (the
-response lines of dsl_ib_exe) and in the request queue, which was a flop FIFO of whole headers.
+towards dsl_tx_rply. It keeps one line register per traffic class and uses the output register of
+the sending unit as the stage ahead of it. The request queue is held in a register file, and the
+continuation and the output pair stay in flops, because each of them is read and written every
+cycle at full rate. The unit alone counts 10,101 flops (make synth-units UNITS=dsl_tx_pack),
+with the additions described under Timing and Layout partitions.
 
-The rework keeps one line register per traffic class in the packer and uses the output register
-of the sending unit as the stage ahead of it, moves the request queue into a register file, and
-keeps the continuation and the output pair in flops, because each of them is read and written
-every cycle at full rate. The total measured by make synth-units after the rework was 10,006
-flops.
+Storage
+=======
 
-Storage after the rework
-========================
-
-The storage of each block after the rework is given in the following table.
+The storage of each block is given in the following table, beside that of an earlier design of
+the packer. The earlier design held 14,964 flop bits against the budget of 11,000, most of them
+in second copies of lines that already have a register in the sending unit (the response lines
+of dsl_ib_exe) and in a request queue that was a flop FIFO of whole headers.
 
 =====================  =======================  ========================  ===================
 Block                  Before                   After                     Flop bits after
@@ -697,27 +697,26 @@ Clean-up and events    Drop and drain           Plus the flush count      15
 Total                  14,964                                             10,101 (measured)
 =====================  =======================  ========================  ===================
 
-What moves or goes
-------------------
+Stages shared with the senders
+------------------------------
 
-The second response slot goes. dsl_ib_exe keeps a response in its output register, with its line
-in one of its two line buffers, until the packer takes it, so that register is the second
-response stage. The fill stage takes the slot when it holds an unclaimed response and otherwise
-the response presented by dsl_ib_exe, which is then copied into the slot at the end of the same
-cycle. A claim from the port can only happen while the slot is free or released in that cycle,
-because the plan register holds the response claimed before, so the placement stage always reads
-the slot. The presented response is claimed only from its second cycle at the port, with its
-length registered in the first, so the port does not reach the start decision. A response
-presented to a free slot is loaded in its first cycle and claimed from the slot in the next. Two
-responses are therefore visible to the fill stage at once, as before, and a response that has
-waited at the port can start in the flit after the one before it.
+The packer has one response slot. dsl_ib_exe keeps a response in its output register, with its line
+in one of its two line buffers, until the packer takes it, so that register is the second response
+stage. The fill stage takes the slot when it holds an unclaimed response and otherwise the response
+presented by dsl_ib_exe, which is then copied into the slot at the end of the same cycle. A claim
+from the port can only happen while the slot is free or released in that cycle, because the plan
+register holds the response claimed before, so the placement stage always reads the slot. The
+presented response is claimed only from its second cycle at the port, with its length registered in
+the first, so the port does not reach the start decision. A response presented to a free slot is
+loaded in its first cycle and claimed from the slot in the next. Two responses are therefore visible
+to the fill stage at once, as before, and a response that has waited at the port can start in the
+flit after the one before it.
 
-The second request line register goes. The SRAM read output register of dsl_ob_axi holds its
-line until the next read issued by the packer lands, so it is the prefetch stage. A line is
-copied into the packer's line register when the slot that holds that register leaves (placed,
-dropped or flushed), and the next SRAM read is issued once the output register has been copied
-or is empty. The two header slots stay, and each carries a flag that says whether its message
-uses the line register.
+The packer has one request line register. The SRAM read output register of dsl_ob_axi holds its line
+until the next read issued by the packer lands, so it is the prefetch stage. A line is copied into
+the packer's line register when the slot that holds that register leaves (placed, dropped or
+flushed), and the next SRAM read is issued once the output register has been copied or is empty. The
+two header slots stay, and each carries a flag that says whether its message uses the line register.
 
 The request queue moves into a 1R1W register file of six 134-bit words (header and line index),
 built from three fakeregfile_32x46 columns, as the storage rules require for queued headers. The
@@ -789,7 +788,7 @@ Reset                   Pointers, count, head valid and the port enables reset. 
                         contents are never read before they are written.
 Link loss               The queue is not flushed. During the clean-up every queued request
                         passes through a slot, has its line read and freed, and is dropped with
-                        its tag, one per cycle, as before the rework.
+                        its tag, one per cycle.
 ======================  =========================================================================
 
 The line register of the request path is loaded from the SRAM output register of dsl_ob_axi in
@@ -813,9 +812,10 @@ Write request handshake to               4           5 (the register file adds t
 pack_rply_valid, idle
 256-byte write stream, payload           88.0%       One flit per cycle and 88.0% in the unit
                                                      test full_rate_writes
-256-byte read stream, payload            85.8%       86.3% in the top-level test
-                                                     target_read_stream, a response that waits at
-                                                     the port can start in the next flit
+256-byte read stream, payload            85.8%       86.4% in the top-level test
+                                                     target_read_stream (make coverage), a
+                                                     response that waits at the port can start
+                                                     in the next flit
 =======================================  ==========  =============================================
 
 The AR-to-flit path keeps its three packer cycles. The top-level idle latency is 13 cycles
@@ -1193,7 +1193,9 @@ are already in the output FIFO are not dropped.
 Results
 =======
 
-The flop bits measured with the coarse Yosys count are given in the following table.
+The flop bits counted by a Yosys run of each unit (flattened, memories mapped, without ABC),
+which is not a make target, are given in the following table. make synth-units counts 6,533
+flops for dsl_tx_rply, 4,388 for dsl_rx_chk and 317 for dsl_lnk and dsl_crd together.
 
 ===============  ========  ========  ========  ==========
 Unit             Budget    Before    FIFO      Readies
@@ -1230,6 +1232,9 @@ Worst path of the unit                         -227.5      571.5
 
 The worst path after the change runs from chk_rply_rx_ack through the ack compare of the idle
 flit selection and the credit into the pack_rply_ready flop.
+
+The unit alone leaves 539.8 ps with 6,533 flops and 41,570 cells (make synth-units
+UNITS=dsl_tx_rply). The table above was taken from an earlier state of the unit.
 
 Checks
 ======
@@ -1435,11 +1440,10 @@ and 13,704 (management message). The unit has 109,884 cells after step 3 (see Ti
 Timing
 ======
 
-Before the change, the continuation line (2,048 bits) left the parse partition through the
-continuation rotator, and lnk_loss crossed the parse partition through the continuation gates
-into the mask, line and message registers. Neither meets the port budgets of a partition. After
-the change every output of the parse module leaves a register, and lnk_loss enters each
-assembler directly.
+Every output of the parse module leaves a register, and lnk_loss enters each assembler
+directly. A continuation line (2,048 bits) that left the parse partition through the
+continuation rotator, or a lnk_loss that crossed it through the continuation gates into the
+mask, line and message registers, would not meet the port budgets of a partition.
 
 Each partition was timed by synthesizing its modules alone (make synth-units with a copy of the
 unit configuration naming the module), at the slow corner before placement, with the partition
@@ -1533,7 +1537,7 @@ The W channel is driven from the W staging line through the line and half select
 registered selects, and the strobes are the line's mask half ANDed with the lane enables of the
 beat. The 1,152-bit W output register is removed. R beats are written into the R staging line in
 the cycle of the R handshake, and the 1,024-bit R input register is removed. The lane enables
-come from flops or from the list lookup, as described in section 4.
+come from flops or from the list lookup, as described under Per-ID lists below.
 
 Register files
 ==============
@@ -1707,23 +1711,23 @@ Total                                         11,807
 ============================================  ======
 
 The flow's synthesis of the unit alone (make synth-units UNITS=dsl_ib_exe) counts 11,961 flops,
-against 32,200 before the storage rework. The estimate above does not yet include the write queue
-head lookahead and the registered slot index, which took the count from 11,940 to 11,961. The
-three-entry AR and AW queues keep one issue per cycle, because the room check counts the entry in
-issue stage 1 and the queues are pushed there. The error queue has three entries and its room check
-counts the errors in issue stages 1 and 2. The W job queue is pushed at issue stage 2 and has five
-entries, and its room check counts the writes in issue stages 1 and 2.
+against 32,200 for an earlier design that kept its tables in flops. The estimate above does not
+include the write queue head lookahead and the registered slot index, which took the count from
+11,940 to 11,961. The three-entry AR and AW queues keep one issue per cycle, because the room check
+counts the entry in issue stage 1 and the queues are pushed there. The error queue has three entries
+and its room check counts the errors in issue stages 1 and 2. The W job queue is pushed at issue
+stage 2 and has five entries, and its room check counts the writes in issue stages 1 and 2.
 
 Latency
 =======
 
-The check chooses the firewall access in the arrival cycle when the lookup queue is empty,
-reads the row in the next cycle from the registered choice, and the check result enters the read
-queue's output buffer directly, without the register slice of the old queue head. The unit bench
-measures 4 cycles from unpk_exe_valid to m_axi_arvalid, one more than before the firewall
-inputs were registered. The context fill of issue stage 2 and the list append one cycle later
-both come after the AR push, so they add no latency. The top-level bench measures 12 cycles from
-the last inbound flit to the local AR, against the limit of 14 (target_idle_latency). The
+The check chooses the firewall access in the arrival cycle when the lookup queue is empty, reads the
+row in the next cycle from the registered choice, and the check result enters the read queue's
+output buffer directly, without a register slice at the queue head. The unit test idle_latency
+(dv/unit/ib_exe, make test) measures 4 cycles from unpk_exe_valid to m_axi_arvalid, one of them for
+the registered firewall inputs. The context fill of issue stage 2 and the list append one cycle
+later both come after the AR push, so they add no latency. The top-level bench measures 12 cycles
+from the last inbound flit to the local AR, against the limit of 14 (target_idle_latency). The
 streaming tests still measure 88.0% for writes and 86.4% for reads (target_write_stream,
 target_read_stream).
 
@@ -1732,7 +1736,7 @@ Timing
 
 The header SRAM output used to feed the context fill, the tail word merge and the list append in
 issue stage 1, and through the same-cycle pop bypass of the lists it reached the R staging lane
-enables and the done queue. Issue stage 2 now registers the fill (context, record fields, flags
+enables and the done queue. Issue stage 2 registers the fill (context, record fields, flags
 and bucket, 72 flops), the tail word is completed and registered in stage 1, and the B status
 moved to its own file, which frees 256 flops. The fill, the tail file, the record and the atomic
 bucket file are driven from these registers, and the list appends from the append register
@@ -1744,7 +1748,7 @@ multiplexer, and their write data straight from the rx_unpk output register.
 The list append is registered inside the contexts partition. The fill and tail word arrive from
 the issue partition at 3/5 of the cycle, and the bucket of the fill used to run through the
 same-cycle append bypass of the AW list into the stage-1 lookup of B and the push into the done
-queue. The lists now take the append from the append register, so that path starts from a flop.
+queue. The lists take the append from the append register, so that path starts from a flop.
 The firewall read data leave the read data register instead of running from the SRAM through the
 row multiplexer of its wrapper to exe_csr_fw_rdata.
 
@@ -1770,21 +1774,22 @@ Layout partitions
 dsl_ib_exe, dsl_csr and dsl_rx_unpk are laid out as partitions of their RTL hierarchy, because
 each is larger than one partition of about 50,000 cells. Every instance belongs to exactly one
 partition, and the own logic of a parent goes with the partition that holds the parent. The cell
-counts come from the hierarchical synthesis of each unit alone (make synth-units), with each
-macro counted as one cell.
+counts come from the syntheses of the partition configurations (make synth-units
+UNITS=<partition>), and for the write data partition of dsl_ib_exe from its module alone, with
+each macro counted as one cell.
 
 The partitions are given in the following table.
 
 ============  ====================  =========================================================  ========
 Unit          Partition             Instances                                                  Cells
 ============  ====================  =========================================================  ========
-dsl_ib_exe    Issue and checks      dsl_ib_exe own logic, u_fw, u_hdr_ram, u_read_q,           10,299
+dsl_ib_exe    Issue and checks      dsl_ib_exe own logic, u_fw, u_hdr_ram, u_read_q,           17,873
                                     u_write_q, u_slot_free, u_ctx_free, u_tail
-dsl_ib_exe    Contexts              u_ctx                                                      29,052
-dsl_ib_exe    Write data            u_wr with its g_data_row[0..1].u_data_ram                  29,235
-dsl_csr       Outbound windows      u_win.u_ob                                                 19,962
+dsl_ib_exe    Contexts              u_ctx                                                      28,865
+dsl_ib_exe    Write data            u_wr with its g_data_row[0..1].u_data_ram                  29,236
+dsl_csr       Outbound windows      u_win.u_ob                                                 20,017
 dsl_csr       Inbound windows       u_win.u_ib                                                 12,198
-dsl_csr       Registers             dsl_csr own logic, u_win with the outbound and inbound     49,059
+dsl_csr       Registers             dsl_csr own logic, u_win with the outbound and inbound     47,784
                                     read multiplexers, u_cnt, u_rd_apb, u_rd_mgt
 dsl_rx_unpk   Parse                 u_parse (with g_record[0..14].u_pos)                       26,458
 dsl_rx_unpk   Requests              u_line_req (with u_rot), u_mask                            49,602
@@ -1859,10 +1864,10 @@ worst paths were the B and R inputs of the manager port, which pass through the 
 contexts partition through one buffer. They were timed with the chip input budget on one side and
 the partition output budget on the other, which add up to more than a cycle, because
 syn/constraints.sdc then excluded such nets only when they started at a partition input. The
-constraint file now also excludes a chip input passed on to a neighbour, which is timed in the
+constraint file also excludes a chip input passed on to a neighbour, which is timed in the
 receiving partition. The first path of its own logic left 506.6 ps, from the atomic-pending bits of
 the contexts partition through the write check of the write queue head and the choice of issue to
-the address of the header SRAM. That state is now looked up one cycle ahead. The write
+the address of the header SRAM. That state is looked up one cycle ahead. The write
 data partition was not run again, because its module is unchanged.
 
 dsl_ib_exe as a whole (make synth-units UNITS=dsl_ib_exe) leaves 575.0 ps with 11,961 flops.
@@ -1901,9 +1906,9 @@ cycle.
 The management write value crossed to both window partitions through the attribute decode of
 the management address and a select on the commit state, and left 24.0 ps. The window copy of
 the write port, the copy of the commit state and the registered write enable put a flop
-directly behind every signal to the windows, and those outputs now leave 610.6 ps. The
+directly behind every signal to the windows, and those outputs leave 610.6 ps. The
 registered enable moves the compare of the read value into the read cycle, behind the
-management read multiplexer, and that path from the status inputs (lnk_state) is now the worst
+management read multiplexer, and that path from the status inputs (lnk_state) is the worst
 of the partition. The partitions alone are given in the following table.
 
 =====================================  =======  =======  ==========  ==========================================
@@ -1954,8 +1959,10 @@ packer's start decision and the dsl_crd counters, is registered and checked agai
 less the consumption still in flight. The address, enables and write data of a macro leave
 registers through little logic, because the macros are placed away from most of their drivers.
 
-make synth of the whole design leaves 675.9 ps before placement at the slow corner, on the parse
-position of dsl_rx_unpk, and the credit loop through dsl_tx_pack and dsl_crd leaves 924.8 ps.
+make synth of the whole design leaves 698.8 ps before placement at the slow corner, on the parse
+position of dsl_rx_unpk into the continuation range, and the credit loop through dsl_tx_pack and
+dsl_crd leaves 1,230.0 ps. That run predates the last timing changes of dsl_ib_exe, dsl_tx_pack,
+dsl_rx_unpk and dsl_csr, which were synthesized by unit only.
 dsl_tx_pack alone leaves 515.8 ps (make synth-units UNITS=dsl_tx_pack), so it misses the rule by
 4.2 ps on pack_axi_rd_valid.
 
@@ -2012,7 +2019,8 @@ are counted after the changes described below.
 ==========  ========  ========  ===========  ===========  =============================================
 Unit        Flops     Cells     Before (ps)  After (ps)   Worst path after
 ==========  ========  ========  ===========  ===========  =============================================
-dsl_ob_axi  8,884     46,543    693.7        693.7        axi_trk_wr_valid flop to its port
+dsl_ob_axi  8,856     50,386    693.7        586.2        axi_trk_rd_ready through the decoder's
+                                                          ready to the AR slice enables
 dsl_lnk     187       1,975     626.4        626.4        lnk_state flop to its port
 dsl_crd     130       1,693     512.7        529.6        unpk_crd_ret_cnt to tx_count_q
 dsl_mgt     1,838     10,765    466.8        511.8        NTF_REG through the registered check, the
@@ -2023,11 +2031,11 @@ dsl_mgt     1,838     10,765    466.8        511.8        NTF_REG through the re
 Two paths missed the rule. In dsl_crd, the packer's taken flag (now pack_crd_ret_ready, a flop
 of the packer that dsl_crd combines with its own offer and link state) ran through the pending
 count update, the round robin pick and the saturation of the next credit return into ret_cnt_q.
-The next offer is now formed for both outcomes, which the taken flag only selects between at the
+The next offer is formed for both outcomes, which the taken flag only selects between at the
 registers, and the cells grow by 263. In dsl_mgt, NTF_REG ran through the drop of a changed
 entry, the slot pick, the route multiplexer, the reduction of the selected route length and the
 output arbitration of dsl_mgt into the message register and back into the due flags. The path
-flag of every route is now formed before the pick, and the output grant reaches the slots without
+flag of every route is formed before the pick, and the output grant reaches the slots without
 waiting for ntf_valid and takes the lowest live slot directly. make synth-units on that RTL left
 466.8 ps, with 1,838 flops and 10,771 cells, from NTF_REG through the registered check of the
 entry, the slot pick, the route select and the output arbitration into the message register of
@@ -2095,4 +2103,6 @@ the parent, because it belongs to the paths of the two neighbours, whose budgets
 to one cycle (syn/constraints.sdc). make synth-parts synthesizes every partition alone and
 reports its cells, flops and worst slack before placement, and make pnr lays out the list
 PARTITIONS of the Makefile one partition after another and judges each with
-scripts/pnr_check.py.
+scripts/pnr_check.py. A layout passes only when every net is routed, the router leaves no DRC
+violation, and neither the setup nor the hold slack is negative at the slow corner (WC) or at
+the fast corner (BC), over every path group. A missing report or metric fails the layout.

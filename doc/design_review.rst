@@ -16,7 +16,7 @@ The architecture was reviewed before design work. The reviewers took one class o
 (ordinary operation, limits and errors with mode changes, and budgets) and worked concrete cases
 through the plan. Every finding, its fix and the test or run that covers it are listed in the
 following table. Unit tests are named as test file and case (for example test_link.py
-lost_param, under dv/unit/link), top-level tests by their name in dv/top/top_tests.py, and
+lost_param, under dv/unit/link), top-level tests by their name in the test plan, and
 protocol models by their file under model/ (make model). A cover marked "not yet written" does
 not exist in the repository. A top-level test marked "fails" is in the expected-failure list of
 dv/top/status.py and is listed as a known issue. The mutant table (dv/mutants/mutants.csv, make
@@ -81,8 +81,9 @@ mutants) checks that the unit tests catch faults in every unit.
        inbound slots are freed before free slots are advertised.
      - Unit test_tx_pack.py loss_mid_message, test_rx_unpk.py link_loss and test_ib_exe.py
        link_loss. Top-level credits_after_loss and loss_during_replay. A loss at every cycle
-       offset of the transmitter: unit test_rply_flush.py loss_flush_sweep. A loss at every
-       cycle offset across the whole path is not written.
+       offset of the transmitter: unit test_rply_flush.py loss_flush_sweep. Losses 0 to 27
+       cycles after the first AW of a stream across the whole path: top-level
+       loss_offset_sweep.
    * - 5
      - The network-on-chip interleaves R beats of three IDs. Both staging lines fill with
        incomplete bursts, no burst completes, and a response already started in the packer stops
@@ -160,14 +161,14 @@ mutants) checks that the unit tests catch faults in every unit.
      - Major
      - Every header carries its length in quanta. Next starts for all positions are computed a
        stage ahead, and the packer precomputes head lengths.
-     - make synth-units: dsl_rx_unpk leaves 810.2 ps and dsl_tx_pack 304.3 ps before
-       placement. The packer misses the 520 ps rule, listed as a known issue.
+     - make synth-units: dsl_rx_unpk leaves 690.5 ps and dsl_tx_pack 515.8 ps before
+       placement. The packer misses the 520 ps rule by 4.2 ps, listed as a known issue.
    * - 14
      - Inbound byte masks, inbound slot headers and per-tag expected sources exceed 4 Kbit but
        were neither memories nor in the flop budget.
      - Major
      - Inbound lines widened to carry the mask, slot headers split between memory and flops,
-       and expected sources held in flops as two tables of 2.5 Kbit.
+       and expected sources held with each tag's record in the register files of dsl_ob_trk.
      - make synth flop count, and make elab, which fails on a flop array over 4 Kbit that
        syn/elab_staging.txt does not list with its reason.
    * - 15
@@ -299,14 +300,14 @@ described in the Design Description.
      - Major
      - The R generator issues a line read only in a cycle with no response line write due.
        The rgen checker asserts that the two never meet.
-     - Top-level target_read_stream (86.1% with the retries).
+     - Top-level target_read_stream (86.4%, make coverage).
    * - 5
-     - dsl_ob_trk. Fifteen 256-entry files of 8 to 19 bits take 30 fakeregfile_128x64 macros,
-       14% of their bits, on every port.
+     - dsl_ob_trk. Seventeen 256-entry files of 4 to 23 bits take 34 fakeregfile_128x64
+       macros, which hold about 42 Kbit in 272 Kbit of macro.
      - Major
      - Not changed. Folding eight entries into one word makes a write and a read of
        neighbouring entries meet on one macro address, which the macro returns as unknown.
-       Listed as a known issue.
+       The tracker holds 17 files in 34 fakeregfile_128x64 macros, listed as a known issue.
      - None.
    * - 6
      - dsl_ob_trk, dsl_ib_exe, dsl_ob_axi, dsl_rx_unpk. Flop estimates leave out rows or do not
@@ -377,8 +378,9 @@ described in the Design Description.
      - dsl_rx_unpk. The unit stays over its budget of 7,000 flops unless changes are made that
        lengthen paths into the 2048-bit rotators.
      - Major
-     - Not changed. The unit measures 7,098, and the total stays under 75,000.
-     - make synth.
+     - Changed. The stage A predecode is taken from the body register and the mask index
+       is narrowed, so the unit measures 6,986 flops (make synth-units UNITS=dsl_rx_unpk).
+     - make synth-units.
    * - 16
      - dsl_rx_unpk. The output registers now hold a message only in its valid cycle, which
        also reaches dsl_mgt.

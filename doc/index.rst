@@ -19,7 +19,7 @@ Document                                        Contents
 `Register Map <interface.html#register-map>`_   Register table, fields, access types, APB and
                                                 management port rules (registers.rst, included
                                                 in the Interface Specification)
-`Design Description <design.html>`_             Storage and pipelines of every unit, macros,
+`Design Description <design.html>`_             Storage and pipelines of the data-path units, macros,
                                                 flops, cells, timing before placement, layout
                                                 partitions and port budgets
 `Design Review <design_review.html>`_           Review findings, fixes and covering tests

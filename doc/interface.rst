@@ -1390,12 +1390,12 @@ Idle latency
 ============
 
 The idle latency paths are given in the following table, measured on an idle link with tags,
-credits and pcs_tx_ready available. Each limit is 14 cycles, and the design budget is 12.
+credits and pcs_tx_ready available. Each limit is 14 cycles.
 
 ============================================  ==================================  ======
 Path                                          Stages                              Cycles
 ============================================  ==================================  ======
-AR handshake to the first flit on pcs_tx      ob_axi 3, ob_trk 2, tx_pack 3,      12
+AR handshake to the first flit on pcs_tx      ob_axi 3, ob_trk 3, tx_pack 3,      13
                                               tx_rply 4
 Last flit of a request on pcs_rx to           rx_chk 4, rx_unpk 3, ib_exe 5       12
 m_axi_arvalid

@@ -4,7 +4,9 @@ Dardanelles-SUL Protocol Models
 
 The link replay protocol, the link bring-up handshake, the transmit replay
 unit and the management ownership claim are checked with the explicit-state
-model checker rumur before their RTL is written. Each model is a small Murphi
+model checker rumur. The models were written before the RTL, and the
+handshake model later gained the retrain count, which found a fault in the
+RTL of that time (counterexample 9). Each model is a small Murphi
 file under ``model/``. It runs at the smallest size at which requests collide,
 with a bounded number of faults so that the state space is finite. The rules
 that the models forced are stated in section 6 and belong to the

@@ -263,9 +263,9 @@ Top-level tests
 ===========================
 
 The top-level tests are in dv/top/top_tests.py, dv/top/abort_tests.py, dv/top/mgmt_tests.py,
-dv/top/recovery_tests.py, dv/top/cover_tests.py, dv/top/release_tests.py and
-dv/top/stress_tests.py, with one pytest entry each in dv/top/test_top.py. They are listed in the
-following table.
+dv/top/recovery_tests.py, dv/top/cover_tests.py, dv/top/release_tests.py,
+dv/top/stress_tests.py and dv/top/gap_tests.py, with one pytest entry each in dv/top/test_top.py.
+They are listed in the following table.
 
 ========================  =====================================================================
 Test                      What it checks
@@ -494,6 +494,26 @@ quarantine_refill         Every read and write tag is aborted at a loss while mo
                           withheld responses are counted stale, and the waiting pieces take the
                           returning tags back to back, none inside the quarantine, each with
                           the next generation and its own data
+axi_burst_legality        The reserved burst type, WRAP bursts of an unlisted length or an
+                          unaligned address, INCR bursts across 4 KB and atomics with AWLEN
+                          set are answered SLVERR whole, and window misses that are also
+                          illegal DECERR, with the statuses computed from the local errors
+                          table. Each sits between two slow remote requests of its ID and
+                          must complete between them, no request message leaves for it, and
+                          the memories stay unchanged
+piece_status_mix          256-byte blocks of the targets answer OKAY, SLVERR or DECERR. INCR
+                          and WRAP bursts, narrow and partly strobed, whose pieces meet all
+                          three, to the other instance and to a peer. Every R beat carries
+                          its piece's status and data, every B the worst status of its
+                          pieces, and only the OKAY pieces are written
+target_issue_rules        Exclusive reads and writes of every AxSIZE answered OKAY, and
+                          AxCACHE, AxPROT and AxQOS of every burst, atomic and peer request
+                          checked in each request header and at the manager port of b,
+                          with AxADDR, AxSIZE, AxLEN, the manager ID of each source, AWATOP
+                          and the whole-container strobes of atomics by the issue rules.
+                          Three overlapping outbound windows of a (4 KB to b inside 1 MB to
+                          a peer, and 4 KB to b behind it) send each burst through the
+                          lowest-numbered window it hits
 ========================  =====================================================================
 
 dv/top/test_regmap.py compares the register chapter of the specification with
@@ -502,7 +522,29 @@ a simulator. It reads the tables of doc/registers.rst and checks every register'
 stride and reset value, the access type of every register against the model, the position,
 width and stated value of every field, the timing fields in both tables, the counter addresses,
 indexes and width, and the interrupt bits. A row of the document that the test cannot map to a
-constant fails it, so a new register or field is not skipped.
+constant fails it, so a new register or field is not skipped, and every register of the
+register table must hold at least one documented field.
+
+test_regmap_apb in the same file runs regmap_fields_apb on the two-instance bench. Every
+expected value is taken from the tables of doc/registers.rst. All 323 register instances are
+read after reset against the table's reset value, and every read must show zero outside the
+documented fields. Each register is written with four whole-word patterns, three writes with
+partial PSTRB and its reset value. RO registers must answer PSLVERR and keep their value, and
+writable registers read back the written fields, byte lanes without a strobe kept, with START
+of FW_CMD reading 0 and SIZE limited to 12 to 47. A firewall access started just after reset
+stays busy through the firewall clear, and writes to FW_ROW, FW_DATA_LO, FW_DATA_HI and FW_CMD
+are refused with PSLVERR while BUSY is high. The access sets FW_DONE, which a write of 0 or a
+write without its byte strobe leaves set and a written 1 clears, and a read access returns the
+row written. Once the link is UP, IRQ_STATUS.ATTACH is cleared the same way and CNT_ATTACH is
+cleared byte by byte. The test was seen to fail with a field width, a reset value and an access
+type of the document changed.
+
+dv/top/test_header.py compiles sw/dsl_regs.h with gcc (-std=c99 -Wall -Wextra -Werror
+-pedantic) and prints every macro it defines. Each value of the register chapter (addresses,
+strides, reset values, field positions and widths, counter and interrupt numbers, the access
+type of every register) must have its macro with that value, and every macro of the header
+must be a value of the chapter. The address of every register instance is computed with the
+header's entry macros and compared with the table. The test fails when gcc is missing.
 
 The abort tests decide the outcome of every piece after the run. The abort model is given each
 piece's tag allocation (its AXI acceptance), its request at the switch, its response as
@@ -534,7 +576,8 @@ the second must not return older data than the first
 A tag must not time out while its request is still queued behind a  tag_behind_responses
 saturating response stream
 Tags of both kinds run out and return in bursts                     tag_exhaustion_refill
-The link is lost at every cycle offset of a stream of messages      loss_offset_sweep
+The link is lost 0 to 27 cycles after the first AW of a stream      loss_offset_sweep
+of messages
 A firewall row changes under full-rate inbound traffic              inbound_firewall_stress
 Two sources share one manager-port write ID                         inbound_firewall_stress
 The quarantine of every tag ends while pieces wait                  quarantine_refill
@@ -830,6 +873,12 @@ make test runs pytest on dv, which runs the model tests and the top-level tests.
 alone run with python3 -m pytest dv/model/tests. One top-level test runs with
 python3 -m pytest dv/top -k <name>. The build folder is $DSL_BUILD_DIR and the seed $DSL_SEED.
 
+The seed is set by DSL_SEED (default 1). dv/lib/sim.py passes it to cocotb, which seeds the
+Python random generators of the benches, and to Verilator as +verilator+seed, which with
++verilator+rand+reset+2 chooses the random initial values. CI sets no DSL_SEED, so every test
+runs at seed 1. Other seeds run with, for example,
+DSL_SEED=5 python3 -m pytest -n 2 dv/unit/ob_trk.
+
 make coverage runs the same tests on instrumented builds and then the coverage check described
 under Code coverage. CI runs make coverage in place of make test, so every test runs once.
 Setting DSL_COVERAGE=1 gives a single test the instrumented build.
@@ -847,10 +896,10 @@ when an output is X or Z. CI runs it after make coverage.
 Results
 ===========================
 
-The results below are those of the instrumented run of make coverage in make ci on the
-integrated design, which runs the unit tests, the model tests and the top-level suite with
-coverage on. The run passed 412 tests with no expected failure, in 1,454 s on 8 cores shared
-with a layout run. The top-level results are listed in the following table.
+The results below are those of the instrumented run of make coverage in make ci from a fresh
+clone, which runs the unit tests, the model tests and the top-level suite with coverage on. The
+run passed 435 tests with no expected failure. The top-level results are listed in the
+following table.
 
 ==========================  ====================================================================
 Test                        Result
@@ -904,6 +953,10 @@ reset_side_direct_abort     Pass
 replay_run_limit            Pass
 window_change_reads         Pass
 inbound_window_change       Pass
+tag_exhaustion_refill       Pass
+loss_offset_sweep           Pass
+inbound_firewall_stress     Pass
+quarantine_refill           Pass
 ==========================  ====================================================================
 
 Tests that are expected to fail are held in dv/top/status.py, and pytest runs them as strict
@@ -911,10 +964,7 @@ expected failures. An entry whose test passes fails the run, so the list stays c
 is empty. quarantine_ring_full and window_change_reads failed before their fixes in dsl_ob_trk
 and dsl_ob_axi.
 
-The four stress tests (tag_exhaustion_refill, loss_offset_sweep, inbound_firewall_stress and
-quarantine_refill) were added after that run and are not in its count. They passed when run with
-pytest on dv/top, selected with -k, with the stale request drop of dsl_ob_trk in place.
-loss_offset_sweep fails without that drop.
+loss_offset_sweep fails without the stale request drop of dsl_ob_trk.
 
 The units with a testbench of their own have their tests in the folders of the following table,
 each run by pytest through make test.
@@ -988,7 +1038,15 @@ test_apb_mgt_window_race       A management WRITE or RESET and an APB write to o
                                must end with the later write
 =============================  ================================================================
 
-The targets measured in that run are given in the following table.
+Every assertion of the dsl_ob_trk checkers is armed by the first reset. A checker records the
+reset in a queue, which starts empty where a flag would start random, and ignores time 0. At
+time 0 Verilator gives each port copy of clk and rst_n its own random initial value, so a
+checker can see a clock or reset edge there that the design never saw. Without this rule the
+ring and tag checkers stopped the bench at time 0 for some seeds (5, 11, 19 and 23 among them).
+The tests clocks_before_reset of test_ob_trk.py and test_ob_trk_ring.py run the clock
+for 40 cycles from the random power-up state before the first reset and then run traffic.
+
+The targets measured in the make coverage run are given in the following table.
 
 =================================================  ==========  ========  =====================
 Target                                             Measured    Limit     Result
@@ -1002,12 +1060,17 @@ of the 120-byte body bandwidth
 
 The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
 before the measurement window opens. The formal proofs (make formal) are reported in their own
-section. Place and route (make pnr) was attempted for dsl_tx_rply only, as the README states.
+section. Place and route (make pnr) routed dsl_lnk, dsl_crd, dsl_mgt and dsl_rx_chk clean, took
+dsl_tx_rply to the end of clock tree synthesis only and did not run the other 18 partitions, as
+the README states. scripts/pnr_check.py judges every layout for setup and hold slack at both
+the slow corner (WC) and the fast corner (BC). The four layouts routed clean were judged for
+setup at WC and hold at BC only, so their setup slack at BC and hold slack at WC has not been
+checked.
 The firewall software access took 4 cycles, idle and under the read stream.
 
-make coverage ran inside make ci on the integrated design, with eight pytest workers and four
-compile jobs per build on 8 cores. The tests took 1,454 s, and 412 tests passed, the model tests
-included. The line and branch coverage per group is given in the following table.
+make coverage ran inside make ci from a fresh clone on 8 cores, and 435 tests passed, the model
+tests included. The whole of make ci took 25 minutes. The line and branch coverage per group is
+given in the following table.
 
 =========  ====================  ====================  ======
 Group      Lines                 Branches              Result
@@ -1028,7 +1091,7 @@ Design     3216 of 3227, 99.7%   1524 of 1538, 99.1%   Pass
 =========  ====================  ====================  ======
 
 dsl_top.v and dsl_rx_unpk.v hold only instances and wiring, so they have no coverage point. No
-code is excluded. All 170 cover points of the plan were hit, and all 24 unlabelled cover
+code is excluded. All 174 cover points of the plan were hit, and all 24 unlabelled cover
 properties of the checkers. make xreset passed with 400 cycles checked.
 
 The following are not yet tested at the top level:
@@ -1042,15 +1105,24 @@ The following are not yet tested at the top level:
   of both ends together (the switch-port rule is covered in the model tests),
 * APB and management access ordering in one cycle,
 * the R gap and RREADY-low cases of the manager port (the memory agent never interleaves and
-  returns bursts whole).
+  returns bursts whole),
+* a write that waits for its W data while reads pass it, and W taken only after its AW (the
+  bench driver offers W with its AW),
+* RREADY held low at s_axi while plain reads hold 252 read tags, with a fifth data atomic
+  waiting behind them,
+* overlapping inbound windows,
+* the counters CNT_DECERR, CNT_SLVERR, CNT_SEQ and CNT_DUP, which no top-level test reads,
+* the ACK_COAL count and timer, and the spacing of keepalive IDLE flits (idle links stay UP,
+  but the 256-cycle interval is not checked),
+* an INCR burst of 256 beats (the longest tested is 101 beats).
 
 ===========================
 Gate-level netlist
 ===========================
 
 The netlist that make synth writes (1_2_yosys.v of the dsl_top flow run in $(BUILD)/synth) is
-checked by the first two targets of the following table, and the unit netlists of make
-synth-units by the third. Each reads the flow results in its BUILD folder and fails with an
+checked by the first two targets of the following table, and the netlists of single units and
+layout partitions by the third. Each reads the flow results in its BUILD folder and fails with an
 error when a netlist is absent, so a missing netlist is never a pass.
 
 ==============  ===============================================================================
@@ -1060,8 +1132,8 @@ netlist-test    Runs rw_directed with the netlist as instance a of tb_dual and t
                 instance b, in Icarus through cocotb
 netlist-xreset  Starts the cell netlist from unknown state in Icarus, holds reset, and checks
                 the control outputs every cycle after release
-equiv           Proves the netlist of every unit in EQUIV_UNITS equal to its RTL from reset,
-                with yosys-abc
+equiv           Proves the netlist of every unit or layout partition in EQUIV_UNITS equal to its
+                RTL from reset, with yosys-abc
 ==============  ===============================================================================
 
 Simulation netlists
@@ -1120,7 +1192,7 @@ Integrated netlist              stopped     5,499 of     26 min       6.4 GB
                                             8,799
 ==============================  ==========  ===========  ===========  ======
 
-The integrated netlist is that of make synth at an earlier commit of this release (604,121
+The integrated netlist is that of make synth at an earlier commit (604,121
 cells, 70,620 flops, 97 macros). Its run simulated about 3.3 cycles a second, passed every check
 up to cycle 5,499 and was stopped there, so it has no verdict. A copy of that netlist with one
 cell of dsl_ob_trk_rgen changed (an OA22x2 at the D input of an R data flop made an AO22x2)
@@ -1164,9 +1236,19 @@ run must see an unknown control output, which shows that the check can fail.
 Equivalence
 ===========
 
-The target runs dv/netlist/equiv_unit.sh for every unit of EQUIV_UNITS, by default the units
+The target runs dv/netlist/equiv_unit.sh for every name in EQUIV_UNITS, by default the units
 laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply). It tries every
-unit and fails if one is not proved. EQUIV_UNIT=<unit> still selects a single unit.
+name and fails if one is not proved. EQUIV_UNIT=<unit> selects a single unit. The netlist is
+the one written by make synth-units, and where that is missing the flat netlist of make pnr is
+used.
+
+EQUIV_UNITS can also name a layout partition, for example dsl_tx_pack_part_ctl, or all of
+them with EQUIV_UNITS='$(PARTITIONS)'. The script reads DESIGN_NAME, DSL_PART_KEEP and
+DSL_PART_CUT from the partition's configuration (syn/parts or syn/units) with make, as the
+flow does. dv/netlist/equiv_rtl.tcl reads the RTL of DESIGN_NAME and runs
+syn/partition_cut.tcl on it right after elaboration, which is where the flow's canonicalize
+step runs it, so the RTL side has exactly the ports and logic of the partition's netlist. A
+unit laid out whole has no cut, and its RTL is read whole.
 
 dv/netlist/equiv.tcl reads the unit's RTL with -DSYNTHESIS and its netlist with the cell
 functions from the Liberty files, and flattens both. The macros are cut out on both sides,
@@ -1174,6 +1256,10 @@ their outputs becoming free inputs and their inputs outputs, and are paired by i
 Both sides start in their reset state. The netlist keeps reset flops in cells that store the
 inverted value (DFFASRHQNx1), so a Yosys simulation step with rst_n low sets every reset flop,
 and the flops without reset start at zero on both sides (setundef -init -zero).
+
+Two partitions have no rst_n port (dsl_tx_pack_part_line and dsl_tx_pack_part_rsp). Their
+flops have no reset, so the simulation step is left out and every flop starts at zero on
+both sides.
 
 A register without reset that is loaded with a constant in some bits holds those bits from its
 first load on, and synthesis replaces them by tie cells (the CTRL_MAGIC bits of the control
@@ -1196,13 +1282,18 @@ each input in the phase that starts at 0, so that a flop of the RTL and its copy
 netlist take the same place in their chains. yosys-abc then runs signal correspondence
 (&scorr), a bounded check of 8 cycles (bmc3) and dprove on the reduced miter. A proof that
 ends undecided or runs past EQUIV_TIMEOUT (900 s for each yosys-abc run) fails the unit.
+When &scorr merges every flop of the miter, dprove checks the combinational rest alone and
+reports it as satisfiable or unsatisfiable. An unsatisfiable miter is equal, and this is how
+the dsl_csr_part_ib netlist was proved.
 
-dv/netlist/equiv_mutant.py then writes netlists with one AND2 made an OR2, each of which must
-be found different. One change is made outside the CRC, and one inside every dsl_crc32
-instance of the unit. The changed cell drives a flop or an output port, directly or through
-one more cell, so that the change is seen within a cycle. When a changed netlist is proved
-equal or left undecided, the next such cell is tried, up to three, and the unit fails if none
-is found different. In a netlist without kept submodules the CRC cells are found by the
+dv/netlist/equiv_mutant.py then writes netlists with one AND gate made an OR gate of the same
+inputs, each of which must be found different. One change is made outside the CRC, and one
+inside every dsl_crc32 instance of the unit. The changed cell drives a flop or an output port,
+directly or through one more cell, so that the change is seen within a cycle. An AND2 is taken
+where one qualifies, and an AND3, AND4 or AND5 otherwise, because the netlist of
+dsl_csr_part_ib has no AND2 near its flops. When a changed netlist is proved equal or left
+undecided, the next such cell is tried, up to three, and the unit fails if none is found
+different. In a netlist without kept submodules the CRC cells are found by the
 instance path in the names of the flops they drive.
 
 The results are given in the following table. The netlists came from make synth-units of the
@@ -1229,20 +1320,47 @@ alone (dsl_crc32 of dsl_rx_chk synthesized with Yosys and ABC) it ended undecide
 while the rewritten miter was proved in 0.2 s. With the chain inputs ordered by their number
 instead of by simulation, the dsl_rx_chk miter ended undecided after 275 s.
 
+Layout partitions
+~~~~~~~~~~~~~~~~~
+
+The netlists of two partitions were proved, as listed in the following table. They are the flat
+1_2_yosys.v netlists of make pnr runs of the current RTL. The other partitions have no netlist
+of the current RTL and were not run. Each row is one make equiv run on a shared machine (load
+about 12 on 8 cores).
+
+======================  ======  =====  =============  ==========================  =========  =========
+Partition               Cells   Flops  Netlist proof  Changed netlist             Whole run  Peak
+======================  ======  =====  =============  ==========================  =========  =========
+dsl_tx_pack_part_ctl    6,725   1,438  Equal, 8.8 s   AND2 made OR2, different,   47 s       0.29 GB
+                                                      frame 4, 3.2 s
+dsl_csr_part_ib         12,481  2,304  Equal, 1.4 s   AND3 made OR3, different,   68 s       0.57 GB
+                                                      frame 1, 1.1 s
+======================  ======  =====  =============  ==========================  =========  =========
+
+The proof times are those of the yosys-abc runs, and the peak is that of the largest process
+of the run, which is Yosys building the miters. A netlist given under the name of another
+partition (dsl_tx_pack_part_ctl as dsl_tx_pack_part_line) fails when the miter is built,
+because the ports of the two sides do not match.
+
+The cut of the other kinds of partition was tried on older make synth-units netlists, which
+keep their submodules, against the RTL of the unit as committed just after each netlist was
+made. The netlist of dsl_ob_trk_part_core (cut by DSL_PART_CUT, 26,758 cells) was proved equal
+to the RTL of f2d0437 in 161 s, and that of dsl_ib_exe_part_ctx (kept by DSL_PART_KEEP, 28,857
+cells) to the RTL of df07e88 in 117 s, each with its changed netlist found different. The
+dsl_ib_exe_part_ctx run took 2.75 GB at its peak, in the Yosys memory pass on the RTL side,
+which maps the flop arrays of the partition to about one million cells before they are
+optimized.
+
 Netlist results
 ===============
 
-The runs were made at commit f1ada5c. A make synth run of that commit waited 71 minutes for a
-flow slot and had not ended when these results were written, so the integrated netlists used
-are those of two earlier make synth runs, whose commits were not recorded. The first has
-619,143 cells, with 49,108 DFFHQx4 and 20,286 DFFASRHQNx1 flops and 92 macros (Yosys took
-4,750 s with a peak of 2.2 GB). The second is the netlist of the whole-design figures of the
-README (595,494 cells, 69,870 flops). The netlists of dsl_lnk, dsl_crd and dsl_mgt are from
-make synth-units at f1ada5c (1,955, 1,430 and 9,696 cells). Those of the other three units are
-from earlier make synth-units runs, and each proof compares its netlist with the RTL of
-f1ada5c. The machine was
-shared with other runs (load 18 to 30 on 8 cores), so the wall times are long. The runs are
-listed in the following table.
+The runs were made at commit f1ada5c with the integrated netlists of two make synth runs of
+earlier commits, which were not recorded. The first has 619,143 cells, with 49,108 DFFHQx4 and
+20,286 DFFASRHQNx1 flops and 92 macros (Yosys took 4,750 s with a peak of 2.2 GB). The second
+has 595,494 cells and 69,870 flops. The netlists of dsl_lnk, dsl_crd and dsl_mgt are from make
+synth-units at f1ada5c (1,955, 1,430 and 9,696 cells). The machine was shared with other runs
+(load 18 to 30 on 8 cores), so the wall times are long. The runs are listed in the following
+table.
 
 ========================================  ==========  ========================================  =========  ========
 Run                                       Netlist     Result                                    Wall time  Peak
@@ -1273,14 +1391,9 @@ running rw_directed with a copy of the RTL renamed dsl_top_gate as instance a, w
 and tb_xreset.v was checked the same way in Icarus at f1ada5c, where the RTL passed with reset
 and failed with +no_reset.
 
-The make equiv results of this release are given in section Equivalence.
-
-No proof needed more than 0.3 GB. The two units without a result are the two that contain the
-CRC-32 of a whole flit (dsl_crc32), and the induction of dprove reached its conflict limit on
-both. The dsl_tx_rply netlist may also predate the last change of dsl_tx_rply.v (a88bfb6).
-dprove on the dsl_tx_rply miter of an earlier netlist, without retiming and with a conflict
-limit of 20,000, gave no verdict in 1,500 s either. Before the RTL side was run through opt -fine, dsl_lnk was reported different
-in frame 0 on the CTRL_MAGIC bits of its control flit, which the netlist ties off.
+The make equiv results are given in section Equivalence. Before the RTL side was run through
+opt -fine, dsl_lnk was reported different in frame 0 on the CTRL_MAGIC bits of its control flit,
+which the netlist ties off.
 
 ===========================
 Interpretations

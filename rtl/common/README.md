@@ -1,6 +1,6 @@
 # Common Primitives
 
-The primitives in this folder are shared by every unit. They run on the one clock `clk`, and those with state that needs a reset take the active-low asynchronous `rst_n`. Every handshake is valid/ready, and a transfer takes place on a rising edge where both are high. Each module has a bound checker in `dv/checkers/<module>_chk.sv` and a unit test in `dv/unit/common`.
+The primitives in this folder are shared by every unit. They run on the one clock `clk`, and those with state that needs a reset take the active-low asynchronous `rst_n`. Every handshake is valid/ready, and a transfer takes place on a rising edge where both are high. Every module except dsl_crc32 and dsl_rst_sync has a bound checker in `dv/checkers/<module>_chk.sv`, and every module has a unit test in `dv/unit/common`.
 
 The modules are listed in the following table.
 
