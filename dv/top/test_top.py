@@ -86,6 +86,12 @@ STRESS_TESTS = [
     "quarantine_refill",
 ]
 
+GAP_TESTS = [
+    "axi_burst_legality",
+    "piece_status_mix",
+    "target_issue_rules",
+]
+
 
 def _params():
     modules = (
@@ -96,6 +102,7 @@ def _params():
         ("cover_tests", COVER_TESTS),
         ("release_tests", RELEASE_TESTS),
         ("stress_tests", STRESS_TESTS),
+        ("gap_tests", GAP_TESTS),
     )
     for module, names in modules:
         for name in names:

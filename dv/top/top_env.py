@@ -10,7 +10,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 DV_DIR = Path(__file__).resolve().parents[1]
 if str(DV_DIR) not in sys.path:
@@ -318,11 +318,14 @@ class Env:
     # Clock, reset, cycle loop
     # ------------------------------------------------------------------
     async def start(self, reset_cycles=20):
-        self.clock_task = cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
+        # Reset is asserted before the first clock edge, so no flop or bound
+        # checker sees a clock edge with the random power-up state released
         for side in self.sides.values():
             side.rst.value = 0
             side.in_reset = True
             side.axi.in_reset = side.mem.in_reset = True
+        await Timer(1, unit="ns")
+        self.clock_task = cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         self.loop_task = cocotb.start_soon(self._loop())
         await self.cycles(reset_cycles)
         for side in self.sides.values():
