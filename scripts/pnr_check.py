@@ -2,9 +2,9 @@
 # ============================================================================
 # pnr_check.py : judge one OpenROAD flow run
 # ============================================================================
-"""Fail unless every net is routed, the router left no DRC violation, setup
-slack is not negative at the slow corner and hold slack is not negative at
-the fast corner. A missing report or metric is a failure."""
+"""Fail unless every net is routed, the router left no DRC violation, and
+neither setup nor hold slack is negative at the slow or the fast corner. A
+missing report or metric is a failure."""
 
 import json
 import sys
@@ -55,8 +55,8 @@ def main():
             if not good(value):
                 problems.append(f"{label} is {value:g}")
 
-    # Setup at the slow corner and hold at the fast corner, over every path group
-    for kind, corner in (("setup", "WC"), ("hold", "BC")):
+    # Setup and hold at both corners, over every path group
+    for kind, corner in (("setup", "WC"), ("hold", "BC"), ("setup", "BC"), ("hold", "WC")):
         worst = read_checks(reports / f"6_worst_{kind}_{corner}.json", problems)
         failing = read_checks(reports / f"6_failing_{kind}_{corner}.json", problems)
         if worst is None or failing is None:
