@@ -25,6 +25,20 @@ module dsl_apb_chk #(
     input logic                pslverr
 );
 
+  // Assertions start with the first reset, so random power-up state before
+  // it is not checked. The reset record is a queue because it starts empty,
+  // while a flag would start random. Time 0 is skipped, because there each
+  // port copy of rst_n starts at its own random value and can show an edge
+  // that the design never saw.
+  logic reset_seen[$];
+  logic armed;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
+    end
+  end
+  assign armed = rst_n && (reset_seen.size() != 0);
+
   logic access;
   logic last;
   int   wait_count;
@@ -33,38 +47,38 @@ module dsl_apb_chk #(
   assign last   = psel && penable && pready;
 
   // Known control values
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({psel, penable}))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({psel, penable}))
   else $error("apb: PSEL or PENABLE unknown");
 
-  assert property (@(posedge clk) disable iff (!rst_n) psel |-> !$isunknown({pwrite, paddr, pprot}))
+  assert property (@(posedge clk) disable iff (!armed) psel |-> !$isunknown({pwrite, paddr, pprot}))
   else $error("apb: control unknown during a transfer");
 
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> !$isunknown(pready))
+  assert property (@(posedge clk) disable iff (!armed) access |-> !$isunknown(pready))
   else $error("apb: PREADY unknown in the access phase");
 
-  assert property (@(posedge clk) disable iff (!rst_n) last |-> !$isunknown(pslverr))
+  assert property (@(posedge clk) disable iff (!armed) last |-> !$isunknown(pslverr))
   else $error("apb: PSLVERR unknown in the last cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) last && !pwrite && !pslverr |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) last && !pwrite && !pslverr |-> !$isunknown(
       prdata
   ))
   else $error("apb: PRDATA unknown in the last cycle of a read");
 
   // Phase sequence
-  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel)
+  assert property (@(posedge clk) disable iff (!armed) penable |-> psel)
   else $error("apb: PENABLE without PSEL");
 
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
+  assert property (@(posedge clk) disable iff (!armed) psel && !penable |=> psel && penable)
   else $error("apb: setup phase not followed by an access phase");
 
-  assert property (@(posedge clk) disable iff (!rst_n) access && !pready |=> access)
+  assert property (@(posedge clk) disable iff (!armed) access && !pready |=> access)
   else $error("apb: transfer abandoned while PREADY low");
 
-  assert property (@(posedge clk) disable iff (!rst_n) last |=> !penable)
+  assert property (@(posedge clk) disable iff (!armed) last |=> !penable)
   else $error("apb: PENABLE held after the last cycle");
 
   // Requester signals stable from setup to the last cycle
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !last |=> $stable(
+  assert property (@(posedge clk) disable iff (!armed) psel && !last |=> $stable(
       paddr
   ) && $stable(
       pwrite
@@ -73,14 +87,14 @@ module dsl_apb_chk #(
   ))
   else $error("apb: address or direction changed during a transfer");
 
-  assert property (@(posedge clk) disable iff (!rst_n) psel && pwrite && !last |=> $stable(
+  assert property (@(posedge clk) disable iff (!armed) psel && pwrite && !last |=> $stable(
       pwdata
   ) && $stable(
       pstrb
   ))
   else $error("apb: write data or strobes changed during a transfer");
 
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !pwrite |-> pstrb == '0)
+  assert property (@(posedge clk) disable iff (!armed) psel && !pwrite |-> pstrb == '0)
   else $error("apb: PSTRB not zero for a read");
 
   // Completer answers within MAX_WAIT wait states
@@ -94,7 +108,7 @@ module dsl_apb_chk #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) wait_count <= MAX_WAIT)
+  assert property (@(posedge clk) disable iff (!armed) wait_count <= MAX_WAIT)
   else $error("apb: more than %0d wait states", MAX_WAIT);
 
 endmodule

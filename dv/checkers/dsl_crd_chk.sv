@@ -39,15 +39,18 @@ module dsl_crd_chk (
 
   // Assertions start with the first reset, so random power-up state before
   // it is not checked
-  logic reset_seen;
+  // The reset record is a queue because it starts empty, while a flag would
+  // start random. Time 0 is skipped, because there each port copy of rst_n
+  // starts at its own random value and can show an edge that the design
+  // never saw.
+  logic reset_seen[$];
   logic armed;
-  initial reset_seen = 1'b0;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
     end
   end
-  assign armed = rst_n && reset_seen;
+  assign armed = rst_n && (reset_seen.size() != 0);
 
   logic [8:0] adv [3];
   logic [8:0] peer[3];
@@ -208,8 +211,8 @@ module dsl_crd_chk (
   assert property (@(posedge clk) disable iff (!armed) design_taken == ret_taken)
   else $error("dsl_crd: return taken other than by the handshake");
 
-  cover property (@(posedge clk) crd_pack_ret_valid && crd_pack_ret_cnt == 8'd255);
-  cover property (@(posedge clk) lnk_crd_capture && free != 3'b000);
+  cover property (@(posedge clk) armed && crd_pack_ret_valid && crd_pack_ret_cnt == 8'd255);
+  cover property (@(posedge clk) armed && lnk_crd_capture && free != 3'b000);
 
   // Each transmit credit type used up, then returned while none is left.
   // The last credit goes when one is consumed from a count of one and no

@@ -214,15 +214,18 @@ module dsl_csr_chk #(
 
   // Assertions start at the first reset, because before it the flops hold
   // random values that nothing has defined yet
-  logic reset_seen;
+  // The reset record is a queue because it starts empty, while a flag would
+  // start random. Time 0 is skipped, because there each port copy of rst_n
+  // starts at its own random value and can show an edge that the design
+  // never saw.
+  logic reset_seen[$];
   logic armed;
-  initial reset_seen = 1'b0;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
     end
   end
-  assign armed = rst_n && reset_seen;
+  assign armed = rst_n && (reset_seen.size() != 0);
 
   // ==========================================================================
   // Configuration and interrupt invariants
@@ -294,7 +297,7 @@ module dsl_csr_chk #(
       end
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n || !cnt_step_check)
+    assert property (@(posedge clk) disable iff (!armed || !cnt_step_check)
                      last_valid && !last_clear |->
                      (value >= last_value) && (step <= CNT_W'(Step)))
     else $error("dsl_csr: counter %0d stepped from %0h to %0h", i, last_value, value);
@@ -317,7 +320,7 @@ module dsl_csr_chk #(
   end
 
   c_apb_first_cycle :
-  cover property (@(posedge clk) reset_seen && rst_n && !rst_q && apb_psel);
+  cover property (@(posedge clk) armed && !rst_q && apb_psel);
 
   // Each interrupt class raised
   c_irq_attach :

@@ -117,6 +117,8 @@ module dsl_ib_exe_chk (
 
   // Checks start one cycle after the first reset. The reset record is a
   // queue because it starts empty, while a flag would start random.
+  // Time 0 is skipped, because there each port copy of rst_n starts at its
+  // own random value and can show an edge that the design never saw.
   logic reset_seen[$];
   logic active_q;
   logic checking;
@@ -124,7 +126,7 @@ module dsl_ib_exe_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
-      if (reset_seen.size() == 0) begin
+      if ($time != 0 && reset_seen.size() == 0) begin
         reset_seen.push_back(1'b1);
       end
     end else begin
@@ -670,6 +672,10 @@ module dsl_ib_exe_unit_chk (
   localparam int SLOTS = 128;
   localparam int SOURCES = 1024;
 
+  // Checks start one cycle after the first reset. The reset record is a
+  // queue because it starts empty, while a flag would start random.
+  // Time 0 is skipped, because there each port copy of rst_n starts at its
+  // own random value and can show an edge that the design never saw.
   logic reset_seen[$];
   logic active_q;
   logic checking;
@@ -677,7 +683,7 @@ module dsl_ib_exe_unit_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
-      if (reset_seen.size() == 0) begin
+      if ($time != 0 && reset_seen.size() == 0) begin
         reset_seen.push_back(1'b1);
       end
     end else begin

@@ -18,6 +18,8 @@ module dsl_ib_exe_list_chk #(
 );
 
   // Checks start one cycle after the first reset
+  // Time 0 is skipped, because there each port copy of rst_n starts at its
+  // own random value and can show an edge that the design never saw.
   logic reset_seen[$];
   logic active_q;
   logic checking;
@@ -25,7 +27,7 @@ module dsl_ib_exe_list_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
-      if (reset_seen.size() == 0) begin
+      if ($time != 0 && reset_seen.size() == 0) begin
         reset_seen.push_back(1'b1);
       end
     end else begin

@@ -30,6 +30,8 @@ module dsl_lnk_chk (
 
   // Checks start one cycle after the first reset. The reset record is a
   // queue because it starts empty, while a flag would start random.
+  // Time 0 is skipped, because there each port copy of rst_n starts at its
+  // own random value and can show an edge that the design never saw.
   logic reset_seen[$];
   logic active_q;
   logic checking;
@@ -37,7 +39,7 @@ module dsl_lnk_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
-      if (reset_seen.size() == 0) begin
+      if ($time != 0 && reset_seen.size() == 0) begin
         reset_seen.push_back(1'b1);
       end
     end else begin
@@ -148,7 +150,7 @@ module dsl_lnk_chk (
   ))
   else $error("dsl_lnk: new round taken in RETRAIN without the echo");
 
-  cover property (@(posedge clk) lnk_state == LST_RETRAIN && $past(
+  cover property (@(posedge clk) checking && lnk_state == LST_RETRAIN && $past(
       lnk_state
   ) == LST_RETRAIN && round != $past(
       round
@@ -188,13 +190,13 @@ module dsl_lnk_chk (
   )} + 25'd1)
   else $error("dsl_lnk: RETRAIN lasted past RETRAIN_TMO");
 
-  cover property (@(posedge clk) lnk_loss && $past(
+  cover property (@(posedge clk) checking && lnk_loss && $past(
       lnk_state
   ) == LST_RETRAIN && $past(
       retrain_followed
   ));
-  cover property (@(posedge clk) lnk_resume);
-  cover property (@(posedge clk) lnk_detach);
+  cover property (@(posedge clk) checking && lnk_resume);
+  cover property (@(posedge clk) checking && lnk_detach);
 
   // RETRAIN entered on the replay run limit, and a loss during RETRAIN
   c_retrain_by_run :

@@ -29,15 +29,18 @@ module dsl_mgt_chk (
 
   // Assertions start with the first reset, so random power-up state before
   // it is not checked
-  logic reset_seen;
+  // The reset record is a queue because it starts empty, while a flag would
+  // start random. Time 0 is skipped, because there each port copy of rst_n
+  // starts at its own random value and can show an edge that the design
+  // never saw.
+  logic reset_seen[$];
   logic armed;
-  initial reset_seen = 1'b0;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
     end
   end
-  assign armed = rst_n && reset_seen;
+  assign armed = rst_n && (reset_seen.size() != 0);
 
   // --------------------------------------------------------------------------
   // Handshakes
@@ -102,11 +105,11 @@ module dsl_mgt_chk (
   else $error("dsl_mgt_chk: slot freed with no packet held");
 
   c_four_held :
-  cover property (@(posedge clk) held == 4);
+  cover property (@(posedge clk) armed && held == 4);
   c_pack_stall :
-  cover property (@(posedge clk) mgt_pack_valid && !mgt_pack_ready && held == 4);
+  cover property (@(posedge clk) armed && mgt_pack_valid && !mgt_pack_ready && held == 4);
   c_ntf_behind_stall :
-  cover property (@(posedge clk) mgt_pack_valid && !mgt_pack_ready && out_ntf && held > 0);
+  cover property (@(posedge clk) armed && mgt_pack_valid && !mgt_pack_ready && out_ntf && held > 0);
 
   // Responses sent, by addressing, operation and status
   logic        rsp_out;

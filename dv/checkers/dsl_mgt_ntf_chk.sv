@@ -25,15 +25,20 @@ module dsl_mgt_ntf_chk (
     input logic [  3:0] registered
 );
 
-  logic reset_seen;
+  // Assertions start with the first reset, so random power-up state before
+  // it is not checked
+  // The reset record is a queue because it starts empty, while a flag would
+  // start random. Time 0 is skipped, because there each port copy of rst_n
+  // starts at its own random value and can show an edge that the design
+  // never saw.
+  logic reset_seen[$];
   logic armed;
-  initial reset_seen = 1'b0;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
     end
   end
-  assign armed = rst_n && reset_seen;
+  assign armed = rst_n && (reset_seen.size() != 0);
 
   // Lowest live slot, found here from the live slots and not taken from the
   // pick of the design
@@ -118,12 +123,12 @@ module dsl_mgt_ntf_chk (
   else $error("dsl_mgt_ntf_chk: entry kept its round after a registrant change");
 
   c_change_in_round :
-  cover property (@(posedge clk) (changed_slots & active) != '0 && registrant != '0);
+  cover property (@(posedge clk) armed && (changed_slots & active) != '0 && registrant != '0);
 
   c_all_slots :
-  cover property (@(posedge clk) active == 8'hFF);
+  cover property (@(posedge clk) armed && active == 8'hFF);
   c_resend_merge :
-  cover property (@(posedge clk) ntf_take && ((due & sent) != '0));
+  cover property (@(posedge clk) armed && ntf_take && ((due & sent) != '0));
 
   // Sends of each slot in the current round
   int takes[8];

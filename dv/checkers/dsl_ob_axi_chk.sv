@@ -76,12 +76,20 @@ module dsl_ob_axi_chk (
 
   localparam int WQ_DEPTH = 4;
 
-  // State is random until the first reset, so checks start after it
-  logic armed = 1'b0;
+  // State is random until the first reset, so checks start after it. The
+  // reset record is a queue because it starts empty, while a flag would start
+  // random. Time 0 is skipped, because there each port copy of rst_n starts
+  // at its own random value and can show an edge that the design never saw.
+  logic reset_seen[$];
+  logic armed;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
+    end
+  end
+  assign armed = rst_n && (reset_seen.size() != 0);
 
-  always @(negedge rst_n) armed <= 1'b1;
-
-  default disable iff (!rst_n || !armed);
+  default disable iff (!armed);
 
   // --------------------------------------------------------------------------
   // Output handshakes
@@ -113,7 +121,8 @@ module dsl_ob_axi_chk (
   else $error("dsl_ob_axi: ARVALID withdrawn");
 
   // Nothing is accepted while in reset
-  assert property (@(posedge clk) disable iff (!armed) !rst_n |-> !awready && !wready && !arready)
+  assert property (@(posedge clk) disable iff (reset_seen.size() == 0)
+                   !rst_n |-> !awready && !wready && !arready)
   else $error("dsl_ob_axi: AXI input ready during reset");
 
   // WLAST against AWLEN. W may lead AW, so both sides queue up.
@@ -131,12 +140,12 @@ module dsl_ob_axi_chk (
       if (wvalid && wready) w_lasts.push_back(wlast);
       while (aw_lens.size() > 0 && w_lasts.size() > 0) begin
         if (w_count == int'(aw_lens[0])) begin
-          assert (w_lasts[0])
+          assert (!armed || w_lasts[0])
           else $error("dsl_ob_axi: WLAST missing on beat %0d", w_count);
           void'(aw_lens.pop_front());
           w_count = 0;
         end else begin
-          assert (!w_lasts[0])
+          assert (!armed || !w_lasts[0])
           else $error("dsl_ob_axi: WLAST early on beat %0d of %0d", w_count, aw_lens[0] + 1);
           w_count++;
         end

@@ -51,13 +51,28 @@ module dsl_ram_1p_chk #(
   // Access rules
   // --------------------------------------------------------------------------
 
-  assert property (@(posedge clk) en |-> int'(addr) < DEPTH)
+  // The wrapper has no reset, so checks and the shadow model start at the
+  // first clock edge after time 0, when the units of the design hold their
+  // own reset. The record is a queue because it starts empty, while a flag
+  // would start random. Time 0 is skipped, because there each port copy of
+  // clk starts at its own random value and can show an edge that the design
+  // never saw.
+  logic clock_seen[$];
+  logic armed;
+  always @(posedge clk) begin
+    if ($time != 0 && clock_seen.size() == 0) begin
+      clock_seen.push_back(1'b1);
+    end
+  end
+  assign armed = clock_seen.size() != 0;
+
+  assert property (@(posedge clk) disable iff (!armed) en |-> int'(addr) < DEPTH)
   else $error("dsl_ram_1p: address %0d beyond DEPTH %0d", addr, DEPTH);
 
-  assert property (@(posedge clk) en && we |-> col_we != '0)
+  assert property (@(posedge clk) disable iff (!armed) en && we |-> col_we != '0)
   else $error("dsl_ram_1p: write with no column enabled");
 
-  assert property (@(posedge clk) !en |=> $stable(rdata))
+  assert property (@(posedge clk) disable iff (!armed) !en |=> $stable(rdata))
   else $error("dsl_ram_1p: rdata changed while idle");
 
   // --------------------------------------------------------------------------
@@ -76,7 +91,7 @@ module dsl_ram_1p_chk #(
   read_t             pending[$];
 
   always @(posedge clk) begin
-    if (pending.size() > 0) begin
+    if (armed && pending.size() > 0) begin
       read_t expected;
       expected = pending.pop_front();
       for (int col = 0; col < COLS; col++) begin
@@ -87,14 +102,14 @@ module dsl_ram_1p_chk #(
       end
     end
 
-    if (en && !we) begin
+    if (armed && en && !we) begin
       read_t expected;
       expected.data  = shadow.exists(longint'(addr)) ? shadow[longint'(addr)] : '0;
       expected.known = known.exists(longint'(addr)) ? known[longint'(addr)] : '0;
       pending.push_back(expected);
     end
 
-    if (en && we) begin
+    if (armed && en && we) begin
       logic [WIDTH-1:0] line;
       logic [ COLS-1:0] line_known;
       line       = shadow.exists(longint'(addr)) ? shadow[longint'(addr)] : '0;

@@ -43,16 +43,25 @@ module dsl_rf_1r1w_chk #(
   // Access rules
   // --------------------------------------------------------------------------
 
-  // The wrapper has no reset, so the inputs at the first edge can be the
-  // random initial state of the driving logic
-  logic started = 1'b0;
+  // The wrapper has no reset, so checks and the shadow model start at the
+  // first clock edge after time 0, when the units of the design hold their
+  // own reset. The record is a queue because it starts empty, while a flag
+  // would start random. Time 0 is skipped, because there each port copy of
+  // clk starts at its own random value and can show an edge that the design
+  // never saw.
+  logic clock_seen[$];
+  logic armed;
+  always @(posedge clk) begin
+    if ($time != 0 && clock_seen.size() == 0) begin
+      clock_seen.push_back(1'b1);
+    end
+  end
+  assign armed = clock_seen.size() != 0;
 
-  always @(posedge clk) started <= 1'b1;
-
-  assert property (@(posedge clk) disable iff (!started) we |-> int'(waddr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!armed) we |-> int'(waddr) < DEPTH)
   else $error("dsl_rf_1r1w: write address %0d beyond DEPTH %0d", waddr, DEPTH);
 
-  assert property (@(posedge clk) disable iff (!started) re |-> int'(raddr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!armed) re |-> int'(raddr) < DEPTH)
   else $error("dsl_rf_1r1w: read address %0d beyond DEPTH %0d", raddr, DEPTH);
 
   // --------------------------------------------------------------------------
@@ -72,7 +81,7 @@ module dsl_rf_1r1w_chk #(
   read_t             pending[$];
 
   always @(posedge clk) begin
-    if (pending.size() > 0) begin
+    if (armed && pending.size() > 0) begin
       read_t expected;
       expected = pending.pop_front();
       assert (((rdata ^ expected.data) & expected.known) === '0)
@@ -85,7 +94,7 @@ module dsl_rf_1r1w_chk #(
         );
     end
 
-    if (re) begin
+    if (armed && re) begin
       read_t expected;
       expected.data  = shadow.exists(longint'(raddr)) ? shadow[longint'(raddr)] : '0;
       expected.known = known.exists(longint'(raddr)) ? known[longint'(raddr)] : '0;
@@ -95,7 +104,7 @@ module dsl_rf_1r1w_chk #(
       pending.push_back(expected);
     end
 
-    if (we) begin
+    if (armed && we) begin
       logic [WIDTH-1:0] word;
       logic [WIDTH-1:0] word_known;
       word                    = shadow.exists(longint'(waddr)) ? shadow[longint'(waddr)] : '0;

@@ -25,6 +25,8 @@ module dsl_rx_chk_chk (
 
   // Checks start one cycle after the first reset. The reset record is a
   // queue because it starts empty, while a flag would start random.
+  // Time 0 is skipped, because there each port copy of rst_n starts at its
+  // own random value and can show an edge that the design never saw.
   logic reset_seen[$];
   logic active_q;
   logic checking;
@@ -32,7 +34,7 @@ module dsl_rx_chk_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
-      if (reset_seen.size() == 0) begin
+      if ($time != 0 && reset_seen.size() == 0) begin
         reset_seen.push_back(1'b1);
       end
     end else begin
@@ -101,9 +103,9 @@ module dsl_rx_chk_chk (
   ))
   else $error("dsl_rx_chk: one flit classified twice");
 
-  cover property (@(posedge clk) chk_unpk_valid && chk_unpk_flit[10:1] == 10'd0 && last_seq == 10'd1023);
-  cover property (@(posedge clk) chk_rply_nak_req);
-  cover property (@(posedge clk) chk_evt_dup);
+  cover property (@(posedge clk) checking && chk_unpk_valid && chk_unpk_flit[10:1] == 10'd0 && last_seq == 10'd1023);
+  cover property (@(posedge clk) checking && chk_rply_nak_req);
+  cover property (@(posedge clk) checking && chk_evt_dup);
 
   // DATA dropped while discarding, then the replayed flit ends the discard
   c_discard_drop :

@@ -41,15 +41,18 @@ module dsl_rx_unpk_chk (
 
   // Assertions start with the first reset, so random power-up state before
   // it is not checked
-  logic reset_seen;
+  // The reset record is a queue because it starts empty, while a flag would
+  // start random. Time 0 is skipped, because there each port copy of rst_n
+  // starts at its own random value and can show an edge that the design
+  // never saw.
+  logic reset_seen[$];
   logic armed;
-  initial reset_seen = 1'b0;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
     end
   end
-  assign armed = rst_n && reset_seen;
+  assign armed = rst_n && (reset_seen.size() != 0);
 
   // Tests that feed rule violations on purpose switch the rule checks off
   bit rules_on;
@@ -290,19 +293,19 @@ module dsl_rx_unpk_chk (
   // Coverage
   // --------------------------------------------------------------------------
   c_rsp_last_quantum :
-  cover property (@(posedge clk) flit_in && last_start_pos[2] == 14);
+  cover property (@(posedge clk) armed && flit_in && last_start_pos[2] == 14);
   c_req_last_fit :
-  cover property (@(posedge clk) flit_in && last_start_pos[1] == 13);
+  cover property (@(posedge clk) armed && flit_in && last_start_pos[1] == 13);
   c_mgt_last_fit :
-  cover property (@(posedge clk) flit_in && last_start_pos[3] == 11);
+  cover property (@(posedge clk) armed && flit_in && last_start_pos[3] == 11);
   c_four_segments :
-  cover property (@(posedge clk) flit_in && segments == 4);
+  cover property (@(posedge clk) armed && flit_in && segments == 4);
   c_req_start_meets_cont :
   cover property (@(posedge clk) armed && line_start[0] && line_cont[0]);
   c_rsp_start_meets_cont :
   cover property (@(posedge clk) armed && line_start[1] && line_cont[1]);
   c_loss_mid_message :
-  cover property (@(posedge clk) lnk_loss && rem_q > 0);
+  cover property (@(posedge clk) armed && lnk_loss && rem_q > 0);
 
   // Every opcode starts on its own VC, as the walk reads it from the flit
   c_opc_rd :

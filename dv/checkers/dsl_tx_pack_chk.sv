@@ -76,15 +76,18 @@ module dsl_tx_pack_chk (
 
   // Assertions start with the first reset, so random power-up state before
   // it is not checked
-  logic reset_seen;
+  // The reset record is a queue because it starts empty, while a flag would
+  // start random. Time 0 is skipped, because there each port copy of rst_n
+  // starts at its own random value and can show an edge that the design
+  // never saw.
+  logic reset_seen[$];
   logic armed;
-  initial reset_seen = 1'b0;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
     end
   end
-  assign armed = rst_n && reset_seen;
+  assign armed = rst_n && (reset_seen.size() != 0);
   localparam logic [5:0] OPC_WRP = 6'h12;
   localparam logic [5:0] OPC_WR_RSP = 6'h21;
 
@@ -321,13 +324,13 @@ module dsl_tx_pack_chk (
   else $error("dsl_tx_pack: response withdrawn by its source");
 
   // Coverage of the packing corners
-  cover property (@(posedge clk) plan_valid && plan_start == 3'b111);
-  cover property (@(posedge clk) plan_valid && plan_start[0] && plan_pos[3:0] == 4'd13);
-  cover property (@(posedge clk) plan_valid && plan_start[1] && plan_pos[7:4] == 4'd14);
-  cover property (@(posedge clk) plan_valid && plan_start[2] && plan_pos[11:8] == 4'd11);
-  cover property (@(posedge clk) pack_trk_drop);
-  cover property (@(posedge clk) rply_take && pack_rply_body == '0);
-  cover property (@(posedge clk) pack_rply_valid && pack_rply_ready && lnk_loss);
+  cover property (@(posedge clk) armed && plan_valid && plan_start == 3'b111);
+  cover property (@(posedge clk) armed && plan_valid && plan_start[0] && plan_pos[3:0] == 4'd13);
+  cover property (@(posedge clk) armed && plan_valid && plan_start[1] && plan_pos[7:4] == 4'd14);
+  cover property (@(posedge clk) armed && plan_valid && plan_start[2] && plan_pos[11:8] == 4'd11);
+  cover property (@(posedge clk) armed && pack_trk_drop);
+  cover property (@(posedge clk) armed && rply_take && pack_rply_body == '0);
+  cover property (@(posedge clk) armed && pack_rply_valid && pack_rply_ready && lnk_loss);
 
 endmodule
 

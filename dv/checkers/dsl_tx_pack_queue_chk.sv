@@ -25,15 +25,20 @@ module dsl_tx_pack_queue_chk #(
     input logic                   head_from_rf
 );
 
-  logic reset_seen;
+  // Assertions start with the first reset, so random power-up state before
+  // it is not checked
+  // The reset record is a queue because it starts empty, while a flag would
+  // start random. Time 0 is skipped, because there each port copy of rst_n
+  // starts at its own random value and can show an edge that the design
+  // never saw.
+  logic reset_seen[$];
   logic armed;
-  initial reset_seen = 1'b0;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
+    if (!rst_n && $time != 0 && reset_seen.size() == 0) begin
+      reset_seen.push_back(1'b1);
     end
   end
-  assign armed = rst_n && reset_seen;
+  assign armed = rst_n && (reset_seen.size() != 0);
 
   // --------------------------------------------------------------------------
   // Reference queue
@@ -45,10 +50,10 @@ module dsl_tx_pack_queue_chk #(
       shadow.delete();
     end else begin
       if (pop_valid && pop_ready) begin
-        assert (shadow.size() != 0)
+        assert (!armed || shadow.size() != 0)
         else $error("dsl_tx_pack_queue: pop from an empty queue");
         if (shadow.size() != 0) begin
-          assert (pop_data === shadow[0])
+          assert (!armed || pop_data === shadow[0])
           else $error("dsl_tx_pack_queue: popped word differs from the word pushed");
           void'(shadow.pop_front());
         end
@@ -96,8 +101,8 @@ module dsl_tx_pack_queue_chk #(
                    count != '0 && !(pop_valid && pop_ready) |=> pop_valid)
   else $error("dsl_tx_pack_queue: stored head not presented");
 
-  cover property (@(posedge clk) push_valid && push_ready && pop_valid && pop_ready);
-  cover property (@(posedge clk) !push_ready && pop_valid && pop_ready);
+  cover property (@(posedge clk) armed && push_valid && push_ready && pop_valid && pop_ready);
+  cover property (@(posedge clk) armed && !push_ready && pop_valid && pop_ready);
 
 endmodule
 

@@ -13,7 +13,7 @@ from common_util import reset, start_clock, watchdog
 async def start(dut, **idle):
     for name, value in idle.items():
         getattr(dut, name).value = value
-    start_clock(dut)
+    await start_clock(dut)
     await reset(dut)
     for _ in range(2):
         await FallingEdge(dut.clk)
@@ -60,7 +60,7 @@ RAM_IDLE = dict(en=0, we=0, addr=0, col_we=0, wdata=0, rdata=0)
 async def ram_start(dut):
     for name, value in RAM_IDLE.items():
         getattr(dut, name).value = value
-    start_clock(dut)
+    await start_clock(dut)
     await settle(dut, 3)
 
 
@@ -105,7 +105,7 @@ RF_IDLE = dict(we=0, waddr=0, wmask=0, wdata=0, re=0, raddr=0, rdata=0)
 async def rf_start(dut):
     for name, value in RF_IDLE.items():
         getattr(dut, name).value = value
-    start_clock(dut)
+    await start_clock(dut)
     await settle(dut, 3)
 
 

@@ -30,7 +30,7 @@ class CrcBench:
         dut.in_valid.value = 0
         dut.in_data.value = 0
         dut.in_side.value = 0
-        start_clock(dut)
+        await start_clock(dut)
         await reset(dut)
 
     async def cycle(self, data=None):

@@ -28,7 +28,7 @@ class FifoBench:
         dut.push_valid.value = 0
         dut.push_data.value = 0
         dut.pop_ready.value = 0
-        start_clock(dut)
+        await start_clock(dut)
         await reset(dut)
 
     def check_state(self):

@@ -33,7 +33,7 @@ class FreeListBench:
         dut = self.dut
         self.idle()
         dut.free_index.value = 0
-        start_clock(dut)
+        await start_clock(dut)
         await reset(dut)
 
     async def cycle(self, alloc_prob, free_prob):

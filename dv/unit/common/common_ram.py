@@ -35,7 +35,7 @@ class RamBench:
         dut.addr.value = 0
         dut.col_we.value = 0
         dut.wdata.value = 0
-        start_clock(self.dut)
+        await start_clock(self.dut)
         for _ in range(2):
             await FallingEdge(dut.clk)
 

@@ -28,7 +28,7 @@ class SliceBench:
         dut.in_valid.value = 0
         dut.in_data.value = 0
         dut.out_ready.value = 0
-        start_clock(dut)
+        await start_clock(dut)
         await reset(dut)
 
     async def cycle(self, in_prob, out_prob):

@@ -28,7 +28,7 @@ class RfBench:
         dut = self.dut
         for name in ("we", "waddr", "wmask", "wdata", "re", "raddr"):
             getattr(dut, name).value = 0
-        start_clock(dut)
+        await start_clock(dut)
         for _ in range(2):
             await FallingEdge(dut.clk)
 
@@ -152,9 +152,10 @@ async def masked_bits(dut):
     bench = RfBench(dut, "masked")
     await bench.start()
     rng = bench.rng
-    for addr in bench.address_set(2)[:6]:
+    addresses = bench.address_set(2)[:6]
+    for addr in addresses:
         for bit in rng.sample(range(bench.width), min(bench.width, 24)):
             await bench.cycle(write=(addr, 1 << bit, rng.getrandbits(bench.width)))
             await bench.cycle(read=addr)
     await bench.finish()
-    assert bench.reads_checked >= 6 * min(bench.width, 24)
+    assert bench.reads_checked >= len(addresses) * min(bench.width, 24)

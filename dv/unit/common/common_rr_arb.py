@@ -21,7 +21,7 @@ async def random_requests(dut):
     rng = make_rng("random")
     dut.req.value = 0
     dut.accept.value = 0
-    start_clock(dut)
+    await start_clock(dut)
     await reset(dut)
 
     pointer = 0

@@ -13,7 +13,7 @@ STAGES = 2
 async def assert_async_release_sync(dut):
     rng = make_rng("sync")
     dut.rst_async_n.value = 0
-    start_clock(dut)
+    await start_clock(dut)
     for _ in range(3):
         await RisingEdge(dut.clk)
 

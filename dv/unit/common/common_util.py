@@ -27,8 +27,16 @@ def make_rng(salt):
     return random.Random(f"{cocotb.RANDOM_SEED}-{salt}")
 
 
-def start_clock(dut):
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+async def start_clock(dut):
+    """Start the clock low 2 ns after the call. A unit with rst_n gets a
+    falling reset edge 1 ns after the call, so its asynchronous reset acts
+    before the first clock edge whatever the random initial state."""
+    if hasattr(dut, "rst_n"):
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
+        dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
 
 
 async def reset(dut, cycles=3):

@@ -12,7 +12,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 from csr_model import (
@@ -126,7 +126,7 @@ class CsrEnv:
         self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "apb"), dut.clk, seednum=seed)
         self.apb.return_int = True
 
-        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        cocotb.start_soon(self._start_clock())
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._mgt_driver())
         cocotb.start_soon(self._fw_responder())
@@ -135,6 +135,16 @@ class CsrEnv:
     # ------------------------------------------------------------------------
     # Reset and helpers
     # ------------------------------------------------------------------------
+    async def _start_clock(self) -> None:
+        # A falling reset edge ahead of the first clock edge of either
+        # direction, so the asynchronous reset acts whatever the random
+        # initial state
+        self.dut.rst_n.value = 1
+        await Timer(1, unit="ns")
+        self.dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        Clock(self.dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+
     async def reset(self, cycles: int = 4) -> None:
         await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 0

@@ -89,14 +89,20 @@ def _localparams(path):
 
 
 def _defines(path):
-    """Every macro of the C header except its include guard."""
+    """Every macro of the C header except its include guard. A macro that
+    names another one takes its value."""
     values = {}
+    aliases = {}
     text = re.sub(r"/\*.*?\*/", "", path.read_text(), flags=re.DOTALL)
     for line in text.splitlines():
         line = line.strip()
         if not line.startswith("#define"):
             continue
         match = re.fullmatch(r"#define\s+(DSL_\w+)\s+(0x[0-9A-Fa-f]+|\d+)u?", line)
+        alias = re.fullmatch(r"#define\s+(DSL_\w+)\s+(DSL_\w+)", line)
+        if alias:
+            aliases[alias.group(1)] = alias.group(2)
+            continue
         if match is None:
             # The include guard and the address helpers carry no value
             helper = re.match(r"#define\s+DSL_\w+\(", line)
@@ -104,8 +110,23 @@ def _defines(path):
             assert helper or guard, f"dsl_regs.h: cannot parse {line!r}"
             continue
         values[match.group(1)] = int(match.group(2), 0)
+    for name, target in aliases.items():
+        assert target in values, f"dsl_regs.h: {name} names {target}, which has no value"
+        values[name] = values[target]
     assert values, "dsl_regs.h: no macro found"
     return values
+
+
+# Software access codes and the reset values of read-only registers, which
+# the RTL builds from field values, exist in the C header only; test_header.py
+# of dv/top checks them against the register chapter
+HEADER_ONLY = {
+    "DSL_RST_DEV_VENDOR",
+    "DSL_RST_DEV_VERSION",
+    "DSL_RST_EVT_STATUS",
+    "DSL_RST_LINK_STATUS",
+    "DSL_RST_FW_STATUS",
+}
 
 
 def test_c_header_matches_include():
@@ -119,6 +140,8 @@ def test_c_header_matches_include():
         if got != value:
             problems.append(f"DSL_{name} is {got}, dsl_regs.vh has {value:#x}")
     for name in sorted(defines):
+        if name.startswith("DSL_ACC_") or name in HEADER_ONLY:
+            continue
         if name[len("DSL_"):] not in params:
             problems.append(f"{name} has no localparam in dsl_regs.vh")
     assert not problems, "\n".join(problems)

@@ -18,7 +18,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from ib_exe_model import (
     OKAY,
@@ -272,7 +272,13 @@ class Bench:
     async def reset(self, wait_sweep=True, start_clock=True):
         dut = self.dut
         if start_clock:
-            cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+            # A falling reset edge ahead of the first clock edge, so the
+            # asynchronous reset acts whatever the random initial state
+            dut.rst_n.value = 1
+            await Timer(1, unit="ns")
+            dut.rst_n.value = 0
+            await Timer(1, unit="ns")
+            cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         self.apply_config()
         dut.lnk_up.value = 1
         dut.lnk_loss.value = 0

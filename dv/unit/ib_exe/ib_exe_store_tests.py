@@ -27,7 +27,13 @@ def plusarg(name):
 
 
 async def start(dut, inputs):
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    # A falling reset edge ahead of the first clock edge, so the
+    # asynchronous reset acts whatever the random initial state
+    dut.rst_n.value = 1
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
     for name in inputs:
         getattr(dut, name).value = 0
     dut.rst_n.value = 0

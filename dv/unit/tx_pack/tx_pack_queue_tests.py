@@ -42,7 +42,13 @@ class QueueBench:
         dut = self.dut
         self.quiet()
         dut.push_data.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        # A falling reset edge ahead of the first clock edge, so the
+        # asynchronous reset acts whatever the random initial state
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
+        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         await self.reset()
 
     async def reset(self):
