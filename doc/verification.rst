@@ -636,6 +636,9 @@ c_replay_by_timer                                                   tx_rply     
 c_retrain_after_run                                                 tx_rply           The RETRAIN_LIMIT-th trigger requests a retrain
 c_retrain_by_run                                                    lnk               UP changes to RETRAIN on that request
 c_loss_during_replay                                                tx_rply           The link is lost while a replay is in progress
+c_replay_waits_for_write                                            tx_rply           A due replay waits while a new DATA flit is written
+c_replay_reads_seq_just_written                                     tx_rply           A replay reads the flit written in the cycle before
+c_loss_on_write                                                     tx_rply           The link is lost in the cycle of a replay SRAM write
 c_loss_during_retrain                                               lnk               The link is lost in RETRAIN
 c_discard_drop                                                      rx_chk            A DATA flit is dropped in the discard condition
 c_discard_end_replayed                                              rx_chk            The replayed flit with the expected seq ends the discard

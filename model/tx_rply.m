@@ -62,9 +62,10 @@ var
   rply_fails     : 0 .. RETRAIN_RUN;
   retrain_req    : boolean;
 
-  -- replay SRAM and its ghost valid bits
+  -- replay SRAM, its ghost valid bits and the write one cycle after select
   sram           : array [slot_t] of payload_t;
   entry_valid    : array [slot_t] of boolean;
+  write_pend     : boolean;
 
   -- ack register between extraction and apply
   ack_reg        : ack_reg_t;
@@ -196,11 +197,19 @@ var
   read_after : seq_t;
   act_after  : boolean;
   head       : flit_t;
+  pending    : payload_t;
 begin
-  -- select, from registered state
+  undefine pending;
+  if write_pend then
+    pending := submitted - 1;
+  end;
+
+  -- select, from registered state. A replay read waits while the SRAM is
+  -- written.
   credit   := in_flight() < FIFO_DEPTH;
   sel_ctrl := credit & ctrl_req;
-  sel_rply := credit & !ctrl_req & rply_active & !retrain_req;
+  sel_rply := credit & !ctrl_req & rply_active & !retrain_req & !write_pend;
+  cover "replay waits for a write" credit & !ctrl_req & rply_active & !retrain_req & write_pend;
   sel_new  := credit & !ctrl_req & !rply_active & !retrain_req
               & outstanding() < WINDOW & submitted < MESSAGES;
   clear_stage(selected);
@@ -216,13 +225,19 @@ begin
     selected.flit.payload := sram[rply_read_seq % WINDOW];
   elsif sel_new then
     assert !entry_valid[next_seq % WINDOW] "replay entry overwritten while unacknowledged";
-    sram[next_seq % WINDOW] := submitted;
     entry_valid[next_seq % WINDOW] := true;
     selected.valid := true;
     selected.flit.kind := KIND_DATA;
     selected.flit.seq := next_seq;
     selected.flit.payload := submitted;
     submitted := submitted + 1;
+  end;
+
+  -- SRAM write of the new DATA flit selected in the previous cycle, after
+  -- the read because the SRAM has one port
+  assert !(write_pend & sel_rply) "replay SRAM read and written in one cycle";
+  if write_pend then
+    sram[dec(next_seq) % WINDOW] := pending;
   end;
 
   -- go-back-N order of DATA selections
@@ -309,6 +324,7 @@ begin
   if sel_new then
     next_seq := inc(next_seq);
   end;
+  write_pend := sel_new;
 
   -- ack extraction into the register
   if ack_extract then
@@ -459,6 +475,7 @@ begin
   for i : slot_t do
     entry_valid[i] := false;
   end;
+  write_pend := false;
   ack_reg.valid := false;
   undefine ack_reg.ack;
   undefine ack_reg.nak;
@@ -493,10 +510,14 @@ invariant "valid entries are exactly the unacknowledged flits"
     entry_valid[(ack_seq + k) % WINDOW] = (k < outstanding())
   end;
 
-invariant "unacknowledged entries hold their own flit"
+invariant "unacknowledged entries hold their own flit, the newest once written"
   forall k : slot_t do
-    k < outstanding() -> sram[(ack_seq + k) % WINDOW] = submitted - outstanding() + k
+    k < outstanding() & !(write_pend & k = outstanding() - 1)
+    -> sram[(ack_seq + k) % WINDOW] = submitted - outstanding() + k
   end;
+
+invariant "a pending write holds an unacknowledged flit"
+  write_pend -> outstanding() > 0;
 
 invariant "acknowledged implies delivered"
   submitted - outstanding() <= delivered & delivered <= submitted;

@@ -126,6 +126,12 @@ module dsl_tx_rply (
   wire urgent = nak_first | ctrl_seen_q;
   wire rply_go = rply_active_q & data_ok;
 
+  // The replay read is granted one cycle ahead, like the readies, so the
+  // SRAM enable and address leave flops. The grant is refused in the cycle
+  // of a new DATA select, because the SRAM is written in the next cycle.
+  reg rply_grant_q;
+  reg ram_write_q;
+
   reg s0_valid_q;
   wire ack_dirty = (chk_rply_rx_ack != ack_last_q) | ack_req_q;
   wire ack_forced = ack_force_q & own_ok & ~s0_valid_q;
@@ -135,10 +141,12 @@ module dsl_tx_rply (
   // ack carries that ack itself. The ready is registered and the packer
   // offers from a flop, so a body offered in the loss cycle is refused here
   // with lnk_up, and the packer counts it as taken only under the same term.
+  // The replay grant holds every replay term of the next state except lnk_up,
+  // so a replay is selected as before, except never in a write cycle.
   wire sel_new = pack_ready_q & pack_rply_valid & lnk_up;
   wire sel_ctrl = ctrl_ready_q & lnk_rply_ctrl_valid;
   wire sel_nak = credit_ok & nak_first & ~ctrl_ready_q;
-  wire sel_rply = credit_ok & ~urgent & rply_go;
+  wire sel_rply = rply_grant_q & lnk_up;
   wire sel_ackf = credit_ok & ~urgent & ~rply_go & ack_forced & ~sel_new;
   wire sel_idle = credit_ok & ~urgent & ~rply_go & ~ack_forced & ~sel_new & own_ok &
                   ((~s0_valid_q & ack_dirty) | keep_due);
@@ -147,31 +155,6 @@ module dsl_tx_rply (
 
   assign lnk_rply_ctrl_ready = ctrl_ready_q;
   assign pack_rply_ready     = pack_ready_q;
-
-  // --------------------------------------------------------------------------
-  // Replay SRAM, written by new DATA and read by replay, never both
-  // --------------------------------------------------------------------------
-  wire [FLIT_W-1:0] ram_wdata;
-  wire [FLIT_W-1:0] ram_rdata;
-
-  assign ram_wdata = {
-    {(FLIT_W - RW_USED) {1'b0}}, next_seq_q, pack_rply_ccnt, pack_rply_cvc, pack_rply_body
-  };
-
-  dsl_ram_1p #(
-      .WIDTH    (FLIT_W),
-      .DEPTH    (REPLAY_DEPTH),
-      .COL_WIDTH(256),
-      .MACRO    ("fakeram7_256x256")
-  ) u_ram (
-      .clk   (clk),
-      .en    (sel_new | sel_rply),
-      .we    (sel_new),
-      .addr  (sel_new ? next_seq_q[REPLAY_IDX_W-1:0] : read_seq_q[REPLAY_IDX_W-1:0]),
-      .col_we({RW_COLS{1'b1}}),
-      .wdata (ram_wdata),
-      .rdata (ram_rdata)
-  );
 
   // --------------------------------------------------------------------------
   // Select register
@@ -183,6 +166,33 @@ module dsl_tx_rply (
   reg [VC_W-1:0] s0_cvc_q;
   reg [CCNT_W-1:0] s0_ccnt_q;
   reg [BODY_W-1:0] s0_body_q;
+
+  // --------------------------------------------------------------------------
+  // Replay SRAM
+  // --------------------------------------------------------------------------
+  // A new DATA flit is written from the select register in the cycle after
+  // its select, so no partition input reaches the macro pins. The write is
+  // not cancelled by a loss or retrain, because an entry beyond next_seq_q
+  // is never read and a resume must find the flit.
+  wire [FLIT_W-1:0] ram_wdata;
+  wire [FLIT_W-1:0] ram_rdata;
+
+  assign ram_wdata = {{(FLIT_W - RW_USED) {1'b0}}, s0_seq_q, s0_ccnt_q, s0_cvc_q, s0_body_q};
+
+  dsl_ram_1p #(
+      .WIDTH    (FLIT_W),
+      .DEPTH    (REPLAY_DEPTH),
+      .COL_WIDTH(256),
+      .MACRO    ("fakeram7_256x256")
+  ) u_ram (
+      .clk   (clk),
+      .en    (ram_write_q | rply_grant_q),
+      .we    (ram_write_q),
+      .addr  (ram_write_q ? s0_seq_q[REPLAY_IDX_W-1:0] : read_seq_q[REPLAY_IDX_W-1:0]),
+      .col_we({RW_COLS{1'b1}}),
+      .wdata (ram_wdata),
+      .rdata (ram_rdata)
+  );
 
   wire [QUANT_W-1:0] idle_q0 = {lnk_ctrl_q0[QUANT_W-1:CQ_TYPE_LSB+4], CTRL_IDLE};
 
@@ -456,8 +466,8 @@ module dsl_tx_rply (
                            occ_q + {{(OCC_W - 1) {1'b0}}, sel_any} -
                            {{(OCC_W - 1) {1'b0}}, tx_take};
 
-  // Readies for the next cycle. lnk_up is taken as it is now, which only
-  // errs at a loss, where sel_new refuses the body.
+  // Readies and replay grant for the next cycle. lnk_up is taken as it is
+  // now, which only errs at a loss, where sel_new refuses the body.
   // The credit is the compare of occ_d written out, so the select decision
   // enters it late.
   wire own_ok_d = lnk_up & pcs_locked;
@@ -470,6 +480,8 @@ module dsl_tx_rply (
   wire pack_ready_d = credit_ok_d & ~nak_first_d & ~ctrl_seen_d & ~rply_active_d & data_ok_d &
                       window_ok_d;
   wire ctrl_ready_d = credit_ok_d & ~nak_first_d & ctrl_seen_d;
+  wire rply_grant_d = credit_ok_d & ~nak_first_d & ~ctrl_seen_d & rply_active_d & data_ok_d &
+                      ~sel_new;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -486,6 +498,8 @@ module dsl_tx_rply (
       occ_q        <= {OCC_W{1'b0}};
       pack_ready_q <= 1'b0;
       ctrl_ready_q <= 1'b0;
+      rply_grant_q <= 1'b0;
+      ram_write_q  <= 1'b0;
       replay_tmo_q <= {TMR_W{1'b0}};
     end else begin
       locked_q     <= pcs_locked;
@@ -497,6 +511,8 @@ module dsl_tx_rply (
       nak_pend_q   <= nak_pend_d;
       pack_ready_q <= pack_ready_d;
       ctrl_ready_q <= ctrl_ready_d;
+      rply_grant_q <= rply_grant_d;
+      ram_write_q  <= sel_new;
 
       if (tx_take) begin
         keep_q <= {KEEP_W{1'b0}};

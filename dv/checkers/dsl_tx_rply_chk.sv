@@ -35,6 +35,20 @@ module dsl_tx_rply_chk #(
     input logic          s0_rply,
     input logic [   9:0] s0_seq,
     input logic [   9:0] ram_seq,
+    // Replay SRAM port and the select terms behind the replay grant
+    input logic          rply_grant,
+    input logic          ram_write,
+    input logic          ram_en,
+    input logic          ram_we,
+    input logic [   7:0] ram_addr,
+    input logic [ 979:0] ram_wdata,
+    input logic [ 969:0] ram_rdata,
+    input logic          credit_ok,
+    input logic          urgent,
+    input logic          rply_go,
+    input logic [ 959:0] pack_rply_body,
+    input logic [   1:0] pack_rply_cvc,
+    input logic [   7:0] pack_rply_ccnt,
     input logic          crc_raw_s1,
     input logic          crc_s1,
     input logic          crc_s2,
@@ -54,6 +68,8 @@ module dsl_tx_rply_chk #(
 
   // Checks start one cycle after the first reset. The reset record is a
   // queue because it starts empty, while a flag would start random.
+  // Time 0 is skipped, because there each port copy of rst_n starts at its
+  // own random value and can show an edge that the design never saw.
   logic reset_seen[$];
   logic active_q;
   logic checking;
@@ -61,7 +77,7 @@ module dsl_tx_rply_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
-      if (reset_seen.size() == 0) begin
+      if ($time != 0 && reset_seen.size() == 0) begin
         reset_seen.push_back(1'b1);
       end
     end else begin
@@ -114,6 +130,76 @@ module dsl_tx_rply_chk #(
 
   assert property (@(posedge clk) disable iff (!checking) s0_valid && s0_rply |-> ram_seq == s0_seq)
   else $error("dsl_tx_rply: replay SRAM returned the entry of seq %0d for %0d", ram_seq, s0_seq);
+
+  // --------------------------------------------------------------------------
+  // Replay SRAM port
+  // --------------------------------------------------------------------------
+  localparam int IDX_W = $clog2(REPLAY_DEPTH);
+
+  assert property (@(posedge clk) disable iff (!checking) !(ram_write && rply_grant))
+  else $error("dsl_tx_rply: replay SRAM read and written in one cycle");
+
+  assert property (@(posedge clk) disable iff (!checking) sel_rply |-> !ram_write)
+  else $error("dsl_tx_rply: replay selected in the cycle of a DATA write");
+
+  // Select inputs of the previous cycle
+  logic         up_before;
+  logic         new_before;
+  logic [979:0] word_before;
+
+  always_ff @(posedge clk) begin
+    up_before   <= lnk_up;
+    new_before  <= sel_new;
+    word_before <= {next_seq, pack_rply_ccnt, pack_rply_cvc, pack_rply_body};
+  end
+
+  // The grant is the replay select of the next cycle taken one cycle early,
+  // so it differs only where a write is due or lnk_up has just risen
+  assert property (@(posedge clk) disable iff (!checking)
+                   sel_rply == (credit_ok && !urgent && rply_go && !ram_write && up_before))
+  else $error("dsl_tx_rply: replay grant differs from the replay select terms");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   ram_en == (ram_write || rply_grant) && ram_we == ram_write)
+  else $error("dsl_tx_rply: replay SRAM enable or write enable not from the flops");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   rply_grant && !ram_write |-> ram_addr == read_seq[IDX_W-1:0])
+  else $error("dsl_tx_rply: replay read address %0d for seq %0d", ram_addr, read_seq);
+
+  // Every new DATA flit is written exactly in the next cycle, with its own
+  // sequence number, credit field and body, and nothing else is written
+  assert property (@(posedge clk) disable iff (!checking) ram_we == new_before)
+  else $error("dsl_tx_rply: replay SRAM write not in the cycle after a new DATA select");
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   ram_we |-> ram_addr == word_before[970+:IDX_W] && ram_wdata == word_before)
+  else $error("dsl_tx_rply: replay SRAM written with another flit than the one selected");
+
+  // A replayed flit carries the body and credit field last written for its
+  // sequence number. The shadow is filled from the select, not from the
+  // SRAM port, and is emptied by a loss.
+  logic [969:0] written    [REPLAY_DEPTH];
+  logic [  9:0] written_seq[REPLAY_DEPTH];
+  logic         written_ok [REPLAY_DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || lnk_loss) begin
+      for (int i = 0; i < REPLAY_DEPTH; i++) begin
+        written_ok[i] <= 1'b0;
+      end
+    end else if (sel_new) begin
+      written[next_seq[IDX_W-1:0]]     <= {pack_rply_ccnt, pack_rply_cvc, pack_rply_body};
+      written_seq[next_seq[IDX_W-1:0]] <= next_seq;
+      written_ok[next_seq[IDX_W-1:0]]  <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!checking)
+                   s0_valid && s0_rply |-> written_ok[s0_seq[IDX_W-1:0]] &&
+                   written_seq[s0_seq[IDX_W-1:0]] == s0_seq &&
+                   ram_rdata == written[s0_seq[IDX_W-1:0]])
+  else $error("dsl_tx_rply: replayed seq %0d differs from the flit written for it", s0_seq);
 
   // Go-back-N: a replay selection follows the previous DATA selection or
   // starts a round at the oldest unacknowledged flit
@@ -310,11 +396,23 @@ module dsl_tx_rply_chk #(
         session
     );
 
-  cover property (@(posedge clk) lnk_loss && out_keep);
-  cover property (@(posedge clk) lnk_loss && out_count > 3'd1);
-  cover property (@(posedge clk) sel_rply && sel_any);
-  cover property (@(posedge clk) outstanding == WINDOW);
-  cover property (@(posedge clk) sel_new && next_seq == 10'd1023);
+  cover property (@(posedge clk) checking && lnk_loss && out_keep);
+  cover property (@(posedge clk) checking && lnk_loss && out_count > 3'd1);
+  cover property (@(posedge clk) checking && sel_rply && sel_any);
+  cover property (@(posedge clk) checking && outstanding == WINDOW);
+  cover property (@(posedge clk) checking && sel_new && next_seq == 10'd1023);
+
+  // Replay next to a delayed write
+  c_replay_waits_for_write :
+  cover property (@(posedge clk) checking && ram_write && rply_go && credit_ok && !urgent);
+  c_replay_reads_seq_just_written :
+  cover property (@(posedge clk) checking && sel_rply && $past(
+      ram_write
+  ) && $past(
+      s0_seq
+  ) == read_seq);
+  c_loss_on_write :
+  cover property (@(posedge clk) checking && ram_write && lnk_loss);
 
   // Replay causes and a loss in the middle of a replay
   c_replay_by_nak :
@@ -360,6 +458,19 @@ bind dsl_tx_rply dsl_tx_rply_chk #(
     .s0_rply            (s0_rply_q),
     .s0_seq             (s0_seq_q),
     .ram_seq            (ram_rdata[979:970]),
+    .rply_grant         (rply_grant_q),
+    .ram_write          (ram_write_q),
+    .ram_en             (u_ram.en),
+    .ram_we             (u_ram.we),
+    .ram_addr           (8'(u_ram.addr)),
+    .ram_wdata          (u_ram.wdata[979:0]),
+    .ram_rdata          (ram_rdata[969:0]),
+    .credit_ok          (credit_ok),
+    .urgent             (urgent),
+    .rply_go            (rply_go),
+    .pack_rply_body     (pack_rply_body),
+    .pack_rply_cvc      (pack_rply_cvc),
+    .pack_rply_ccnt     (pack_rply_ccnt),
     .crc_raw_s1         (u_crc.valid_s1),
     .crc_s1             (crc_live_s1_q),
     .crc_s2             (crc_live_s2_q),

@@ -79,6 +79,12 @@ module dsl_link_tb #(
     output logic a_dbg_tmr_expire,
     output logic a_dbg_retrain_req,
     output logic [2:0] a_dbg_occ,
+    output logic a_dbg_ram_en,
+    output logic a_dbg_ram_we,
+    output logic [7:0] a_dbg_ram_addr,
+    output logic [1023:0] a_dbg_ram_wdata,
+    output logic a_dbg_sel_rply,
+    output logic a_dbg_sel_new,
     input logic [15:0] b_cfg_replay_tmo,
     input logic [3:0] b_cfg_retrain_limit,
     input logic [7:0] b_cfg_ack_count,
@@ -148,7 +154,13 @@ module dsl_link_tb #(
     output logic [9:0] b_dbg_next_seq,
     output logic b_dbg_tmr_expire,
     output logic b_dbg_retrain_req,
-    output logic [2:0] b_dbg_occ
+    output logic [2:0] b_dbg_occ,
+    output logic b_dbg_ram_en,
+    output logic b_dbg_ram_we,
+    output logic [7:0] b_dbg_ram_addr,
+    output logic [1023:0] b_dbg_ram_wdata,
+    output logic b_dbg_sel_rply,
+    output logic b_dbg_sel_new
 );
 
 
@@ -226,7 +238,13 @@ module dsl_link_tb #(
       .dbg_next_seq(a_dbg_next_seq),
       .dbg_tmr_expire(a_dbg_tmr_expire),
       .dbg_retrain_req(a_dbg_retrain_req),
-      .dbg_occ(a_dbg_occ)
+      .dbg_occ(a_dbg_occ),
+      .dbg_ram_en(a_dbg_ram_en),
+      .dbg_ram_we(a_dbg_ram_we),
+      .dbg_ram_addr(a_dbg_ram_addr),
+      .dbg_ram_wdata(a_dbg_ram_wdata),
+      .dbg_sel_rply(a_dbg_sel_rply),
+      .dbg_sel_new(a_dbg_sel_new)
   );
 
   dsl_link_tb_end #(
@@ -303,7 +321,13 @@ module dsl_link_tb #(
       .dbg_next_seq(b_dbg_next_seq),
       .dbg_tmr_expire(b_dbg_tmr_expire),
       .dbg_retrain_req(b_dbg_retrain_req),
-      .dbg_occ(b_dbg_occ)
+      .dbg_occ(b_dbg_occ),
+      .dbg_ram_en(b_dbg_ram_en),
+      .dbg_ram_we(b_dbg_ram_we),
+      .dbg_ram_addr(b_dbg_ram_addr),
+      .dbg_ram_wdata(b_dbg_ram_wdata),
+      .dbg_sel_rply(b_dbg_sel_rply),
+      .dbg_sel_new(b_dbg_sel_new)
   );
 
 endmodule

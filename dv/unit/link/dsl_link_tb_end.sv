@@ -76,7 +76,13 @@ module dsl_link_tb_end #(
     output logic [9:0] dbg_next_seq,
     output logic dbg_tmr_expire,
     output logic dbg_retrain_req,
-    output logic [2:0] dbg_occ
+    output logic [2:0] dbg_occ,
+    output logic dbg_ram_en,
+    output logic dbg_ram_we,
+    output logic [7:0] dbg_ram_addr,
+    output logic [1023:0] dbg_ram_wdata,
+    output logic dbg_sel_rply,
+    output logic dbg_sel_new
 );
 
   `include "dsl_defs.vh"
@@ -229,5 +235,11 @@ module dsl_link_tb_end #(
   assign dbg_tmr_expire  = u_tx.tmr_expire_q;
   assign dbg_retrain_req = u_tx.retrain_req_q;
   assign dbg_occ         = u_tx.occ_q;
+  assign dbg_ram_en      = u_tx.u_ram.en;
+  assign dbg_ram_we      = u_tx.u_ram.we;
+  assign dbg_ram_addr    = u_tx.u_ram.addr;
+  assign dbg_ram_wdata   = u_tx.u_ram.wdata;
+  assign dbg_sel_rply    = u_tx.sel_rply;
+  assign dbg_sel_new     = u_tx.sel_new;
 
 endmodule
