@@ -1079,8 +1079,9 @@ Design
 dsl_tx_rply selects one flit per cycle (urgent CTRL, replay, forced ack, new DATA, idle), holds
 it in the select register, inserts the header with the current ack one stage later, computes the
 CRC in two stages and places the flit in a five-entry output FIFO in front of pcs_tx. The replay
-SRAM (256 x 1024 bits, four fakeram7_256x256 macros) is written by new DATA and read by replay,
-never both in a cycle.
+SRAM (256 x 1024 bits, four fakeram7_256x256 macros) is written with a new DATA flit from the
+select register in the cycle after its select, and is read for a replay in the cycle of the
+replay select. It is never read and written in one cycle.
 
 A flit is presented at pcs_tx exactly 3 rising edges after its select edge. Counting the cycle in
 which it is selected as the first, it is presented in the fourth cycle and can be taken at the
@@ -1089,9 +1090,10 @@ end of that cycle. The stages are given in the following table, with E0 the sele
 =========  =====================  ==============================================================
 Edge       Stage                  Action
 =========  =====================  ==============================================================
-E0         Select                 Flit chosen, select register loaded, replay SRAM read
+E0         Select                 Flit chosen, select register loaded, replay SRAM read for a
+                                  replayed flit
 E0 + 1     Insertion              Header and ack inserted, flit written into the FIFO, CRC
-                                  stage 1 loaded
+                                  stage 1 loaded, new DATA flit written into the replay SRAM
 E0 + 2     CRC stage 2            CRC partials combined
 E0 + 3     Presentation           CRC written into the FIFO, entry counted, pcs_tx_valid high
 =========  =====================  ==============================================================
@@ -1099,24 +1101,20 @@ E0 + 3     Presentation           CRC written into the FIFO, entry counted, pcs_
 Output FIFO
 ===========
 
-Before the rework the whole 992-bit flit travelled through both CRC stages next to the CRC
-partials, so 1,984 bits of flops only delayed the flit by two cycles before the FIFO copied it.
-The flit is now written into the output FIFO at the insertion stage, in the cycle in which the
-CRC stages take it. Its CRC is written two cycles later into a narrow array of its own, at a
-separate write pointer. An entry is presented at pcs_tx once its CRC is written, so the flit
-reaches pcs_tx in the same cycle as before. The registers are given in the following table.
+The flit is written into the output FIFO at the insertion stage, in the cycle in which the CRC
+stages take it, so the CRC stages carry only the CRC partials and never the flit. Its CRC is
+written two cycles later into a narrow array of its own, at a separate write pointer. An entry
+is presented at pcs_tx once its CRC is written. The registers are given in the following table.
 
-========================  ==========  ===========  ==============================================
-Register                  Before      After        Note
-========================  ==========  ===========  ==============================================
-CRC stage 1 flit          992         0            Flit goes straight to the FIFO
-CRC stage 2 flit          992         0
-Output FIFO flits         5 x 1024    5 x 992      One write port (insertion), one read port
-Output FIFO CRCs          in the      5 x 32       One write port (CRC stage 2), one read port
-                          above
-FIFO pointers and count   10          13           Flit, CRC and read pointers, entry count
-CRC live flags            0           2            Cleared by a loss, see the loss flush
-========================  ==========  ===========  ==============================================
+========================  ===========  ==============================================
+Register                  Bits         Note
+========================  ===========  ==============================================
+Output FIFO flits         5 x 992      One write port (insertion), one read port
+Output FIFO CRCs          5 x 32       One write port (CRC stage 2), one read port
+FIFO pointers and count   13           Flit, CRC and read pointers, entry count,
+                                       valid flag
+CRC live flags            2            Cleared by a loss, see the loss flush
+========================  ===========  ==============================================
 
 The credit count (flits from select to pcs_tx at most five) keeps the insertion slot clear of
 every unsent entry, so no stall or check is needed at the insertion stage. A flit that is
@@ -1147,9 +1145,69 @@ adder. A credit withheld while pcs_tx stalls with four flits in flight would cos
 when pcs_tx_ready returns, because a flit selected then is presented only in its fourth cycle.
 
 On an idle link both readies are high before a body arrives, so a DATA body is selected at the
-first edge at which it is valid. The share of dsl_tx_rply in the AR-to-flit latency therefore
-stays at 4 cycles. cfg_replay_tmo is registered before the replay timer compare, which delays a
+first edge at which it is valid. The share of dsl_tx_rply in the AR-to-flit latency is
+therefore 4 cycles. cfg_replay_tmo is registered before the replay timer compare, which delays a
 change of the timeout by one cycle.
+
+Replay SRAM port
+================
+
+Every pin of the replay SRAM is driven by flops of dsl_tx_rply through at most a 2:1 select and
+an OR gate, and no partition input reaches a macro pin without a flop. The pins are given in the
+following table.
+
+=========  ====================================================  ===============================
+Pin        Source                                                Logic
+=========  ====================================================  ===============================
+wdata      s0_seq_q, s0_ccnt_q, s0_cvc_q and s0_body_q           none
+we         ram_write_q                                           none
+en         ram_write_q and rply_grant_q                          OR
+addr       s0_seq_q (write) or read_seq_q (read), low 8 bits     2:1 select on ram_write_q
+=========  ====================================================  ===============================
+
+A new DATA flit is written one cycle after its select, from the select register, which already
+holds the body, the credit field and the sequence number of the flit. ram_write_q is set by the
+select of a new DATA flit, and no wide register is needed for the write. The write data pins are
+kept off the partition inputs because the macro hold time (50 ps) exceeds the minimum input
+delay of a port (20 ps), so a direct path would need hold buffers on the write data bits.
+
+A replay read is granted one cycle ahead, in the same way as the readies. rply_grant_q is formed
+at the end of the cycle before from the next state of the select stage: the credit, the pending
+NAK, the waiting CTRL flit, the replay flag, the link state, the lock and the retrain request. A
+replay flit is selected when rply_grant_q and lnk_up are both high. The replay select therefore
+follows the select terms of its own cycle, except in the cases of the following table. The read
+address is read_seq_q itself, so no address register is needed.
+
+======================================  ======================================================
+Case                                    Handling
+======================================  ======================================================
+Replay due in the cycle of a write      No grant is formed in the cycle of a new DATA select,
+                                        so the replay waits one cycle. No forced ack or idle
+                                        flit takes the slot.
+Replay of the flit written last         A replay that starts in the cycle of a new DATA
+                                        select never starts at that flit, which is not yet
+                                        outstanding. A flit is read at the earliest in the
+                                        cycle after its write.
+lnk_up rising                           The grant takes lnk_up of the cycle before, so a
+                                        replay waits one cycle after lnk_up rises.
+Loss in the cycle of a write            The write goes ahead. The loss restarts the sequence
+                                        numbers, and an entry is read again only after the new
+                                        session has written it.
+Retrain request or RETRAIN in the       The write goes ahead, so the resume replays the flit
+cycle of a write                        from the SRAM.
+Loss in the cycle of a granted read     The read goes ahead and its data is dropped with the
+                                        select register.
+Reset                                   ram_write_q and rply_grant_q are reset, so a pending
+                                        write is dropped with the rest of the session.
+======================================  ======================================================
+
+A stream of new DATA writes the SRAM in every cycle and a replay round reads it in every cycle,
+so neither loses a cycle. The only bubble is one cycle at a replay start whose first cycle falls
+on a write. The first replayed flit is presented at pcs_tx 6 cycles after a NAK reaches the ack
+inputs (chk_rply_ack_valid with chk_rply_nak), or 7 cycles when the replay start falls on a
+write. The write is off the path from the select of a new DATA flit to pcs_tx, so the share of
+dsl_tx_rply in the AR-to-flit latency is 4 cycles. The NAK flit is a CTRL flit of the unit
+itself and does not use the SRAM.
 
 Loss flush
 ==========
@@ -1193,48 +1251,52 @@ are already in the output FIFO are not dropped.
 Results
 =======
 
-The flop bits counted by a Yosys run of each unit (flattened, memories mapped, without ABC),
-which is not a make target, are given in the following table. make synth-units counts 6,533
-flops for dsl_tx_rply, 4,388 for dsl_rx_chk and 317 for dsl_lnk and dsl_crd together.
+The flop bits of the link units are given in the following table, each with the target that
+measured it. The coarse Yosys count (flattened, memories mapped, without ABC) is not a make
+target.
 
-===============  ========  ========  ========  ==========
-Unit             Budget    Before    FIFO      Readies
-                           rework    rework    and flush
-===============  ========  ========  ========  ==========
-dsl_tx_rply      8,000     8,493     6,513     6,533
-dsl_rx_chk       4,500     4,388     4,388     4,388
-dsl_lnk          1,000     358       358       358
+===============  ========  ==========  ========================================================
+Unit             Budget    Flop bits   Measured by
+===============  ========  ==========  ========================================================
+dsl_tx_rply      8,000     6,535       make elab, 1,415 flop bits and 5,120 bits of the two
+                                       FIFO arrays
+dsl_rx_chk       4,500     4,388       make synth-units and the coarse Yosys count
+dsl_lnk          1,000     317         make synth-units (358 by the coarse Yosys count)
 and dsl_crd
-===============  ========  ========  ========  ==========
+===============  ========  ==========  ========================================================
 
-The two readies, the two CRC live flags and the registered replay timeout (16 bits) add 20
-flops. No table, tag or field was reduced. The FIFO flit array (4,960 bits) is listed in the
-elaboration staging file in place of the old 5,120-bit FIFO memory.
+The last synthesis of dsl_tx_rply (make synth-units UNITS=dsl_tx_rply) counted 6,533 flops, the
+same figure as the coarse Yosys count of that RTL. It was run before the replay grant and the SRAM
+write flag were added, and these 2 flops are counted from the elaboration netlist of make elab
+only. The flop count includes the two registered readies, the replay grant, the SRAM write flag,
+the two CRC live flags and the registered replay timeout (16 bits). The FIFO flit array (4,960
+bits) and the FIFO CRC array (160 bits) are counted as memories in the elaboration netlist.
 
 The setup slack of dsl_tx_rply synthesized alone, at the slow corner before placement and with
 the partition port budgets of syn/constraints.sdc (make synth-units), is given in the following
 table. Every path must leave 520 ps.
 
-=============================================  ==========  ==========
-Path                                           Before      After
-=============================================  ==========  ==========
-lnk_up to pack_rply_ready (port to port)       -227.5      none
-lnk_up to lnk_rply_ctrl_ready (port to port)   -196.8      none
-pack_rply_ready flop to its port               none        587.0
-lnk_rply_ctrl_ready flop to its port           none        587.8
-chk_rply_rx_ack to the pack_rply_ready flop    none        571.5
-chk_rply_rx_ack to the ctrl ready flop         none        644.7
-cfg_replay_tmo to tmr_expire_q                 512.5       none
-Worst path into tmr_expire_q                   512.5       920.4
-Worst path into the replay SRAM pins           586.0       855.0
-Worst path of the unit                         -227.5      571.5
-=============================================  ==========  ==========
+=============================================  ==========
+Path                                           Slack (ps)
+=============================================  ==========
+pack_rply_ready flop to its port               587.0
+lnk_rply_ctrl_ready flop to its port           587.8
+chk_rply_rx_ack to the pack_rply_ready flop    571.5
+chk_rply_rx_ack to the ctrl ready flop         644.7
+Worst path into tmr_expire_q                   920.4
+Worst path into the replay SRAM pins           855.0
+Worst path of the unit                         571.5
+=============================================  ==========
 
-The worst path after the change runs from chk_rply_rx_ack through the ack compare of the idle
-flit selection and the credit into the pack_rply_ready flop.
+No path runs from an input port to an output port, because both readies leave flops. The worst
+path runs from chk_rply_rx_ack through the ack compare of the idle flit selection and the credit
+into the pack_rply_ready flop.
 
-The unit alone leaves 539.8 ps with 6,533 flops and 41,570 cells (make synth-units
-UNITS=dsl_tx_rply). The table above was taken from an earlier state of the unit.
+The last synthesis of the unit alone left 539.8 ps with 6,533 flops and 41,570 cells, and the
+table above was taken from an earlier synthesis. Both runs predate the replay SRAM port of this
+section, so the row for the SRAM pins still includes paths from pack_rply_body, pack_rply_valid
+and lnk_up into the macro pins, which the RTL no longer has. The unit has not been synthesized
+with the replay SRAM port.
 
 Checks
 ======
@@ -1250,11 +1312,33 @@ flit, that all pointers are realigned and that a waiting flit keeps its read poi
 and every CRC is stamped in the checker with the session in which it was selected, and a flit or
 CRC of an earlier session presented at pcs_tx is an error.
 
-The link unit tests (test_link.py, test_rply_review.py and test_rply_flush.py under dv/unit/link)
-run on the changed unit. test_rply_flush.py loss_flush_sweep places a loss on every cycle from
-the select of ten DATA flits with CTRL flits between them, with pcs_tx_ready high, briefly low and
-low past the loss. ready_from_flops checks that both readies change only at a rising edge, and
-offer_to_pcs_latency checks the 4-cycle share on an idle link.
+For the replay SRAM the checker asserts that the SRAM is never read and written in one cycle,
+that no replay flit is selected in a write cycle, that the replay select equals the select terms
+of the cycle with the write and lnk_up of the cycle before taken into account, that the enables
+come from ram_write_q and rply_grant_q, that a granted read uses read_seq_q as its address, and
+that the SRAM is written exactly in the cycle after each new DATA select, with that flit's
+sequence number, credit field and body. It keeps a shadow of the last flit selected for each
+entry, emptied by a loss, and a replayed flit must match it. Covers record a replay that waits
+for a write, a replay read of the flit written in the cycle before and a loss in a write cycle.
+
+The link unit tests (test_link.py, test_rply_review.py, test_rply_flush.py, test_rply_sram.py
+and test_rply_write.py under dv/unit/link) run on this unit. test_rply_flush.py
+loss_flush_sweep places a loss on every cycle from the select of ten DATA flits with CTRL flits
+between them, with pcs_tx_ready high, briefly low and low past the loss. ready_from_flops
+checks that both readies change only at a rising edge, and offer_to_pcs_latency checks the
+4-cycle share on an idle link.
+
+test_rply_sram.py sram_pins_from_flops samples the SRAM pins after each rising edge and before
+the next one while the bench changes every input at the falling edge, and checks that each body
+is written in the cycle after its handshake with its own sequence number and nothing else is
+written. replay_start_on_write places a NAK on every cycle around the select and the write of
+the flit it replays first and checks the one-cycle wait. stream_and_replay_rate checks one new
+flit and one replayed flit per cycle. retrain_on_write and loss_on_write_then_replay place a
+retrain (by the retrain limit or by the link leaving UP) and a loss around a write, and
+reset_on_write_then_replay asserts the reset in the middle of every cycle from the select to the
+cycle after the write. In each the replayed bodies are checked against the bodies offered.
+test_rply_write.py places NAKs, timer expiries, CTRL bodies, pcs_tx_ready drops, lock drops,
+losses, resets and retrains next to the write of the newest flit (see the Design Review).
 
 ===========================================================================
 Receive check timing
@@ -2001,10 +2085,12 @@ corners, with its late value on the capture side of a hold check. With the virtu
 after the tree was built, hold repair of dsl_rx_chk saw more than 140 ps of hold violation on
 every flit output and ran out of buffers, and the clock tree step of dsl_tx_rply inserted 8,057
 hold buffers. With the reference pin, the clock tree step of dsl_rx_chk inserts 1,059 hold
-buffers and that of dsl_tx_rply 4,504. Most of the latter sit on the write data pins of the
-replay SRAMs, which pack_rply_body reaches from the partition input without a flop. The macro
-has a hold time of 50 ps and its clock pin is reached about 11 ps after the reference flop at
-BC, against the 20 ps minimum input delay of a port.
+buffers and that of dsl_tx_rply 4,504. Most of the latter sat on the write data pins of the
+replay SRAMs, which pack_rply_body reached from the partition input without a flop in the RTL
+of that layout. The macro has a hold time of 50 ps and its clock pin is reached about 11 ps
+after the reference flop at BC, against the 20 ps minimum input delay of a port. The SRAM is
+written from the select register one cycle after the select (see Replay SRAM port), and
+dsl_tx_rply has not been laid out with that RTL.
 
 Units laid out whole
 ====================

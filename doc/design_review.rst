@@ -436,3 +436,136 @@ test_rply_review.py. The findings are listed in the following table.
      - Unit test_rply_review.py ready_drop_sweep, ready_random_toggle and
        full_rate_after_stall (ready), nak_while_crc_pending (NAK), timer_replay_on_write
        (replay start), reset_full_fifo, reset_full_fifo_quiet and reset_crc_pending (reset).
+
+===========================
+Replay write review
+===========================
+
+The replay SRAM port of dsl_tx_rply (section Link-layer transmit storage of the Design
+Description) was reviewed after its RTL change. A new DATA flit is written into the replay SRAM
+one edge after its select edge, from the select register, and a replay read that would meet that
+write waits one cycle. The review worked its cases in simulation at the ports of the link
+testbench, with every body, credit field and sequence number compared against the testbench's
+link-rule model and the go-back-N rule of the specification. The cases are kept in
+dv/unit/link/rply_write_tests.py and run by test_rply_write.py (17 cases). The cases of
+test_rply_sram.py (6 cases) cover the SRAM pins and the wait itself. Each case of
+test_rply_write.py also passed on the unit that wrote the SRAM in the select cycle, and in the
+directed NAK cases the DATA flits left pcs_tx in the same order on both with the same seed, apart
+from the one-cycle wait. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 30 23
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - dsl_tx_rply. A NAK asks for the flit whose body was taken one, two or three cycles
+       before, so the first replay read addresses the entry written at the edge before, or two
+       edges before. A read that returned the old word would resend the body of the flit 256
+       sequence numbers earlier, or an unwritten word.
+     - None
+     - No fault. Every replayed flit carries its own body and credit fields, also at a full
+       window, where the entry still held the body of the flit acknowledged in the cycle
+       before, and across the wrap of the entry index (255 to 0) and of the sequence number
+       (1023 to 0).
+     - Unit test_rply_write.py nak_newest_write, window_full_write and nak_streaming_write.
+   * - 2
+     - dsl_tx_rply. A replay starts in the cycle after a new DATA select, at the full rate with
+       a body offered in every cycle or after a burst of two to four flits, so its first read
+       meets the write of that flit. If a new body were taken in the waiting cycle, each
+       further write would hold the replay back again.
+     - None
+     - No fault. The replay waits exactly one cycle, so its first flit reaches pcs_tx 7 cycles
+       after the NAK at the ack inputs instead of 6. No body is taken after the NAK has been
+       applied, and the replay then runs without a gap. The Design Description gives both
+       figures.
+     - Unit test_rply_write.py nak_newest_write, nak_back_to_back_first, nak_streaming_write
+       and ack_passes_at_start (an ack passing the read pointer in the waiting cycle),
+       test_rply_sram.py replay_start_on_write.
+   * - 3
+     - dsl_tx_rply. CTRL bodies of the link state machine take the select slot in the cycle of
+       the delayed write and in the cycle after it, at sequence numbers whose entry is 254 to 1,
+       so a write enabled by the select register alone would store a CTRL body.
+     - None
+     - No fault. The write is enabled by ram_write_q, which only a new DATA select sets. A
+       replay of every outstanding flit returns the DATA bodies, and every CTRL body leaves
+       exactly once.
+     - Unit test_rply_write.py ctrl_after_write.
+   * - 4
+     - dsl_tx_rply. NAKs of the newest flit follow each other every two to six cycles from its
+       write, the replay timer expires while eight bodies are written one in every second or
+       third cycle, and the channel corrupts the newest flit in one or both directions, so that
+       NAKs arrive through the receivers next to writes.
+     - None
+     - No fault. The repeated NAKs leave the DATA flits in go-back-N order with the newest flit
+       resent, every timer round restarts at the oldest unacknowledged flit, every flit is
+       delivered once and in order, and every header carries the ack of its insertion cycle.
+     - Unit test_rply_write.py nak_repeat_newest, timer_streaming_write,
+       corrupt_newest_natural, corrupt_both_streams and nak_random_stream (NAKs and acks at
+       random cycles under a random stream).
+   * - 5
+     - dsl_tx_rply. pcs_tx_ready falls for 1 to 6 cycles in every cycle from the NAK that starts
+       a replay next to a write.
+     - None
+     - No fault. Flits wait stable at pcs_tx and leave with their own bodies.
+     - Unit test_rply_write.py ready_low_replay_start.
+   * - 6
+     - dsl_tx_rply. A loss falls in the select cycle of a new flit or in one of the three cycles
+       after it, so the delayed write of a flit of the old session is due at the loss edge or
+       has just been made. The unit is reset in the middle of the same cycles. pcs_locked falls
+       for 1 to 4 cycles there.
+     - None
+     - No fault. After the link is UP again, the new session starts at seq 0, and its flits,
+       replayed from seq 0 and from seq 1, carry their own bodies at the entries that the cut
+       write used. After a lock drop the flit and the one before it are replayed with their own
+       bodies.
+     - Unit test_rply_write.py loss_after_write, reset_write_in_flight and
+       lock_drop_after_write, test_rply_sram.py loss_on_write_then_replay and
+       reset_on_write_then_replay.
+   * - 7
+     - dsl_tx_rply. The NAK that reaches the retrain run is applied in the cycles around the
+       write of a new flit, and the link enters RETRAIN from UP in the select cycle of a write or
+       in one of the three cycles after it, and resumes one, two or eight cycles later. With
+       dsl_lnk at both ends, pcs_locked falls at both ends in the same cycles.
+     - None
+     - No fault. The resume replays from the oldest unacknowledged flit through the new flit,
+       which leaves exactly once more, and the link resumes without a loss.
+     - Unit test_rply_write.py retrain_after_write and lnk_resume_after_write,
+       test_rply_sram.py retrain_on_write.
+   * - 8
+     - dsl_tx_rply. The Design Description said that the replay SRAM is never written and read
+       in one cycle because only one flit is selected per cycle, and listed the write under the
+       select edge.
+     - Minor
+     - The Design Description states that a new DATA flit is written at E0 + 1 from the select
+       register, that a replay read which would meet the write waits one cycle, and that a
+       flit is read at the earliest in the cycle after its write.
+     - None (document).
+   * - 9
+     - dsl_tx_rply. The replay loop budget of the Interface Specification counted 4 cycles from
+       the replay memory write to the flit at the PCS, while the write is one edge after the
+       select and the window counts a flit from its select.
+     - Minor
+     - The loop is counted from the select of the flit. The row reads select to flit at the
+       PCS, 4 cycles, and the total of 17 cycles is unchanged.
+     - None (document).
+   * - 10
+     - dsl_tx_rply. The protocol model results said that the one-port SRAM of the pipeline model
+       sees at most one access per cycle because only one flit is selected per cycle, and the
+       figures of tx_rply.m predated its pending write.
+     - Minor
+     - The protocol model results describe the pending write and the wait, which tx_rply.m
+       asserts, and give its figures from a run of that model alone (2,210,771 states in
+       191 s). Without the wait the model reports a read and a write in one cycle.
+     - make -C model models MODELS=tx_rply. The whole make model target was not run.
+   * - 11
+     - dsl_tx_rply. Mutant M013 of the mutant table named the replay SRAM enable line of the
+       earlier unit, which the unit no longer has.
+     - Minor
+     - M013 leaves the mutant table, because its line is gone. The table has no replacement
+       row for the replay SRAM port.
+     - make mutants (not run after the change).

@@ -1308,14 +1308,14 @@ Replay loop
 ===========
 
 The replay window of 256 flits covers a whole loop of 256 x 2.083 ns = 533.3 ns. The loop runs
-from a flit's write into the replay memory to the processing of its ack, both controllers'
+from a flit's select into the replay window to the processing of its ack, both controllers'
 pipelines included. The controller share of the loop is itemized in the following table. The
 peer's share is counted with the same stages, and the switch port must not exceed it.
 
 =================================================================  =======
 Step                                                               Cycles
 =================================================================  =======
-tx_rply: replay memory write to flit at the PCS                    4
+tx_rply: new flit selected to flit at the PCS                      4
 Peer rx_chk: flit at the PCS to in-order acceptance                4
 Peer tx_rply: ack written into the next flit header to the PCS     3
 rx_chk: returning flit at the PCS to verified header               4

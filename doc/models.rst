@@ -31,14 +31,17 @@ every reachable state. Deadlock detection is in the ``stuck`` mode, so a state
 with no enabled rule is an error unless a rule marks it as the finished state.
 Each ``cover`` property must be reached at least once.
 
-The results of one run on the build machine are given in the following table.
+The results on the build machine are given in the following table. The
+tx_rply.m row comes from a run of that model alone
+(``make -C model models MODELS=tx_rply``, two threads) on a machine shared
+with a layout run, and the other rows from one run of the whole target.
 
 ===========  ===========  ==============  ========
 Model        States       Rules fired     Run time
 ===========  ===========  ==============  ========
 replay.m      2,311,272    12,055,593       89 s
 handshake.m   5,640,160    24,783,681      130 s
-tx_rply.m     2,170,751    17,111,918      202 s
+tx_rply.m     2,210,771    17,407,082      191 s
 owner.m         564,379     4,458,464       16 s
 ===========  ===========  ==============  ========
 
@@ -192,8 +195,8 @@ machines.
 The model runs dsl_tx_rply clock by clock, with one rule per clock edge whose
 inputs (urgent CTRL request, PCS ready, ack extraction, replay timer expiry)
 are chosen freely in every cycle. It holds the pointers of section 4.1, the
-replay SRAM and a ghost valid bit per entry, the ack register between
-extraction and application, the two CRC stages and the output FIFO. The PCS,
+replay SRAM with its write one cycle after the select, a ghost valid bit per
+entry, the ack register between extraction and application, the two CRC stages and the output FIFO. The PCS,
 the wire and the peer receiver of section 2 close the loop, so every ack and
 NAK that reaches the unit is one that a receiver can send. Timer expiries with
 anything still in flight count against ``EVENT_LIMIT``. Expiries when nothing
@@ -221,6 +224,8 @@ The properties are those of section 2, and in addition:
   resume has just set the read pointer,
 - no SRAM entry is written while it is unacknowledged and no replay reads a
   freed entry,
+- the replay SRAM is never read and written in one cycle, and an
+  unacknowledged entry holds its own flit once its write is done,
 - the output FIFO never overflows,
 - no replay is active while a retrain is requested.
 
@@ -275,9 +280,11 @@ One flit is selected per cycle from registered state, in this priority:
 
 A flit is selected only while ``fifo_count + s1_valid + s2_valid`` is below the
 FIFO depth. That credit is the only stall. The CRC stages never stall and the
-PCS ready only pops the FIFO. A replay selection reads the SRAM and a new
-DATA selection writes it, so the one-port SRAM sees at most one access per
-cycle by construction. A replay start does not flush the CRC stages or the
+PCS ready only pops the FIFO. A replay selection reads the SRAM in its own
+cycle, and a new DATA selection writes it in the next cycle. A replay
+selection waits while that write is pending, so the one-port SRAM sees at
+most one access per cycle, which the model asserts. The cover "replay waits
+for a write" is reached. A replay start does not flush the CRC stages or the
 FIFO. Flits already selected leave, and the receiver discards them.
 
 4.3 Apply stage
@@ -462,6 +469,10 @@ top-level bench.
     takes every new round of A and declares the loss RETRAIN_TMO + 1 cycles
     after its first RETRAIN cycle (rule 20,
     ``test_lnk[retrain_peer_restarts]``).
+15. A NAK starts a replay in every cycle around the select and the SRAM
+    write of the flit it replays first. The replay waits one cycle when its
+    first cycle falls on the write, and every replayed flit carries its own
+    body (``test_sram[replay_start_on_write]``).
 
 8 Counterexamples
 =================
@@ -513,3 +524,7 @@ still fail.
    counts, takes side 0's new round, restarts its count and counts again, so
    it stays in RETRAIN past RETRAIN_TMO. A peer that repeats this holds the
    side in RETRAIN without end. Fixed by rule 20. Test 14.
+10. tx_rply.m with the wait removed from the replay selection: a replay
+    selection meets the SRAM write of the new DATA flit selected in the
+    cycle before, and the model reports "replay SRAM read and written in one
+    cycle" after 103 states. Not kept as a variant. Test 15.

@@ -48,6 +48,34 @@ watch the two ports, keep every check of the table above and mirror the writes t
 end-of-test comparison reads the AxiRam contents as well as the mirror. cocotbext-apb drives the
 registers. zlib.crc32 checks every flit.
 
+Random initial state and the first reset
+========================================
+
+Every test runs with random initial state (+verilator+rand+reset+2) and the seed of DSL_SEED (1
+when it is not set, as in CI). At time 0 Verilator gives each port copy of clk and rst_n, in the
+top level, in every instance and in every bound checker, its own random initial value, so a
+checker can see a clock or reset edge at time 0 that the design never saw.
+
+Every bound checker is therefore armed by the first reset after time 0, and no assertion or
+cover of a checker is evaluated before it. The reset is recorded in a queue, because a queue
+starts empty while a flag would start random, at the first edge after time 0 that shows rst_n
+low (a falling edge of rst_n or a rising clock edge in reset). After that reset every check runs
+at full strength and is switched off only during a later reset. The checkers of the RAM and
+register-file wrappers (dsl_ram_1p, dsl_rf_1r1w) have no reset to see, because the wrappers have
+none. They start, together with their shadow models, at the first clock edge after time 0.
+Without this rule the ring and tag checkers of dsl_ob_trk stopped the bench at time 0 for some
+seeds (5, 11, 19 and 23 among them).
+
+Every unit bench asserts reset before the first clock edge. The benches of the common
+primitives, csr, ib_exe, ob_axi and the tx_pack queue drive rst_n high at time 0 and low 1 ns
+later, and start the clock low 1 ns after that, so the asynchronous reset acts on a falling edge
+of rst_n whatever the random initial state. The other unit benches drive rst_n low from time 0.
+An asynchronous reset that starts low shows no edge, so there the design is reset at the first
+rising clock edge, and no output is judged before it. The tests clocks_before_reset of
+test_ob_trk.py and test_ob_trk_ring.py run the clock for 40 cycles from the random power-up
+state before the first reset and then run traffic. Only the checkers of the RAM and
+register-file wrappers judge that state.
+
 ===========================
 Reference model
 ===========================
@@ -988,6 +1016,49 @@ dv/unit/rx_unpk        dsl_rx_unpk
 dv/unit/mgt            dsl_mgt with dsl_csr, and dsl_mgt alone
 =====================  ========================================================================
 
+The link folder holds the test files of the following table.
+
+=====================  ========================================================================
+File                   Cases
+=====================  ========================================================================
+test_link.py           dsl_tx_rply with dsl_rx_chk back to back under the link rules and
+                       replay, and two dsl_lnk ends with their transmitters and receivers
+test_rply_review.py    Output FIFO of dsl_tx_rply under backpressure, NAK and reset
+test_rply_flush.py     Loss flush and registered readies of dsl_tx_rply
+test_rply_sram.py      Replay SRAM port (6 cases). The SRAM pins change only at a rising edge,
+                       each body is written in the cycle after its handshake, and a replay
+                       start waits one cycle when it falls on a write. Retrain, loss and reset
+                       are placed around a write, and the replayed bodies are compared with
+                       the bodies offered.
+test_rply_write.py     Replay reads next to new DATA writes (17 cases). NAKs of the newest
+                       flits, timer rounds, CTRL bodies, pcs_tx_ready drops, lock drops,
+                       losses, resets and retrains are placed next to a write, and every
+                       replayed body is compared with the link-rule model of the bench.
+=====================  ========================================================================
+
+The unit folders and two top-level tests were also run at the seeds of the following table, each
+unit folder with pytest -n 2 and DSL_SEED set. CI runs seed 1 only.
+
+=======================================  ===============  =====================================
+Tests                                    Seeds            Result
+=======================================  ===============  =====================================
+common, crd, csr, ib_exe, mgt, ob_axi,   1, 2, 3, 5, 7    All pass
+rx_unpk, tx_pack
+ob_trk                                   1, 2, 3, 5, 7    All pass except
+                                                          quarantine_at_offer_load at seed 5,
+                                                          which counts 19 quarantined read
+                                                          takes where it requires more than 20
+link (test_link.py, test_rply_flush.py,  1, 2, 3, 5, 7    All pass except random_faults_wrap
+test_rply_review.py)                                      at seed 7, where the bench reports a
+                                                          second NAK with ack 551 in one error
+                                                          episode. Its cause is not yet known.
+Top level: bringup_switch, rw_directed   1 to 5           All pass
+=======================================  ===============  =====================================
+
+The Yosys elaboration tests and the CRC table test of dv/unit/common do not depend on the seed
+and were run at seed 1 only. test_rply_sram.py and test_rply_write.py were not part of the runs
+at other seeds.
+
 The unit tests and checker assertions of the following table cover the pipeline cases described
 in the design description.
 
@@ -1041,14 +1112,6 @@ test_apb_mgt_window_race       A management WRITE or RESET and an APB write to o
                                must end with the later write
 =============================  ================================================================
 
-Every assertion of the dsl_ob_trk checkers is armed by the first reset. A checker records the
-reset in a queue, which starts empty where a flag would start random, and ignores time 0. At
-time 0 Verilator gives each port copy of clk and rst_n its own random initial value, so a
-checker can see a clock or reset edge there that the design never saw. Without this rule the
-ring and tag checkers stopped the bench at time 0 for some seeds (5, 11, 19 and 23 among them).
-The tests clocks_before_reset of test_ob_trk.py and test_ob_trk_ring.py run the clock
-for 40 cycles from the random power-up state before the first reset and then run traffic.
-
 The targets measured in the make coverage run are given in the following table.
 
 =================================================  ==========  ========  =====================
@@ -1095,7 +1158,9 @@ Design     3216 of 3227, 99.7%   1524 of 1538, 99.1%   Pass
 
 dsl_top.v and dsl_rx_unpk.v hold only instances and wiring, so they have no coverage point. No
 code is excluded. All 174 cover points of the plan were hit, and all 24 unlabelled cover
-properties of the checkers. make xreset passed with 400 cycles checked.
+properties of the checkers. The plan has since gained c_replay_waits_for_write,
+c_replay_reads_seq_just_written and c_loss_on_write (177 points), which make coverage has not
+counted yet. make xreset passed with 400 cycles checked.
 
 The following are not yet tested at the top level:
 
