@@ -142,6 +142,8 @@ class End:
         self.wire = []  # (cycle, Flit) taken at pcs_tx
         self.last_data_abs = None
         self.nak_acks = []
+        self.discarding = False  # receive error episode of the spec's rule
+        self.naks_due = 0  # episodes whose NAK has not been seen yet
         self.acks_seen = []
         self.dup = 0
         self.crc_evt = 0
@@ -267,6 +269,8 @@ class LinkBench:
         end.peer.acks_seen.clear()
         end.loss_cycle = self.cycle
         end.sessions += 1
+        end.discarding = False
+        end.naks_due = 0
 
     def _sample(self, end):
         p = end.p
@@ -274,10 +278,18 @@ class LinkBench:
         # cycle, so it belongs to the old session
         if end.get("chk_unpk_valid"):
             self._check_delivery(end, end.get("chk_unpk_flit"))
+            end.discarding = False
+        # An error outside an episode starts one, which owes one NAK
+        if end.get("chk_evt_crc") or end.get("chk_evt_seq"):
+            if not end.discarding:
+                end.naks_due += 1
+            end.discarding = True
         if self.with_lnk:
             for name in ("lnk_loss", "lnk_attach", "lnk_detach", "lnk_resume"):
                 if end.get(name):
                     end.lnk[name] = end.lnk.get(name, 0) + 1
+            if end.get("lnk_resume"):
+                end.discarding = False
             if end.get("lnk_loss"):
                 self.new_session(end)
                 # The flit presented now leaves at this edge or is kept
@@ -298,6 +310,7 @@ class LinkBench:
             end.set("tb_lnk_resume", 1)
             end.set("tb_lnk_state", LST_UP)
             self.resumes[p].append(self.cycle)
+            end.discarding = False
             self.pending_resume[p] = "clear"
         elif pend == "clear":
             end.set("tb_lnk_resume", 0)
@@ -372,10 +385,13 @@ class LinkBench:
             if flit.nak:
                 if flit.ctype != CTRL_IDLE:
                     self.fail(f"{p}: NAK in a CTRL flit of type {flit.ctype}")
-                # One NAK per error episode: a repeat needs a new ack or a resume
-                last = end.nak_acks[-1] if end.nak_acks else None
-                if last is not None and last[1] == flit.ack and last[0] >= self._last_resume(p):
+                # One NAK per error episode. An episode starts at a receive
+                # error outside one and ends at a delivery, a resume or a
+                # loss, so it can end before its NAK leaves.
+                if end.naks_due == 0:
                     self.fail(f"{p}: second NAK with ack {flit.ack} in one episode")
+                else:
+                    end.naks_due -= 1
                 end.nak_acks.append((self.cycle, flit.ack))
             return
 
