@@ -542,6 +542,34 @@ target_issue_rules        Exclusive reads and writes of every AxSIZE answered OK
                           Three overlapping outbound windows of a (4 KB to b inside 1 MB to
                           a peer, and 4 KB to b behind it) send each burst through the
                           lowest-numbered window it hits
+w_withheld_reads          The requester offers W beats while it holds their AW back for 40 to
+                          60 cycles, and no W beat may be accepted before the cycle after its
+                          AW handshake. A write whose W beats are then withheld, and a second
+                          write behind it, have their AW accepted, and eight reads issued
+                          after them (of the write IDs and others, to b and to a peer) must
+                          complete while the W beats are still withheld. The writes then
+                          complete and every write is read back against the reference model
+seq_dup_counters          DATA flits toward a are dropped, once alone and once as a run of
+                          three, and every flit of a is lost for 600 cycles, so the switch
+                          port replays by its timer. The flits presented at a's pcs_rx are
+                          classified by the receive rules. CNT_DUP must equal the CRC-good
+                          DATA flits 1 to 256 behind the expected seq, and CNT_SEQ must lie
+                          between the entries into the discard condition by a sequence gap
+                          and the DATA flits ahead of the expected seq
+keepalive_spacing         After bring-up and one read each way, both links idle for 3,000
+                          cycles. At each PCS port no run of cycles without a taken flit may
+                          exceed 256, and every taken flit is an IDLE CTRL flit
+ack_coal_forced           pcs_tx_ready of a is held low for 230 cycles while eight write
+                          requests fill its transmitter and seven response flits from a slow
+                          peer arrive. After the release, the flits placed before the
+                          responses carry the old ack. For ACK_COAL count 2, count 4 and timer
+                          30, the next flit must be an ack-only IDLE that acknowledges at
+                          least the count-th response (any response for the timer). With
+                          count and timer at 255 it must be new DATA carrying the last ack
+incr_256_beats            INCR bursts with AxLEN 255 at AxSIZE 4, 3 and 2, aligned and
+                          unaligned, fully and partly strobed, written to b and to a peer and
+                          read back, and one such read by b, checked against the reference
+                          model
 ========================  =====================================================================
 
 dv/top/test_regmap.py compares the register chapter of the specification with
@@ -1174,15 +1202,12 @@ The following are not yet tested at the top level:
 * APB and management access ordering in one cycle,
 * the R gap and RREADY-low cases of the manager port (the memory agent never interleaves and
   returns bursts whole),
-* a write that waits for its W data while reads pass it, and W taken only after its AW (the
-  bench driver offers W with its AW),
 * RREADY held low at s_axi while plain reads hold 252 read tags, with a fifth data atomic
   waiting behind them,
 * overlapping inbound windows,
-* the counters CNT_DECERR, CNT_SLVERR, CNT_SEQ and CNT_DUP, which no top-level test reads,
-* the ACK_COAL count and timer, and the spacing of keepalive IDLE flits (idle links stay UP,
-  but the 256-cycle interval is not checked),
-* an INCR burst of 256 beats (the longest tested is 101 beats).
+* the counters CNT_DECERR and CNT_SLVERR at the top level, and CNT_SEQ exactly, because the
+  specification does not say whether a sequence gap is counted per flit or per discard episode
+  (seq_dup_counters checks CNT_SEQ between the two).
 
 ===========================
 Gate-level netlist

@@ -1,5 +1,5 @@
 # ============================================================================
-# gap_tests.py : burst legality, piece statuses and target issue rules
+# gap_tests.py : top-level tests of behaviours the plan left open
 # ============================================================================
 from __future__ import annotations
 
@@ -8,9 +8,10 @@ import random
 import cocotb
 
 from top_env import INBOUND_BASE, LOCAL, NODE, PEER_NODES, UNMAPPED, BenchError, Env
-from top_axi import Txn
+from top_axi import AxiDriver, Txn
 from model import defs as D
 from model import flit as F
+from model.linkend import LinkConfig
 from model.refmodel import DECERR, OKAY, SLVERR, Burst, Outcome, split_pieces, translate, window_hit
 
 TIMEOUT_US = 2000
@@ -503,5 +504,469 @@ async def target_issue_rules(dut):
         env.errors.append(f"{len(watch.w)} W beats at b for AW bursts of {position} beats")
     report(dut, f"{len(txns)} bursts of a, {seen_msgs} request messages, {len(watch.ar)} AR and "
                 f"{len(watch.aw)} AW at b checked")
+    await env.quiesce()
+    await env.finish()
+
+
+# ----------------------------------------------------------------------------
+# Withheld write data
+# ----------------------------------------------------------------------------
+class HoldingDriver(AxiDriver):
+    """The bench driver with two requester options: an AW held back while
+    its W beats are offered, and W beats held back after their AW."""
+
+    def setup_holds(self):
+        self.held_aw = set()
+        self.held_w = set()
+        self.aw_masked = False
+
+    def pre(self, cycle):
+        super().pre(cycle)
+        self.aw_masked = False
+        if self.in_reset or self.master is not None:
+            return
+        if self.aw_current is not None and id(self.aw_current) in self.held_aw:
+            self.aw_masked = True
+            self.sig.set("awvalid", 0)
+        if self.w_current is not None and id(self.w_current) in self.held_w:
+            if len(self.w_current.w_beats) != self.w_current.burst.len + 1:
+                raise BenchError(f"{self.w_current.label}: W held after its first beat")
+            self.w_current = None
+            self.sig.set("wvalid", 0)
+
+    def post(self, cycle):
+        # A held AW is hidden, so that AWREADY without AWVALID takes nothing
+        held = self.aw_current if self.aw_masked else None
+        if held is not None:
+            self.aw_current = None
+        super().post(cycle)
+        if held is not None:
+            self.aw_current = held
+
+
+def holding_driver(env, name):
+    driver = env.sides[name].axi
+    driver.__class__ = HoldingDriver
+    driver.setup_holds()
+    return driver
+
+
+class WriteChannelWatch:
+    """AW and W handshakes and W offers at one instance's subordinate port."""
+
+    def __init__(self, env, name):
+        self.side = env.sides[name]
+        self.sig = self.side.axi.sig
+        self.aw = []  # (cycle, beats)
+        self.w = []  # cycles
+        self.w_offered_early = 0
+        env.hooks.append(self.sample)
+
+    def accepted_beats(self, before):
+        return sum(beats for cycle, beats in self.aw if cycle < before)
+
+    def sample(self, cycle):
+        if self.side.in_reset:
+            return
+        s = self.sig
+        if s.get("wvalid") and self.accepted_beats(cycle + 1) <= len(self.w):
+            self.w_offered_early += 1
+        if s.get("wvalid") and s.get("wready"):
+            self.w.append(cycle)
+        if s.get("awvalid") and s.get("awready"):
+            self.aw.append((cycle, s.get("awlen") + 1))
+
+    def check(self, errors):
+        for index, cycle in enumerate(self.w):
+            allowed = self.accepted_beats(cycle)
+            if index + 1 > allowed:
+                errors.append(f"W beat {index} accepted in cycle {cycle}, when AW bursts accepted "
+                              f"before it hold only {allowed} beats")
+                return
+
+
+@top_test()
+async def w_withheld_reads(dut):
+    """W beats offered ahead of their AW are not accepted until the AW has
+    been accepted. A write whose W beats the requester holds back, and a
+    second write behind it, never hold reads: reads issued after them, of
+    the same and of other IDs, to b and to a peer, complete while the W
+    beats are withheld. The writes then complete and read back."""
+    env = Env(dut, peer_latency=40)
+    await env.start()
+    await env.bring_up()
+    driver = holding_driver(env, "a")
+    watch = WriteChannelWatch(env, "a")
+    peer_base = LOCAL[1][0]
+
+    # W offered ahead of a held AW
+    early = []
+    for index, (base, length) in enumerate(((LOCAL[0][0], 3), (peer_base, 0), (LOCAL[0][0], 7))):
+        txn = env.write("a", base + 0x1000 * index + 0x80, 70 + index, length, 7, axi_id=index,
+                        label=f"W with AW held {index}")
+        driver.held_aw.add(id(txn))
+        await env.cycles(40 + 10 * index)
+        driver.held_aw.discard(id(txn))
+        early.append(txn)
+        await env.wait_done([txn])
+    if watch.w_offered_early < 40:
+        raise BenchError(f"W was offered ahead of its AW in only {watch.w_offered_early} cycles")
+
+    # W withheld after the AW
+    withheld = env.write("a", LOCAL[0][0] + 0x10000, 90, 7, 7, axi_id=1, label="W withheld")
+    driver.held_w.add(id(withheld))
+    behind = env.write("a", peer_base + 0x10000, 91, 3, 7, axi_id=2, label="W behind the withheld one")
+    for _ in range(2000):
+        if withheld.accepted is not None and behind.accepted is not None:
+            break
+        await env.cycles(1)
+    else:
+        raise BenchError("the AW of a withheld write was not accepted")
+    reads = []
+    for index in range(8):
+        base = LOCAL[0][0] if index % 2 else peer_base
+        reads.append(env.read("a", base + 0x20000 + 0x1000 * index, index % 4, 7, axi_id=index % 3,
+                              label=f"R behind withheld W {index}"))
+    await env.wait_done(reads, limit=20000)
+    if withheld.done or behind.done:
+        env.errors.append("a write completed while its W beats were withheld")
+    driver.held_w.discard(id(withheld))
+    await env.wait_done([withheld, behind])
+    checks = [env.read("a", t.burst.addr, t.burst.len, 7, axi_id=5, label=f"{t.label} read back")
+              for t in early + [withheld, behind]]
+    await env.wait_done(checks)
+    watch.check(env.errors)
+    report(dut, f"W offered ahead of AW in {watch.w_offered_early} cycles, {len(reads)} reads done "
+                f"while W was withheld, {len(watch.w)} W beats checked")
+    await env.quiesce()
+    await env.finish()
+
+
+# ----------------------------------------------------------------------------
+# Receive view and transmit log of one instance
+# ----------------------------------------------------------------------------
+class RxWatch:
+    """Every flit presented on one instance's pcs_rx, classified by the
+    receive rules for a link that stays UP: accepted, duplicate, or
+    sequence gap, with the discard condition tracked."""
+
+    def __init__(self, env, name):
+        side = env.sides[name]
+        self.env = env
+        self.expected = 0
+        self.discarding = False
+        self.accepted = []  # (cycle, seq)
+        self.duplicates = 0
+        self.gap_flits = 0
+        self.gap_entries = 0
+        self.bad_flits = 0
+        original = side.pre
+
+        def pre(cycle):
+            if side.rx_next is not None and side.locked:
+                self.on_flit(cycle, *side.rx_next)
+            original(cycle)
+
+        side.pre = pre
+
+    @property
+    def ack(self):
+        return D.seq_add(self.expected, -1)
+
+    def on_flit(self, cycle, flit, uncorr):
+        if uncorr or not F.crc_ok(flit):
+            self.bad_flits += 1
+            self.discarding = True
+            return
+        header, _ = F.split_flit(flit)
+        if header.kind != D.KIND_DATA:
+            return
+        distance = D.seq_diff(header.seq, self.expected)
+        if distance == 0:
+            self.accepted.append((cycle, header.seq))
+            self.expected = D.seq_add(self.expected, 1)
+            self.discarding = False
+        elif distance >= D.SEQ_MOD - D.RPLY_DEPTH:
+            self.duplicates += 1
+        else:
+            self.gap_flits += 1
+            if not self.discarding:
+                self.gap_entries += 1
+            self.discarding = True
+
+    def ack_at(self, cycle):
+        """The receiver's ack at the end of cycle."""
+        seqs = [seq for when, seq in self.accepted if when <= cycle]
+        return seqs[-1] if seqs else D.SEQ_MOD - 1
+
+
+class TxLog:
+    """Every flit one instance's PCS takes, decoded, and pcs_tx_valid."""
+
+    def __init__(self, env, name):
+        side = env.sides[name]
+        self.side = side
+        self.flits = []  # (cycle, header, ctrl or None)
+        self.valid = {}
+        monitor = side.monitor
+        original = monitor.on_flit
+
+        def on_flit(cycle, flit):
+            header, quanta = F.split_flit(flit)
+            ctrl = F.Ctrl.decode(quanta) if header.kind == D.KIND_CTRL else None
+            self.flits.append((cycle, header, ctrl))
+            original(cycle, flit)
+
+        monitor.on_flit = on_flit
+        env.hooks.append(self.sample)
+
+    def sample(self, cycle):
+        self.valid[cycle] = self.side.pcs.get("pcs_tx_valid")
+
+    def after(self, cycle):
+        return [entry for entry in self.flits if entry[0] >= cycle]
+
+
+def is_ack_only(header, ctrl):
+    return header.kind == D.KIND_CTRL and ctrl is not None and ctrl.type == D.CTRL_IDLE and not header.nak
+
+
+# ----------------------------------------------------------------------------
+# Sequence-gap and duplicate counters
+# ----------------------------------------------------------------------------
+def data_ordinals(ordinals):
+    """Matches the DATA flits whose ordinal from now, counting replays, is in ordinals."""
+    seen = [0]
+
+    def match(flit):
+        if F.Header.decode(int.from_bytes(flit[:4], "little")).kind != D.KIND_DATA:
+            return False
+        seen[0] += 1
+        return seen[0] in ordinals
+
+    return match
+
+
+def every_flit(flit):
+    return True
+
+
+@top_test()
+async def seq_dup_counters(dut):
+    """DATA flits toward a are dropped singly and in a run, and CTRL flits
+    of a carrying its acks are corrupted, so a sees sequence gaps, flits
+    dropped while discarding and replayed duplicates without leaving UP.
+    CNT_DUP must equal the CRC-good DATA flits up to 256 behind the
+    expected seq, and CNT_SEQ lie between the entries into the discard
+    condition by a sequence gap and all DATA flits ahead of the expected
+    seq, both counted from the flits presented at a's pcs_rx."""
+    env = Env(dut, wire_latency=16, link_config=LinkConfig(param_interval=256, retrain_tmo=6000, replay_tmo=250))
+    watch = RxWatch(env, "a")
+    await env.start()
+    await env.bring_up()
+    to_a, from_a = env.channels("a")
+
+    # Sequence gaps, one alone and then a run of three
+    for batch, dropped in enumerate(({3}, {4, 5, 6})):
+        to_a.drop_filter = data_ordinals(dropped)
+        txns = [env.read("a", LOCAL[0][0] + 0x8000 * batch + 0x1000 * k, 3, 7, axi_id=k % 4) for k in range(8)]
+        await env.wait_done(txns)
+        to_a.drop_filter = None
+        await env.cycles(200)
+
+    # Every flit of a is lost for a while, so its acks, the credit returns
+    # included, never arrive and the switch port replays by its timer. The
+    # gap stays below the loss limit.
+    port = env.ends["a"]
+    received = port.stats["msgs_rx"]
+    txns = [env.read("a", LOCAL[0][0] + 0x800 + 0x1000 * k, 1, 7, axi_id=k % 4) for k in range(4)]
+    for _ in range(2000):
+        if port.stats["msgs_rx"] >= received + len(txns):
+            break
+        await env.cycles(1)
+    else:
+        raise BenchError("the reads never reached the switch")
+    from_a.drop_filter = every_flit
+    await env.wait_done(txns)
+    await env.cycles(600)
+    from_a.drop_filter = None
+    await env.quiesce()
+
+    if env.ends["a"].detach_count or env.sides["a"].monitor.resumes:
+        raise BenchError("the link left UP, the receive view assumes one session in UP")
+    if not (watch.duplicates and watch.gap_entries and watch.gap_flits > watch.gap_entries):
+        raise BenchError(f"stimulus too weak: {watch.duplicates} duplicates, {watch.gap_entries} gap entries, "
+                         f"{watch.gap_flits} gap flits")
+    seq_count = await env.reg_read("a", D.REG_CNT_SEQ, check=False)
+    dup_count = await env.reg_read("a", D.REG_CNT_DUP, check=False)
+    if dup_count != watch.duplicates:
+        env.errors.append(f"CNT_DUP {dup_count}, expected {watch.duplicates} duplicate DATA flits")
+    if not watch.gap_entries <= seq_count <= watch.gap_flits:
+        env.errors.append(f"CNT_SEQ {seq_count}, expected {watch.gap_entries} discard entries by a gap "
+                          f"to {watch.gap_flits} DATA flits ahead of the expected seq")
+    report(dut, f"CNT_SEQ {seq_count} (entries {watch.gap_entries}, gap flits {watch.gap_flits}), "
+                f"CNT_DUP {dup_count} (duplicates {watch.duplicates}), {watch.bad_flits} bad flits")
+    await env.finish()
+
+
+# ----------------------------------------------------------------------------
+# Keepalive
+# ----------------------------------------------------------------------------
+@top_test()
+async def keepalive_spacing(dut):
+    """With no traffic after bring-up, every instance's PCS takes an IDLE
+    CTRL flit before 256 cycles pass without a taken flit."""
+    env = Env(dut)
+    logs = {name: TxLog(env, name) for name in ("a", "b")}
+    await env.start()
+    await env.bring_up()
+    await env.wait_done([env.read("a", LOCAL[0][0], 0, 7), env.read("b", LOCAL[0][0], 0, 7)])
+    await env.quiesce()
+    start = env.cycle
+    await env.cycles(3000)
+    end = env.cycle
+    for name, log in logs.items():
+        before = [cycle for cycle, _, _ in log.flits if cycle < start]
+        window = [(c, h, ctrl) for c, h, ctrl in log.flits if start <= c <= end]
+        cycles = before[-1:] + [c for c, _, _ in window] + [end + 1]
+        gaps = [later - earlier - 1 for earlier, later in zip(cycles, cycles[1:])]
+        longest = max(gaps)
+        if longest > D.KEEPALIVE_IDLE:
+            env.errors.append(f"{name}: {longest} cycles without a taken flit, the limit is {D.KEEPALIVE_IDLE}")
+        others = [(c, h.kind) for c, h, ctrl in window if ctrl is None or ctrl.type != D.CTRL_IDLE]
+        if others:
+            env.errors.append(f"{name}: {len(others)} flits other than IDLE on an idle link, first {others[0]}")
+        report(dut, f"{name}: {len(window)} flits in {end - start} idle cycles, longest gap {longest}")
+    await env.finish()
+
+
+# ----------------------------------------------------------------------------
+# Ack coalescing under a held transmitter
+# ----------------------------------------------------------------------------
+@top_test()
+async def ack_coal_forced(dut):
+    """pcs_tx_ready of a is held low while new write requests fill its
+    transmitter and, after them, read responses from a slow peer arrive.
+    After the release, the flits placed before the responses leave first
+    with the old ack. With ACK_COAL's count reached, or its timer run out,
+    the next flit is an ack-only IDLE acknowledging the responses, ahead of
+    the new DATA. With neither, the next flit is new DATA carrying the
+    current ack."""
+    env = Env(dut, peer_latency=120)
+    watch = RxWatch(env, "a")
+    log = TxLog(env, "a")
+    await env.start()
+    await env.bring_up()
+    side = env.sides["a"]
+    port = env.ends["a"]
+    hold = 230
+    cases = (
+        # (count, timer, forced)
+        (2, 255, True),
+        (255, 30, True),
+        (255, 255, False),
+        (4, 255, True),
+    )
+    for index, (count, timer, forced) in enumerate(cases):
+        await env.reg_write("a", D.REG_ACK_COAL, count | timer << 8)
+        await env.quiesce(limit=20000)
+        received = port.stats["msgs_rx"]
+        reads = [env.read("a", LOCAL[1][0] + 0x4000 * index + 0x400 * k, 0, 7, axi_id=k % 4,
+                          label=f"case {index} read {k}") for k in range(6)]
+        for _ in range(2000):
+            if port.stats["msgs_rx"] >= received + len(reads):
+                break
+            await env.cycles(1)
+        else:
+            raise BenchError("the reads never reached the switch")
+
+        # The switch port's credit returns and their acks go by first
+        await env.cycles(30)
+        side.tx_ready_chance = 0.0
+        accepted_before = len(watch.accepted)
+        old_ack = watch.ack
+        writes = [env.write("a", LOCAL[0][0] + 0x4000 * index + 0x2000 + 0x200 * k, k, 3, 7, axi_id=4 + k,
+                            label=f"case {index} write {k}") for k in range(8)]
+        await env.cycles(hold)
+        side.tx_ready_chance = 1.0
+        released = env.cycle + 1
+        during = [seq for when, seq in watch.accepted[accepted_before:] if when < released]
+        late = [when for when, _ in watch.accepted[accepted_before:] if released - 8 <= when < released]
+        await env.wait_done(reads + writes)
+        if late or len(during) < min(count, 2):
+            raise BenchError(f"case {index}: {len(during)} response flits accepted while held, "
+                             f"{len(late)} of them in the last 8 cycles")
+
+        # Flits placed before the responses carry the old ack and leave first
+        flits = log.after(released)
+        placed_before = 0
+        while placed_before < len(flits) and flits[placed_before][1].ack == old_ack:
+            placed_before += 1
+        if not placed_before or flits[0][1].kind != D.KIND_DATA:
+            shown = [(c - released, h.kind, h.ack) for c, h, _ in flits[:6]]
+            raise BenchError(f"case {index}: no new DATA flit was waiting before the responses, old ack "
+                             f"{old_ack}, responses {during} in cycles "
+                             f"{[w - released for w, _ in watch.accepted[accepted_before:]][:len(during)]}, "
+                             f"flits after the release {shown}")
+        if placed_before == len(flits):
+            env.errors.append(f"case {index}: no flit after the release acknowledges the responses")
+            continue
+        cycle, header, ctrl = flits[placed_before]
+        kind = "ack-only IDLE" if is_ack_only(header, ctrl) else "DATA" if header.kind == D.KIND_DATA else "CTRL"
+        covering = (during[count - 1 :] if count <= len(during) else during)
+        if forced and (kind != "ack-only IDLE" or header.ack not in covering):
+            env.errors.append(f"case {index} (count {count}, timer {timer}, {len(during)} flits accepted while "
+                              f"held): first flit with a new ack is {kind} with ack {header.ack}, expected "
+                              f"an ack-only IDLE with an ack in {covering}")
+        if not forced and (kind != "DATA" or header.ack != during[-1]):
+            env.errors.append(f"case {index} (count {count}, timer {timer}, {len(during)} flits accepted while "
+                              f"held): first flit with a new ack is {kind} with ack {header.ack}, expected "
+                              f"new DATA with ack {during[-1]}")
+        shown = [(c - released, "D" if h.kind == D.KIND_DATA else "I" if is_ack_only(h, x) else "C", h.ack)
+                 for c, h, x in flits[: placed_before + 3]]
+        report(dut, f"case {index}: old ack {old_ack}, DATA flits accepted while held {during} in cycles "
+                    f"{[w - released for w, _ in watch.accepted[accepted_before:]][:len(during)]}, "
+                    f"first flits {shown}")
+    await env.quiesce()
+    await env.finish()
+
+
+# ----------------------------------------------------------------------------
+# 256-beat bursts
+# ----------------------------------------------------------------------------
+@top_test()
+async def incr_256_beats(dut):
+    """INCR bursts with AxLEN 255 at AxSIZE 4, 3 and 2, aligned and not,
+    fully and partly strobed, to b and to a peer, written and read back
+    against the reference model."""
+    env = Env(dut, peer_latency=40)
+    await env.start()
+    await env.bring_up()
+    for side in env.sides.values():
+        side.axi.rready_chance = 0.8
+        side.tx_ready_chance = 0.9
+    shapes = (
+        # (window, offset, size, strobe chance)
+        (0, 0x3000, 4, 1.0),
+        (0, 0x5800, 3, 1.0),
+        (1, 0x7402, 2, 0.6),
+        (1, 0x9000, 4, 0.8),
+    )
+    writes = [env.write("a", LOCAL[window][0] + offset, 200 + index, 255, size, axi_id=index,
+                        strobe_chance=chance, label=f"W 256 beats size {size} at {offset:#x}")
+              for index, (window, offset, size, chance) in enumerate(shapes)]
+    for txn in writes:
+        if txn.burst.len != 255 or len(split_pieces(txn.burst)) < 4:
+            raise BenchError(f"{txn.label}: not a 256-beat burst of several pieces")
+    await env.wait_done(writes)
+    reads = [env.read("a", LOCAL[window][0] + offset, 255, size, axi_id=index,
+                      label=f"R 256 beats size {size} at {offset:#x}")
+             for index, (window, offset, size, _) in enumerate(shapes)]
+    reads.append(env.read("b", LOCAL[0][0] + 0x3000, 255, 4, axi_id=7, label="R 256 beats of b's own window"))
+    await env.wait_done(reads)
+    beats = sum(len(t.r_resp) for t in reads)
+    if beats != 256 * len(reads):
+        env.errors.append(f"{beats} R beats for {len(reads)} bursts of 256")
+    report(dut, f"{len(writes)} writes and {len(reads)} reads of 256 beats")
     await env.quiesce()
     await env.finish()

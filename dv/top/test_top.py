@@ -90,6 +90,11 @@ GAP_TESTS = [
     "axi_burst_legality",
     "piece_status_mix",
     "target_issue_rules",
+    "w_withheld_reads",
+    "seq_dup_counters",
+    "keepalive_spacing",
+    "ack_coal_forced",
+    "incr_256_beats",
 ]
 
 
