@@ -957,8 +957,8 @@ Results
 
 The results below are those of the instrumented run of make coverage in make ci from a fresh
 clone, which runs the unit tests, the model tests and the top-level suite with coverage on. The
-run passed 435 tests with no expected failure. The top-level results are listed in the
-following table.
+run passed 470 tests, and the two tests listed in dv/top/status.py failed as expected. The
+top-level results are listed in the following table.
 
 ==========================  ====================================================================
 Test                        Result
@@ -1016,11 +1016,20 @@ tag_exhaustion_refill       Pass
 loss_offset_sweep           Pass
 inbound_firewall_stress     Pass
 quarantine_refill           Pass
+axi_burst_legality          Pass
+piece_status_mix            Pass
+target_issue_rules          Pass
+w_withheld_reads            Pass
+seq_dup_counters            Pass
+keepalive_spacing           Expected failure (dv/top/status.py): gap of 260 cycles at the PCS
+ack_coal_forced             Expected failure (dv/top/status.py): new DATA carries the forced ack
+incr_256_beats              Pass
 ==========================  ====================================================================
 
 Tests that are expected to fail are held in dv/top/status.py, and pytest runs them as strict
-expected failures. An entry whose test passes fails the run, so the list stays current. The list
-is empty. quarantine_ring_full and window_change_reads failed before their fixes in dsl_ob_trk
+expected failures. An entry whose test passes fails the run, so the list stays current. It holds
+keepalive_spacing and ack_coal_forced, whose causes are given in the known issues of the README.
+quarantine_ring_full and window_change_reads failed before their fixes in dsl_ob_trk
 and dsl_ob_axi.
 
 loss_offset_sweep fails without the stale request drop of dsl_ob_trk.
@@ -1162,33 +1171,32 @@ setup at WC and hold at BC only, so their setup slack at BC and hold slack at WC
 checked.
 The firewall software access took 4 cycles, idle and under the read stream.
 
-make coverage ran inside make ci from a fresh clone on 8 cores, and 435 tests passed, the model
-tests included. The whole of make ci took 25 minutes. The line and branch coverage per group is
-given in the following table.
+make coverage ran inside make ci from a fresh clone with two test workers and two compile jobs on a
+shared machine, and 470 tests passed, the model tests included, with the two expected failures.
+The tests took 31 minutes. The line and branch coverage per group is given in the following
+table.
 
 =========  ====================  ====================  ======
 Group      Lines                 Branches              Result
 =========  ====================  ====================  ======
 common     127 of 127, 100.0%    60 of 60, 100.0%      Pass
 crd        100 of 100, 100.0%    37 of 37, 100.0%      Pass
-csr        445 of 446, 99.8%     191 of 192, 99.5%     Pass
-ib_exe     508 of 508, 100.0%    257 of 259, 99.2%     Pass
+csr        453 of 454, 99.8%     197 of 198, 99.5%     Pass
+ib_exe     558 of 558, 100.0%    282 of 284, 99.3%     Pass
 lnk        226 of 236, 95.8%     90 of 98, 91.8%       Pass
-mgt        160 of 160, 100.0%    63 of 63, 100.0%      Pass
+mgt        158 of 158, 100.0%    64 of 64, 100.0%      Pass
 ob_axi     255 of 255, 100.0%    111 of 111, 100.0%    Pass
-ob_trk     580 of 580, 100.0%    290 of 290, 100.0%    Pass
+ob_trk     617 of 617, 100.0%    316 of 316, 100.0%    Pass
 rx_chk     55 of 55, 100.0%      12 of 12, 100.0%      Pass
-rx_unpk    181 of 181, 100.0%    141 of 142, 99.3%     Pass
-tx_pack    403 of 403, 100.0%    178 of 178, 100.0%    Pass
-tx_rply    176 of 176, 100.0%    94 of 96, 97.9%       Pass
-Design     3216 of 3227, 99.7%   1524 of 1538, 99.1%   Pass
+rx_unpk    188 of 188, 100.0%    150 of 151, 99.3%     Pass
+tx_pack    431 of 431, 100.0%    207 of 207, 100.0%    Pass
+tx_rply    180 of 180, 100.0%    94 of 96, 97.9%       Pass
+Design     3348 of 3359, 99.7%   1620 of 1634, 99.1%   Pass
 =========  ====================  ====================  ======
 
 dsl_top.v and dsl_rx_unpk.v hold only instances and wiring, so they have no coverage point. No
-code is excluded. All 174 cover points of the plan were hit, and all 24 unlabelled cover
-properties of the checkers. The plan has since gained c_replay_waits_for_write,
-c_replay_reads_seq_just_written and c_loss_on_write (177 points), which make coverage has not
-counted yet. make xreset passed with 400 cycles checked.
+code is excluded. All 177 cover points of the plan were hit, and all 25 unlabelled cover
+properties of the checkers. make xreset passed with 400 cycles checked.
 
 The following are not yet tested at the top level:
 

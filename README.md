@@ -62,6 +62,8 @@ every table over 4 Kbit.
 
 ## Repository
 
+The folders of the repository are listed in the following table.
+
 | Folder   | Contents |
 |----------|----------|
 | `rtl/`   | RTL, include files, common primitives, file list `dsl_top.f` (simulation, and synthesis with `SYNTHESIS` defined) |
@@ -92,8 +94,8 @@ outside CI), `synth` (full design, flop count and timing before placement, about
 `synth-units` (one unit or partition alone, `UNITS=`), `synth-parts` (every layout partition
 alone), `pnr` (layout of every partition in `PARTITIONS`, judged by `scripts/pnr_check.py`),
 `netlist-xreset` and `netlist-test` (the synthesized netlist of `make synth` from X in Icarus,
-and in the two-instance bench) and `equiv` (the netlist of each unit laid out whole against its
-RTL).
+and in the two-instance bench) and `equiv` (the synthesized netlist of each unit laid out whole,
+or of each layout partition named in `EQUIV_UNITS`, against its RTL).
 
 ## Results
 
@@ -105,19 +107,19 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Idle latency, inbound flit to local AR | at most 14 cycles | 12 cycles | `make coverage` (`target_idle_latency`) |
 | Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make coverage` (`target_write_stream`) |
 | 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.4% | `make coverage` (`target_read_stream`) |
-| Flip-flops outside SRAM macros, whole design | at most 85,000 | 70,727 (613,432 cells), before the last changes named below the area table, which add about 75 flops by the unit figures | `make synth` |
-| Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 698.8 ps (dsl_rx_unpk parse position into the continuation range); the credit loop leaves 1,230.0 ps | `make synth` |
+| Flip-flops outside SRAM macros, whole design | at most 85,000 | 70,727 (613,432 cells), before the last changes named below the area table, which add about 75 flops by the unit figures and 2 in dsl_tx_rply by `make elab` | `make synth` |
+| Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 698.8 ps on the dsl_rx_unpk parse position into the continuation range. The credit loop leaves 1,230.0 ps | `make synth` |
 | Worst setup slack before placement, every unit and partition alone with its port budgets | at least 520 ps | not met in 5 of the 28 units and partitions timed alone (tables below) | `make synth-units` |
 | RTL lines and branches covered, whole design and every unit | at least 90% | 99.7% of lines and 99.1% of branches; every unit at least 95.8% of lines and 91.8% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
-| Cover points of the test plan | every one hit | 174 of 174 hit | `make coverage` |
-| Formal proofs | every one passes, bounded ones state their depth | 13 jobs pass: 8 unbounded (among them the completion of every tag marked at a loss, per tag class), 4 bounded (link 21 cycles, link between two ends 20, tags 10 from reset, dsl_ib_exe as a unit 11 from reset), 1 reachability job | `make formal` (in `make ci`) |
+| Cover points of the test plan | every one hit | 177 of 177 hit, and 25 of 25 unnamed checker covers | `make coverage` (in `make ci`) |
+| Formal proofs | every one passes, bounded ones state their depth | 13 jobs pass: 8 unbounded (among them, per tag class, the completion of every tag marked at a loss within max(ABORT_BOUND, 528) cycles plus the refused sweep cycles S, which no proof bounds), 4 bounded (link 21 cycles, link between two ends 20, tags 10 from reset, dsl_ib_exe as a unit 11 from reset), 1 reachability job | `make formal` (in `make ci`) |
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
-| Control outputs after reset from X, synthesized netlist in Icarus | all known | all 16 known for 2,600 cycles on the 595,494-cell netlist of the whole design of an earlier release; the run without reset fails at cycle 0 as required; 42 min, 6.5 GB peak | `make netlist-xreset` |
-| rw_directed with the synthesized netlist as instance a | passes | no result on the whole netlist yet: the run in Icarus on the 604,121-cell netlist of an earlier commit was stopped at cycle 5,499 of about 8,799 with every check passing so far (3.3 cycles/s, 6.4 GB peak with the build); passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (8,799 cycles, 1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
-| Netlist of each unit laid out whole equal to its RTL | proved | proved for all six (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply; 31.7 min for the whole target on a shared machine, 0.2 GB | `make equiv` |
-| Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | pass, variants fail as expected; the slowest model 202 s on a loaded machine (not run again in this release) | `make model` |
-| Mutants (deliberate one-line faults) | every one killed, at most two waived | 42 rows: 40 killed, 2 waived (M008, M028 and M052 left the table with their lines) | `make mutants` (in `make ci`) |
-| Layout of every unit or partition | routed, no DRC, no negative setup slack at WC or hold slack at BC | not met: 4 of 23 partitions routed clean (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk); dsl_tx_rply taken to clock tree synthesis only; 18 not run (see below) | `make pnr` |
+| Control outputs after reset from X, synthesized netlist in Icarus | all known | All 16 known for 2,600 cycles on the 613,432-cell netlist of commit 6010104 (the whole-design `make synth` above). The run without reset fails at cycle 0, as it must. Build 2.3 min at 6.8 GB, reset run 11.7 min at 2.5 GB | `make netlist-xreset` |
+| rw_directed with the synthesized netlist as instance a | passes | Passes in Icarus with the 613,432-cell netlist of commit 6010104 as instance a and the RTL of this release as instance b, 8,799 cycles in 42.5 min at 6.6 GB peak. It also passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
+| Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | Proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, and dsl_tx_rply before its replay SRAM port change), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_csr_part_ib and dsl_csr_part_ob are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (under 80 s and 0.8 GB each) | `make equiv` |
+| Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | Pass, variants fail as expected. `model/tx_rply.m` with the pending replay SRAM write: 2,210,771 states in 191 s, run alone on a loaded machine. The other models were not run again (slowest 130 s) | `make model` |
+| Mutants (deliberate one-line faults) | at least 30 one-line faults across the units, every one killed or proved equivalent, at most two waived | 41 rows, 39 killed and 2 waived as equivalent (M001, M049). Thirteen drawn rows (M003, M005 to M009, M013, M024, M027, M028, M033, M046, M052) left the table with their lines | `make mutants` (in `make ci`) |
+| Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. 7 of 23 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_tx_pack_part_ctl, dsl_csr_part_ib, dsl_csr_part_ob). dsl_tx_rply and dsl_ob_axi have no routed result after four and two runs, four partitions stopped at pin placement or later (tables below), and ten were not run | `make pnr` |
 
 The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
 before the measurement window opens.
@@ -154,9 +156,9 @@ below (`make synth-units UNITS=<partition>`, slow corner, before placement).
 | dsl_csr_part_ob | 20,017 | 3,776 | 672.3 | `en_q` to `obw_en` |
 | dsl_csr_part_ib | 12,198 | 2,304 | 684.2 | `en_q` to `ibw_en` |
 | dsl_csr_part_regs | 47,784 | 1,750 | 494.1 | `lnk_state` through the management read multiplexer and the compare to the write enable register |
-| dsl_rx_unpk_part_parse | 26,458 | 2,117 | 625.3 |  |
+| dsl_rx_unpk_part_parse | 26,458 | 2,117 | 625.3 | `rem_q` through the chained start selects into `cont_end_q` |
 | dsl_rx_unpk_part_req | 49,602 | 2,434 | 575.8 | `cont_k0` to the mask register |
-| dsl_rx_unpk_part_rsp | 45,774 | 2,435 | 707.4 | |
+| dsl_rx_unpk_part_rsp | 45,774 | 2,435 | 707.4 | not reported |
 | dsl_tx_pack_part_ctl | 6,855 | 1,439 | 524.7 | shadow read pointer to `pack_axi_rd_line` |
 | dsl_tx_pack_part_line | 34,829 | 2,304 | 707.6 | line register to its output |
 | dsl_tx_pack_part_rsp | 29,626 | 2,112 | 708.6 | response data register to its output |
@@ -185,35 +187,49 @@ of 2.9 GB.
 | dsl_lnk and dsl_crd | 400 | 0 | 400 | `make synth` |
 | Whole design | 79,000 | 91,300 | 170,300 | `make synth` |
 
-The layout results are given in the following table. Each partition was laid out by the
-flow's `finish` target from its configuration and the one `syn/constraints.sdc`, with the port
-delays taken from a flop of the partition once the clock tree is built (`syn/cts_latency.tcl`).
-Setup is judged at the slow corner (WC) and hold at the fast corner (BC), each by
-`scripts/pnr_check.py`. Run times are wall times on a machine of 8 cores shared with other
-layouts, synthesis and simulation, and peak memory is that of the largest flow step.
+The layout results are given in the following table. The controller is far past 40,000 cells,
+so `make pnr` lays it out unit by unit: the six smaller units whole and the five larger ones as
+partitions of their RTL hierarchy of up to about 50,000 cells, all from the one `syn/common.mk`
+and the one `syn/constraints.sdc`, with the port delays taken from a flop of the partition once
+the clock tree is built (`syn/cts_latency.tcl`). `scripts/pnr_check.py` judges setup and hold
+slack at both the slow corner (WC) and the fast corner (BC). Run times are wall times on a
+machine of 8 cores shared with other layouts and simulation, and peak memory is that of the
+largest flow step.
 
-| Partition | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | DRC | Run time | Peak memory | Target |
-|---|---|---|---|---|---|---|---|---|---|
-| dsl_lnk | 2,978 | 244 | 0 | 547.4 | 28.4 | 0 | 19 min | 2.1 GB | `make pnr` |
-| dsl_crd | 1,919 | 214 | 0 | 417.4 | 29.5 | 0 | 16 min | 1.4 GB | `make pnr` |
-| dsl_mgt | 12,778 | 1,604 | 0 | 183.6 | 28.1 | 0 | 49 min | 4.8 GB | `make pnr` |
-| dsl_rx_chk | 26,894 | 4,120 | 0 | 588.0 | 28.0 | 0 | 67 min | 9.9 GB | `make pnr` |
+| Partition | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | DRC | Run time | Peak memory | Target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| dsl_lnk | 2,978 | 244 | 0 | 547.4 | 28.4 | 694.0 | 47.2 | 0 | 19 min | 2.1 GB | `make pnr` |
+| dsl_crd | 1,919 | 214 | 0 | 417.4 | 29.5 | 667.6 | 50.8 | 0 | 16 min | 1.4 GB | `make pnr` |
+| dsl_mgt | 12,597 | 1,611 | 0 | 230.2 | 28.6 | 679.3 | 56.3 | 0 | 25 min | 4.7 GB | `make pnr` |
+| dsl_rx_chk | 26,894 | 4,120 | 0 | 588.0 | 28.0 | 706.5 | 48.4 | 0 | 67 min | 9.9 GB | `make pnr` |
+| dsl_tx_pack_part_ctl | 10,192 | 1,543 | 3 | 305.9 | 19.6 | 616.2 | 50.6 | 0 | 31 min | 3.9 GB | `make pnr` |
+| dsl_csr_part_ib | 16,994 | 2,042 | 0 | 458.0 | 28.8 | 708.8 | 75.7 | 0 | 47 min | 6.0 GB | `make pnr` |
+| dsl_csr_part_ob | 28,400 | 3,249 | 0 | 424.4 | 30.0 | 711.9 | 62.8 | 0 | 51 min | 8.9 GB | `make pnr` |
 
-dsl_mgt was laid out from its RTL before the change of its output message register (section
-Units laid out whole of the Design Description); the other three units have not changed since
-their layout. The first runs of dsl_lnk, dsl_crd and dsl_rx_chk, with the virtual port clock
-kept after clock tree synthesis, failed hold at BC on their outputs (down to -256 ps before
-repair) or ran out of hold buffers (dsl_rx_chk), which led to the reference flop of
-`syn/cts_latency.tcl`. dsl_lnk and dsl_mgt also needed a larger die for their ports (2,123 and
-1,551), which their configurations state.
+The BC setup and WC hold figures of dsl_lnk, dsl_crd, dsl_rx_chk and dsl_tx_pack_part_ctl were taken by running the
+final report step of their routed runs again with the four-way check (`do-6_report`), because
+their runs judged setup at WC and hold at BC only. The first runs of dsl_lnk, dsl_crd and
+dsl_rx_chk, with the virtual port clock kept after clock tree synthesis, failed hold at BC on
+their outputs (down to -256 ps before repair) or ran out of hold buffers (dsl_rx_chk), which led
+to the reference flop of `syn/cts_latency.tcl`. dsl_lnk, dsl_mgt and several partitions need a
+die larger than their cells for their ports, which their configurations state. The placer puts
+two tracks between pins, so a partition needs an edge of about 0.1 um per port.
 
-dsl_tx_rply, attempt 4, was run to the end of clock tree synthesis only, to find where the
-hold buffers of attempt 3 went. With the reference flop, the step inserted 4,504 hold buffers
-(8,057 in attempt 3). Most sit on the write data pins of the four replay SRAMs, which
-`pack_rply_body` reaches from the partition input without a flop, against the macro's hold
-time of 50 ps and the 20 ps minimum input delay of the port. Routing was not started, because
-the earlier attempt needed more than 3 h 40 min and the time was given to synthesis. dsl_ob_axi
-and the partitions of the five larger units were not run.
+The partitions without a routed result are given in the following table with the best figures
+of their runs.
+
+| Partition | Runs | Best result | Target |
+|---|---|---|---|
+| dsl_tx_rply | 4 | Attempt 3 was globally routed with 255.3 ps setup slack at WC and -0.08 ps hold slack at BC and stopped in detailed routing with 10,439 violations after its first iteration, 3 h 40 min from the floorplan. Attempt 4 stopped after clock tree synthesis, with 4,504 hold buffers, most on the replay SRAM write data that came from `pack_rply_body` without a flop. The RTL now drives every replay SRAM pin from a flop (section Replay SRAM port of the Design Description) and has not been laid out since | `make pnr` |
+| dsl_ob_axi | 2 | Global routing failed with congestion after its 30 iterations in both runs. At 35% utilization and 0.55 place density, 63 overflows remained (7 horizontal and 6 vertical at most per layer), at the window configuration inputs `cfg_obw_rbase` and beside the read pins of the write-buffer SRAMs, while the die used 33% of its tracks. Clock tree synthesis had inserted 5,311 hold buffers, 1,318 of them ending at SRAM write data pins fed from `s_axi_wdata`. At 30% and 0.45 the overflow grew (@@OBAXI2@@) around the write-buffer SRAM read pins, where the response data `trk_axi_r_data` to `s_axi_rdata` crosses them | `make pnr` |
+| dsl_tx_pack_part_body | 2 | The first run stopped at pin placement, because its 7,279 ports need an edge of 175 um. The second, with a 180 um die, was globally routed and was killed by the kernel for lack of memory in detailed routing at 12.7 GB, while three other flow runs and CI shared the machine | `make pnr` |
+| dsl_rx_unpk_part_parse | 2 | @@RXPARSE@@ | `make pnr` |
+| dsl_ib_exe_part_issue | 1 | Stopped at pin placement: its 16,486 ports need an edge of 1,583 um. Its configuration now sets a 400 um die, which has not been run | `make pnr` |
+| dsl_tx_pack_part_rsp | 1 | Stopped at pin placement: its 4,227 ports need an edge of 406 um, and 35% utilization gave 400 um. Its configuration now sets a 110 um die, which has not been run | `make pnr` |
+
+Not run: dsl_ob_trk_tags, dsl_ob_trk_part_core, dsl_ib_exe_part_ctx, dsl_ib_exe_part_wdata,
+dsl_csr_part_regs, dsl_rx_unpk_part_req, dsl_rx_unpk_part_rsp, dsl_tx_pack_part_line,
+dsl_tx_pack_part_cont_next and dsl_tx_pack_part_cont_rest.
 
 The unit tests of every unit, the pure-Python model tests and the top-level tests in `dv/top`
 run under `make coverage` in CI and under `make test`. A top-level test that fails is listed in
@@ -233,8 +249,8 @@ found by review, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout not complete | 4 of the 23 partitions are routed clean (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk). dsl_tx_rply has no routed result after four attempts: the best (attempt 3) was globally routed with 255.3 ps setup slack at WC and -0.08 ps hold slack at BC, and attempt 4 stopped after clock tree synthesis by choice, with 4,504 hold buffers, most of them on the replay SRAM write data that `pack_rply_body` reaches from the partition input without a flop. dsl_ob_axi and the 17 partitions of the five larger units were not run in the time available, and the partitions that miss the pre-placement rule wait for their RTL. |
-| Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each unit and partition alone with its port budgets (`make synth-units`). Missed after three rounds of pipeline work: dsl_ob_trk_tags 434.0 ps (`alloc_id` through the per-ID list valid to `last_q`), dsl_ob_trk_part_core 515.3 ps (`s2_err_q` through the local failure test to `alloc_want`), dsl_tx_pack alone 515.8 ps (shadow read pointer to `pack_axi_rd_valid`; every packer partition alone meets the rule), dsl_mgt 511.8 ps (`NTF_REG` through the slot pick), and dsl_csr_part_regs 494.1 ps (`lnk_state` through the management read multiplexer and the compare to the registered write enable). |
+| Layout not complete | 7 of the 23 partitions are routed clean at both corners (table above). dsl_tx_rply (four runs) and dsl_ob_axi (two runs, global routing congestion) are listed with their best figures. dsl_tx_pack_part_body, dsl_rx_unpk_part_parse, dsl_ib_exe_part_issue and dsl_tx_pack_part_rsp first stopped at pin placement, because their ports need a die larger than their cells, and their configurations now size the die. Ten partitions were not run. The replay SRAM port change of dsl_tx_rply has not been laid out. |
+| Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each unit and partition alone with its port budgets (`make synth-units`). Missed after three rounds of pipeline work: dsl_ob_trk_tags 434.0 ps (`alloc_id` through the per-ID list valid to `last_q`), dsl_ob_trk_part_core 515.3 ps (`s2_err_q` through the local failure test to `alloc_want`), dsl_tx_pack alone 515.8 ps (shadow read pointer to `pack_axi_rd_valid`; every packer partition alone meets the rule), dsl_mgt 511.8 ps (`NTF_REG` through the slot pick), and dsl_csr_part_regs 494.1 ps (`lnk_state` through the management read multiplexer and the compare to the registered write enable). dsl_tx_rply was not synthesized again after its replay SRAM port change (2 flops added, counted by `make elab`), so its 539.8 ps is of the RTL before it. |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
 | Read tags may use the atomic reserve during quarantine | While a quarantined read tag is ready, a plain read may take one of the four read tags kept for data atomics, so an atomic can then wait behind plain reads. Without it, plain reads deadlocked once every read tag was quarantined. |
 | Formal proofs are partial | The link proofs are bounded at 21 cycles (one end) and 20 cycles (two ends), use a stand-in that flags every corrupted flit instead of the CRC, and have no link state machine. The tag proof is bounded at 10 cycles from reset, so tag reuse from the rings is not reached. Completion of every tag marked at a loss is proved per tag class, with the refused sweep cycles S added to the bound, the other class, responses and drops as free inputs, and nothing bounding S. dsl_ib_exe is proved as a unit only to 11 cycles from reset, with its contexts and memories cut free, so slot reuse and the eventual release of every slot are not reached. |
@@ -245,11 +261,10 @@ found by review, with its reason.
 | Old-epoch flits around a loss | A lock drop in PARAM raises no loss, so PARAM flits of the old epoch already in the output FIFO of dsl_tx_rply are still sent; the peer ignores them, as the handshake model allows. A DATA flit presented at the loss edge is kept and can reach a peer that is still in the old session after this side has dropped its replay copy, as the loss flush is designed. |
 | Window mask read per piece | The destination, remote base and mask of the window decided at the handshake are read again for each piece, so a mask rewritten while a burst is split can change its translation. The specification asks software to change a window only while no burst that hits it is being split. |
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
-| Ack coalescing registers rarely act | Every flit carries the current ack, so ACK_COAL can only place an ack-only flit ahead of new DATA after a cycle with no flit selected. |
+| Forced acks and keepalive spacing | A new DATA flit selected in the slot of a forced ack carries that ack and takes the slot, where the transmit order of the specification places an ack-only IDLE ahead of it, so ACK_COAL acts only after a cycle with no flit selected and no DATA waiting (top-level test ack_coal_forced, expected failure). The keepalive IDLE is selected when 256 cycles pass without a taken flit and reaches the PCS 4 cycles later, so the gap at the PCS is 260 cycles (keepalive_spacing, expected failure). Neither comes near the loss limit. The specification does not say whether CNT_SEQ counts every DATA flit ahead of the expected seq or each discard episode. The design counts every flit. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
-| Netlist test on the whole netlist | `make netlist-test` now runs in Icarus through cocotb and passes with the netlist of one unit in place of its RTL (dsl_lnk, dsl_crd, dsl_mgt). On the whole netlist it has no finished run: it needs about 45 minutes and was stopped at cycle 5,499 of about 8,799 with every check passing so far. A whole netlist with one cell changed in dsl_ob_trk_rgen fails it at cycle 3,971. `make netlist-xreset` was not run on this release's netlist. |
+| Netlist of an earlier commit | `make netlist-test` and `make netlist-xreset` passed on the whole-design netlist of commit 6010104. The last timing changes of dsl_ib_exe, dsl_tx_pack, dsl_rx_unpk and dsl_csr and the replay SRAM port of dsl_tx_rply came later and are not in that netlist. The equivalence proof of dsl_tx_rply (`make equiv`) is likewise of its netlist before the replay SRAM port change, because synthesis was not run again. |
 | Flop count of dsl_ob_trk | The stale request drop at a loss adds about 11 flops to the 11,982 measured alone before it (budget 12,000); the whole-design synthesis, which includes the drop, does not report units alone. |
-| Layout of dsl_mgt | The routed dsl_mgt is of its RTL before the output message register change, which was synthesized (511.8 ps) and proved equal to its netlist but not laid out again. |
-| ob_trk unit bench with other seeds | With seeds 5, 11, 19 and 23 the dv/unit/ob_trk bench stops at time 0, before reset, in the ring or abort checkers, on the RTL before and after this release. CI runs the fixed seed 1, where every test passes. |
-| Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 202 s on a loaded machine, and a variant of the handshake model once reached the five-minute limit under load. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
-| cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream; with its default depth of 2 the stream measured 66.7%. |
+| Tests at other seeds | CI runs seed 1. Every unit and the top-level tests bringup_switch and rw_directed were run at seeds 1, 2, 3, 5 and 7 (top level 1 to 5). Two fail: ob_trk quarantine_at_offer_load at seed 5 counts 19 quarantined read tags handed out against its floor of more than 20, and link sram_pins_from_flops at seed 7 has 694 replay SRAM writes against its floor of more than 700, because the loss of the test drops more queued flits at that seed. Every check of design behaviour passes in both. The RAM and register-file checkers have no reset input and check from the first clock edge after time 0. |
+| Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 191 s on a loaded machine (`make model`), and `model/tx_rply.m` once reached the five-minute limit in its liveness phase on a machine loaded about twice over. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
+| cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream; with its default depth of 2, target_write_stream measured 66.7% (`make test`). |
