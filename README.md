@@ -221,9 +221,9 @@ of their runs.
 | Partition | Runs | Best result | Target |
 |---|---|---|---|
 | dsl_tx_rply | 4 | Attempt 3 was globally routed with 255.3 ps setup slack at WC and -0.08 ps hold slack at BC and stopped in detailed routing with 10,439 violations after its first iteration, 3 h 40 min from the floorplan. Attempt 4 stopped after clock tree synthesis, with 4,504 hold buffers, most on the replay SRAM write data that came from `pack_rply_body` without a flop. The RTL now drives every replay SRAM pin from a flop (section Replay SRAM port of the Design Description) and has not been laid out since | `make pnr` |
-| dsl_ob_axi | 2 | Global routing failed with congestion after its 30 iterations in both runs. At 35% utilization and 0.55 place density, 63 overflows remained (7 horizontal and 6 vertical at most per layer), at the window configuration inputs `cfg_obw_rbase` and beside the read pins of the write-buffer SRAMs, while the die used 33% of its tracks. Clock tree synthesis had inserted 5,311 hold buffers, 1,318 of them ending at SRAM write data pins fed from `s_axi_wdata`. At 30% and 0.45 the overflow grew (@@OBAXI2@@) around the write-buffer SRAM read pins, where the response data `trk_axi_r_data` to `s_axi_rdata` crosses them | `make pnr` |
+| dsl_ob_axi | 2 | Global routing failed with congestion after its 30 iterations in both runs. At 35% utilization and 0.55 place density, 63 overflows remained (7 horizontal and 6 vertical at most per layer), at the window configuration inputs `cfg_obw_rbase` and beside the read pins of the write-buffer SRAMs, while the die used 33% of its tracks. Clock tree synthesis had inserted 5,311 hold buffers, 1,318 of them ending at SRAM write data pins fed from `s_axi_wdata`. At 30% and 0.45 (106 min, 2.3 GB) the overflow grew to 662, around the write-buffer SRAM read pins where the response data from `trk_axi_r_data` to `s_axi_rdata` crosses them, with 7,544 hold buffers. The next step is to keep the SRAMs away from the response data ports (macro placement or port order), not a lower density | `make pnr` |
 | dsl_tx_pack_part_body | 2 | The first run stopped at pin placement, because its 7,279 ports need an edge of 175 um. The second, with a 180 um die, was globally routed and was killed by the kernel for lack of memory in detailed routing at 12.7 GB, while three other flow runs and CI shared the machine | `make pnr` |
-| dsl_rx_unpk_part_parse | 2 | @@RXPARSE@@ | `make pnr` |
+| dsl_rx_unpk_part_parse | 2 | The first run stopped at pin placement, because its 18,571 ports need an edge of 1,783 um. The second, with a 460 um die, failed global routing with 123,597 overflows, almost all on M5 and M6 next to the ports, while 12.7% of the die's tracks were used (45 min, 3.4 GB). Its cut exposes too many nets for a partition of its own, so it needs a different cut | `make pnr` |
 | dsl_ib_exe_part_issue | 1 | Stopped at pin placement: its 16,486 ports need an edge of 1,583 um. Its configuration now sets a 400 um die, which has not been run | `make pnr` |
 | dsl_tx_pack_part_rsp | 1 | Stopped at pin placement: its 4,227 ports need an edge of 406 um, and 35% utilization gave 400 um. Its configuration now sets a 110 um die, which has not been run | `make pnr` |
 
