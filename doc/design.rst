@@ -53,14 +53,14 @@ Unit                 Budget    Flops     Cells     Slack (ps)
 dsl_ob_axi              9,000     8,856    50,386         586.2
 dsl_ob_trk             12,000    11,982    86,400         574.5
 dsl_tx_pack            11,000    10,101   168,524         515.8
-dsl_tx_rply             8,000     6,533    41,570         539.8
+dsl_tx_rply             8,000     6,535    41,636         583.2
 dsl_rx_chk              4,500     4,388    23,280         684.0
 dsl_rx_unpk             7,000     6,986   109,884         690.5
 dsl_ib_exe             12,000    11,961    69,911         575.0
 dsl_mgt                 2,500     1,838    10,765         511.8
 dsl_csr                 8,000     7,830    75,422         638.8
 dsl_lnk and dsl_crd     1,000       317     3,668         529.6
-Sum of the units       75,000    70,792
+Sum of the units       75,000    70,794
 ===================  ========  ========  ========  ============
 
 ===========================================================================
@@ -1258,17 +1258,14 @@ target.
 ===============  ========  ==========  ========================================================
 Unit             Budget    Flop bits   Measured by
 ===============  ========  ==========  ========================================================
-dsl_tx_rply      8,000     6,535       make elab, 1,415 flop bits and 5,120 bits of the two
-                                       FIFO arrays
+dsl_tx_rply      8,000     6,535       make synth-units (and make elab, 1,415 flop bits and
+                                       5,120 bits of the two FIFO arrays)
 dsl_rx_chk       4,500     4,388       make synth-units and the coarse Yosys count
 dsl_lnk          1,000     317         make synth-units (358 by the coarse Yosys count)
 and dsl_crd
 ===============  ========  ==========  ========================================================
 
-The last synthesis of dsl_tx_rply (make synth-units UNITS=dsl_tx_rply) counted 6,533 flops, the
-same figure as the coarse Yosys count of that RTL. It was run before the replay grant and the SRAM
-write flag were added, and these 2 flops are counted from the elaboration netlist of make elab
-only. The flop count includes the two registered readies, the replay grant, the SRAM write flag,
+make synth-units UNITS=dsl_tx_rply counts 6,535 flops in 41,636 cells. The flop count includes the two registered readies, the replay grant, the SRAM write flag,
 the two CRC live flags and the registered replay timeout (16 bits). The FIFO flit array (4,960
 bits) and the FIFO CRC array (160 bits) are counted as memories in the elaboration netlist.
 
@@ -1292,11 +1289,11 @@ No path runs from an input port to an output port, because both readies leave fl
 path runs from chk_rply_rx_ack through the ack compare of the idle flit selection and the credit
 into the pack_rply_ready flop.
 
-The last synthesis of the unit alone left 539.8 ps with 6,533 flops and 41,570 cells, and the
-table above was taken from an earlier synthesis. Both runs predate the replay SRAM port of this
-section, so the row for the SRAM pins still includes paths from pack_rply_body, pack_rply_valid
-and lnk_up into the macro pins, which the RTL no longer has. The unit has not been synthesized
-with the replay SRAM port.
+The table above was taken from a synthesis before the replay SRAM port of this section, so its
+row for the SRAM pins still includes paths from pack_rply_body, pack_rply_valid and lnk_up into
+the macro pins, which the RTL no longer has. The synthesis of the unit with the replay SRAM port
+(make synth-units UNITS=dsl_tx_rply) leaves 583.2 ps, on a path from chk_rply_rx_ack through
+the ack compare of the idle flit selection into the load enable of the select register.
 
 Checks
 ======

@@ -87,8 +87,10 @@ make ci
 
 It runs `lint`, `elab`, `coverage` (every unit and top-level test on builds with line, branch
 and user coverage, in place of the plain `test` run), `xreset` (the RTL started from X in
-Icarus), `formal` and `mutants`. From a fresh clone it took 25 minutes on 8 cores and 120
-minutes of processor time, so about an hour on 2 cores. `.ci/run` installs the packages and runs
+Icarus), `formal` and `mutants`. From a fresh clone with an empty HOME, with two test workers
+and two compile jobs (the settings outside CI), it took 62 minutes on a machine shared with
+layout runs, of which 31 minutes were the coverage tests. An earlier run on 8 cores took 25
+minutes and 120 minutes of processor time. `.ci/run` installs the packages and runs
 the same command. Other targets are `test` (the same tests without coverage), `model` (rumur,
 outside CI), `synth` (full design, flop count and timing before placement, about 45 minutes),
 `synth-units` (one unit or partition alone, `UNITS=`), `synth-parts` (every layout partition
@@ -107,7 +109,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Idle latency, inbound flit to local AR | at most 14 cycles | 12 cycles | `make coverage` (`target_idle_latency`) |
 | Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make coverage` (`target_write_stream`) |
 | 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.4% | `make coverage` (`target_read_stream`) |
-| Flip-flops outside SRAM macros, whole design | at most 85,000 | 70,727 (613,432 cells), before the last changes named below the area table, which add about 75 flops by the unit figures and 2 in dsl_tx_rply by `make elab` | `make synth` |
+| Flip-flops outside SRAM macros, whole design | at most 85,000 | 70,727 (613,432 cells), before the last changes named below the area table, which add about 75 flops by the unit figures and 2 in dsl_tx_rply | `make synth` |
 | Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 698.8 ps on the dsl_rx_unpk parse position into the continuation range. The credit loop leaves 1,230.0 ps | `make synth` |
 | Worst setup slack before placement, every unit and partition alone with its port budgets | at least 520 ps | not met in 5 of the 28 units and partitions timed alone (tables below) | `make synth-units` |
 | RTL lines and branches covered, whole design and every unit | at least 90% | 99.7% of lines and 99.1% of branches; every unit at least 95.8% of lines and 91.8% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
@@ -116,7 +118,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
 | Control outputs after reset from X, synthesized netlist in Icarus | all known | All 16 known for 2,600 cycles on the 613,432-cell netlist of commit 6010104 (the whole-design `make synth` above). The run without reset fails at cycle 0, as it must. Build 2.3 min at 6.8 GB, reset run 11.7 min at 2.5 GB | `make netlist-xreset` |
 | rw_directed with the synthesized netlist as instance a | passes | Passes in Icarus with the 613,432-cell netlist of commit 6010104 as instance a and the RTL of this release as instance b, 8,799 cycles in 42.5 min at 6.6 GB peak. It also passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
-| Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | Proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, and dsl_tx_rply before its replay SRAM port change), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_csr_part_ib and dsl_csr_part_ob are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (under 80 s and 0.8 GB each) | `make equiv` |
+| Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | Proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB, and 10.8 min at 1.3 GB for dsl_tx_rply with its replay SRAM port). The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_csr_part_ib and dsl_csr_part_ob are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (under 80 s and 0.8 GB each) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | Pass, variants fail as expected. `model/tx_rply.m` with the pending replay SRAM write: 2,210,771 states in 191 s, run alone on a loaded machine. The other models were not run again (slowest 130 s) | `make model` |
 | Mutants (deliberate one-line faults) | at least 30 one-line faults across the units, every one killed or proved equivalent, at most two waived | 41 rows, 39 killed and 2 waived as equivalent (M001, M049). Thirteen drawn rows (M003, M005 to M009, M013, M024, M027, M028, M033, M046, M052) left the table with their lines | `make mutants` (in `make ci`) |
 | Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. 7 of 23 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_tx_pack_part_ctl, dsl_csr_part_ib, dsl_csr_part_ob). dsl_tx_rply and dsl_ob_axi have no routed result after four and two runs, four partitions stopped at pin placement or later (tables below), and ten were not run | `make pnr` |
@@ -134,14 +136,14 @@ Rows marked with an asterisk were not synthesized again after the last change of
 | dsl_ob_axi | 9,000 | 8,856 | 50,386 | 586.2 | `make synth-units` |
 | dsl_ob_trk | 12,000 | 11,982* | 86,400* | 574.5* (before the stale request drop, which adds about 11 flops) | `make synth-units` |
 | dsl_tx_pack | 11,000 | 10,101 | 168,524 | 515.8 (shadow read pointer to `pack_axi_rd_valid`) | `make synth-units` |
-| dsl_tx_rply | 8,000 | 6,533 | 41,570 | 539.8 | `make synth-units` |
+| dsl_tx_rply | 8,000 | 6,535 | 41,636 | 583.2 | `make synth-units` |
 | dsl_rx_chk | 4,500 | 4,388 | 23,280 | 684.0 | `make synth-units` |
 | dsl_rx_unpk | 7,000 | 6,986 | 109,884 | 690.5 | `make synth-units` |
 | dsl_ib_exe | 12,000 | 11,961 | 69,911 | 575.0 | `make synth-units` |
 | dsl_mgt | 2,500 | 1,838 | 10,765 | 511.8 (`NTF_REG` through the slot pick into the message register) | `make synth-units` |
 | dsl_csr | 8,000 | 7,830 | 75,422 | 638.8 | `make synth-units` |
 | dsl_lnk and dsl_crd | 1,000 | 317 | 3,668 | 529.6 (dsl_crd), 626.4 (dsl_lnk) | `make synth-units` |
-| Sum of the units | 75,000 | 70,792 | | | |
+| Sum of the units | 75,000 | 70,794 | | | |
 
 The layout partitions of the five larger units, each timed alone with its budgets, are given
 below (`make synth-units UNITS=<partition>`, slow corner, before placement).
@@ -250,7 +252,7 @@ found by review, with its reason.
 | Item | Status and reason |
 |---|---|
 | Layout not complete | 7 of the 23 partitions are routed clean at both corners (table above). dsl_tx_rply (four runs) and dsl_ob_axi (two runs, global routing congestion) are listed with their best figures. dsl_tx_pack_part_body, dsl_rx_unpk_part_parse, dsl_ib_exe_part_issue and dsl_tx_pack_part_rsp first stopped at pin placement, because their ports need a die larger than their cells, and their configurations now size the die. Ten partitions were not run. The replay SRAM port change of dsl_tx_rply has not been laid out. |
-| Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each unit and partition alone with its port budgets (`make synth-units`). Missed after three rounds of pipeline work: dsl_ob_trk_tags 434.0 ps (`alloc_id` through the per-ID list valid to `last_q`), dsl_ob_trk_part_core 515.3 ps (`s2_err_q` through the local failure test to `alloc_want`), dsl_tx_pack alone 515.8 ps (shadow read pointer to `pack_axi_rd_valid`; every packer partition alone meets the rule), dsl_mgt 511.8 ps (`NTF_REG` through the slot pick), and dsl_csr_part_regs 494.1 ps (`lnk_state` through the management read multiplexer and the compare to the registered write enable). dsl_tx_rply was not synthesized again after its replay SRAM port change (2 flops added, counted by `make elab`), so its 539.8 ps is of the RTL before it. |
+| Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each unit and partition alone with its port budgets (`make synth-units`). Missed after three rounds of pipeline work: dsl_ob_trk_tags 434.0 ps (`alloc_id` through the per-ID list valid to `last_q`), dsl_ob_trk_part_core 515.3 ps (`s2_err_q` through the local failure test to `alloc_want`), dsl_tx_pack alone 515.8 ps (shadow read pointer to `pack_axi_rd_valid`; every packer partition alone meets the rule), dsl_mgt 511.8 ps (`NTF_REG` through the slot pick), and dsl_csr_part_regs 494.1 ps (`lnk_state` through the management read multiplexer and the compare to the registered write enable). |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
 | Read tags may use the atomic reserve during quarantine | While a quarantined read tag is ready, a plain read may take one of the four read tags kept for data atomics, so an atomic can then wait behind plain reads. Without it, plain reads deadlocked once every read tag was quarantined. |
 | Formal proofs are partial | The link proofs are bounded at 21 cycles (one end) and 20 cycles (two ends), use a stand-in that flags every corrupted flit instead of the CRC, and have no link state machine. The tag proof is bounded at 10 cycles from reset, so tag reuse from the rings is not reached. Completion of every tag marked at a loss is proved per tag class, with the refused sweep cycles S added to the bound, the other class, responses and drops as free inputs, and nothing bounding S. dsl_ib_exe is proved as a unit only to 11 cycles from reset, with its contexts and memories cut free, so slot reuse and the eventual release of every slot are not reached. |
@@ -263,7 +265,7 @@ found by review, with its reason.
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
 | Forced acks and keepalive spacing | A new DATA flit selected in the slot of a forced ack carries that ack and takes the slot, where the transmit order of the specification places an ack-only IDLE ahead of it, so ACK_COAL acts only after a cycle with no flit selected and no DATA waiting (top-level test ack_coal_forced, expected failure). The keepalive IDLE is selected when 256 cycles pass without a taken flit and reaches the PCS 4 cycles later, so the gap at the PCS is 260 cycles (keepalive_spacing, expected failure). Neither comes near the loss limit. The specification does not say whether CNT_SEQ counts every DATA flit ahead of the expected seq or each discard episode. The design counts every flit. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
-| Netlist of an earlier commit | `make netlist-test` and `make netlist-xreset` passed on the whole-design netlist of commit 6010104. The last timing changes of dsl_ib_exe, dsl_tx_pack, dsl_rx_unpk and dsl_csr and the replay SRAM port of dsl_tx_rply came later and are not in that netlist. The equivalence proof of dsl_tx_rply (`make equiv`) is likewise of its netlist before the replay SRAM port change, because synthesis was not run again. |
+| Netlist of an earlier commit | `make netlist-test` and `make netlist-xreset` passed on the whole-design netlist of commit 6010104. The last timing changes of dsl_ib_exe, dsl_tx_pack, dsl_rx_unpk and dsl_csr and the replay SRAM port of dsl_tx_rply came later and are not in that netlist. |
 | Flop count of dsl_ob_trk | The stale request drop at a loss adds about 11 flops to the 11,982 measured alone before it (budget 12,000); the whole-design synthesis, which includes the drop, does not report units alone. |
 | Tests at other seeds | CI runs seed 1. Every unit and the top-level tests bringup_switch and rw_directed were run at seeds 1, 2, 3, 5 and 7 (top level 1 to 5). Two fail: ob_trk quarantine_at_offer_load at seed 5 counts 19 quarantined read tags handed out against its floor of more than 20, and link sram_pins_from_flops at seed 7 has 694 replay SRAM writes against its floor of more than 700, because the loss of the test drops more queued flits at that seed. Every check of design behaviour passes in both. The RAM and register-file checkers have no reset input and check from the first clock edge after time 0. |
 | Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 191 s on a loaded machine (`make model`), and `model/tx_rply.m` once reached the five-minute limit in its liveness phase on a machine loaded about twice over. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
