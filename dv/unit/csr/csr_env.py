@@ -73,9 +73,9 @@ class MgtRequest:
 
 
 class CsrEnv:
-    def __init__(self, dut, seed: int = 1, max_errors: int = 10) -> None:
+    def __init__(self, dut, salt: int = 1, max_errors: int = 10) -> None:
         self.dut = dut
-        self.rng = random.Random(seed)
+        self.rng = random.Random(f"{cocotb.RANDOM_SEED}-{salt}")
         self.model = CsrModel()
         self.max_errors = max_errors
         self.errors: list[str] = []
@@ -123,7 +123,9 @@ class CsrEnv:
         dut.mgt_csr_req_mgr.value = 0
         dut.rst_n.value = 0
 
-        self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "apb"), dut.clk, seednum=seed)
+        self.apb = ApbMaster(
+            Apb4Bus.from_prefix(dut, "apb"), dut.clk, seednum=self.rng.getrandbits(24)
+        )
         self.apb.return_int = True
 
         cocotb.start_soon(self._start_clock())

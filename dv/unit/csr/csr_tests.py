@@ -50,8 +50,8 @@ def unmapped_addresses(env: CsrEnv, count: int) -> list[int]:
     return found
 
 
-async def start(dut, seed: int = 1) -> CsrEnv:
-    env = CsrEnv(dut, seed=seed)
+async def start(dut, salt: int = 1) -> CsrEnv:
+    env = CsrEnv(dut, salt=salt)
     await env.reset()
     await env.cycles(2)
     return env
@@ -82,7 +82,7 @@ async def test_reset_values(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_rw_access(dut):
-    env = await start(dut, seed=2)
+    env = await start(dut, salt=2)
     regs = sorted(REGS.values(), key=lambda r: r.addr)
     for reg in regs:
         if fw_reg(reg.addr) or reg.name == "IRQ_STATUS":
@@ -108,7 +108,7 @@ async def test_rw_access(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_pstrb(dut):
-    env = await start(dut, seed=3)
+    env = await start(dut, salt=3)
     targets = [reg for reg in REGS.values() if reg.stored and not fw_reg(reg.addr)]
     for _ in range(300):
         reg = env.rng.choice(targets)
@@ -128,7 +128,7 @@ async def test_pstrb(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_counters(dut):
-    env = await start(dut, seed=4)
+    env = await start(dut, salt=4)
 
     # Directed: a burst of pulses with no clear in flight
     rates = [0.05 + 0.05 * (i % 5) for i in range(len(EVENT_INPUTS))]
@@ -165,7 +165,7 @@ async def test_counters(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_counter_saturation(dut):
-    env = await start(dut, seed=5)
+    env = await start(dut, salt=5)
     for index in range(len(COUNTERS)):
         start_value = CNT_MAX - env.rng.randint(0, 20)
         await RisingEdge(dut.clk)
@@ -193,7 +193,7 @@ async def test_counter_saturation(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_interrupts(dut):
-    env = await start(dut, seed=6)
+    env = await start(dut, salt=6)
     all_bits = sum(1 << bit for bit, _ in IRQ_BITS.values())
 
     # Events with every bit disabled never raise irq
@@ -245,7 +245,7 @@ async def test_irq_event_classes(dut):
     """Notification timeout, abort and stale response: irq rises for each
     enabled class from each of its inputs, stays low for the class left
     disabled, and falls after the write-one-to-clear."""
-    env = await start(dut, seed=16)
+    env = await start(dut, salt=16)
     classes = ["NTF_TMO", "ABORT", "STALE"]
     for disabled in classes:
         enabled = [name for name in classes if name != disabled]
@@ -284,7 +284,7 @@ async def test_irq_event_classes(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_firewall(dut):
-    env = await start(dut, seed=7)
+    env = await start(dut, salt=7)
     env.fw_latency = (1, 12)
     await env.apb_write(addr("IRQ_ENABLE"), 1 << IRQ_BITS["FW_DONE"][0])
     written = {}
@@ -339,7 +339,7 @@ async def test_firewall(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_mgt_ops(dut):
-    env = await start(dut, seed=8)
+    env = await start(dut, salt=8)
     owner = addr("PORT_OWNER")
     first, second = 0x1111_0001, 0x2222_0002
 
@@ -408,7 +408,7 @@ async def test_mgt_ops(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_mgt_back_to_back(dut):
-    env = await start(dut, seed=9)
+    env = await start(dut, salt=9)
     owner = addr("PORT_OWNER")
     for round_index in range(8):
         managers = [0x100 + 16 * round_index + k for k in range(4)]
@@ -428,7 +428,7 @@ async def test_mgt_back_to_back(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_mgt_random(dut):
-    env = await start(dut, seed=10)
+    env = await start(dut, salt=10)
     env.mgt_gap = 0.3
     env.set_event_rates(0.01)
     targets = list(REGS) + unmapped_addresses(env, 30)
@@ -452,7 +452,7 @@ async def test_mgt_random(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_apb_mgt_race(dut):
-    env = await start(dut, seed=11)
+    env = await start(dut, salt=11)
     orders = set()
     for target, op in ((addr("PORT_OWNER"), OP_CWRITE), (addr("DEV_ID"), OP_WRITE),
                        (addr("NTF_REG2"), OP_CWRITE)):
@@ -508,7 +508,7 @@ async def test_apb_mgt_window_race(dut):
     several after it, including the cycles next to it. The management write
     enable and value are registered in the read cycle, so the register must
     end with the value of whichever write took effect last."""
-    env = await start(dut, seed=13)
+    env = await start(dut, salt=13)
     orders = set()
     adjacent = 0
     targets = ("OBW_LBASE_LO3", "OBW_CTRL5", "IBW_BASE_HI7", "IBW_CTRL2")
@@ -564,7 +564,7 @@ async def test_apb_mgt_window_race(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_cfg_outputs(dut):
-    env = await start(dut, seed=12)
+    env = await start(dut, salt=12)
     # Mask of every SIZE value, from an independent formula
     for size in range(64):
         window = env.rng.randrange(32)
@@ -612,7 +612,7 @@ async def test_cfg_outputs(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_reset_first_cycle(dut):
-    env = CsrEnv(dut, seed=13)
+    env = CsrEnv(dut, salt=13)
     for round_index in range(3):
         await RisingEdge(dut.clk)
         dut.rst_n.value = 0
@@ -642,7 +642,7 @@ async def test_first_cycle_reads(dut):
     """After traffic has changed every kind of register, reset is asserted
     and an APB read whose setup phase is the first cycle after reset returns
     the reset value, for a spread of registers including every counter."""
-    env = CsrEnv(dut, seed=17)
+    env = CsrEnv(dut, salt=17)
     await env.reset()
     await env.cycles(2)
     targets = [reg for reg in REGS.values() if not fw_reg(reg.addr)]
@@ -671,7 +671,7 @@ async def test_first_cycle_reads(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
-    env = await start(dut, seed=14)
+    env = await start(dut, salt=14)
     env.fw_latency = (30, 40)
     env.set_event_rates(0.2)
     env.lnk_state_random = True
@@ -711,7 +711,7 @@ async def test_reset_mid_traffic(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
 async def test_random_mix(dut):
-    env = await start(dut, seed=15)
+    env = await start(dut, salt=15)
     env.mgt_gap = 0.5
     env.fw_latency = (1, 20)
     env.lnk_state_random = True
@@ -750,7 +750,7 @@ async def test_obw_write_strobes(dut):
     reads of the same word, with management writes to the same window
     committing in between, read back the value the model expects, and the
     configuration outputs follow every write."""
-    env = await start(dut, seed=23)
+    env = await start(dut, salt=23)
     rng = env.rng
     names = ["OBW_CTRL", "OBW_LBASE_LO", "OBW_LBASE_HI", "OBW_RBASE_LO", "OBW_RBASE_HI"]
     for _ in range(60):
@@ -776,7 +776,7 @@ async def test_ibw_write_strobes(dut):
     to back with reads of the same word, with management writes to the same
     window committing in between, read back the value the model expects, and
     the configuration outputs follow every write."""
-    env = await start(dut, seed=29)
+    env = await start(dut, salt=29)
     rng = env.rng
     names = ["IBW_CTRL", "IBW_BASE_LO", "IBW_BASE_HI"]
     for _ in range(60):

@@ -20,6 +20,10 @@ IDS = 128
 CONTEXTS = 128
 
 
+def new_rng(salt):
+    return random.Random(f"{cocotb.RANDOM_SEED}-{salt}")
+
+
 def plusarg(name):
     if name not in cocotb.plusargs:
         raise AssertionError(f"plusarg +{name} is missing")
@@ -98,7 +102,7 @@ class QueueDriver:
 @cocotb.test()
 async def queue_random(dut):
     """Random push and pop rates against a reference FIFO."""
-    rng = random.Random(11)
+    rng = new_rng(11)
     await start(dut, QUEUE_INPUTS)
     drv = QueueDriver(dut, rng)
     for push_p, pop_p in [(0.5, 0.5), (0.9, 0.3), (0.3, 0.9), (1.0, 1.0), (0.7, 0.7)]:
@@ -110,7 +114,7 @@ async def queue_random(dut):
 @cocotb.test()
 async def queue_full_empty(dut):
     """Fill to the depth, refuse more, drain one per cycle, then empty."""
-    rng = random.Random(12)
+    rng = new_rng(12)
     await start(dut, QUEUE_INPUTS)
     drv = QueueDriver(dut, rng)
     await drv.run(drv.depth + 8, 1.0, 0.0)
@@ -132,7 +136,7 @@ async def queue_full_empty(dut):
 @cocotb.test()
 async def queue_same_cycle(dut):
     """Push and pop in one cycle: empty, with one entry, and with a backlog."""
-    rng = random.Random(13)
+    rng = new_rng(13)
     await start(dut, QUEUE_INPUTS)
     drv = QueueDriver(dut, rng)
 
@@ -159,7 +163,7 @@ async def queue_same_cycle(dut):
 async def queue_reset_mid_traffic(dut):
     """Reset under traffic empties the queue, and a push in the first cycle
     after reset pops normally."""
-    rng = random.Random(14)
+    rng = new_rng(14)
     await start(dut, QUEUE_INPUTS)
     drv = QueueDriver(dut, rng)
     for _ in range(4):
@@ -217,7 +221,7 @@ class FreeDriver:
 @cocotb.test()
 async def free_alloc_all(dut):
     """Every index once after reset, then none, then freed ones oldest first."""
-    rng = random.Random(21)
+    rng = new_rng(21)
     await start(dut, FREE_INPUTS)
     drv = FreeDriver(dut, rng)
     for index in range(CONTEXTS):
@@ -232,7 +236,7 @@ async def free_alloc_all(dut):
 async def free_same_cycle(dut):
     """An index freed in one cycle is allocated in the next, also when every
     other index is held."""
-    rng = random.Random(22)
+    rng = new_rng(22)
     await start(dut, FREE_INPUTS)
     drv = FreeDriver(dut, rng)
     for _ in range(CONTEXTS):
@@ -247,7 +251,7 @@ async def free_same_cycle(dut):
 @cocotb.test()
 async def free_reset_mid_traffic(dut):
     """Reset under traffic hands out 0 to 127 again from the first cycle."""
-    rng = random.Random(23)
+    rng = new_rng(23)
     await start(dut, FREE_INPUTS)
     for _ in range(3):
         drv = FreeDriver(dut, rng)
@@ -422,7 +426,7 @@ def dut_bit(signal, index):
 @cocotb.test()
 async def list_random(dut):
     """Random appends and bursts over a few IDs, strays included."""
-    rng = random.Random(31)
+    rng = new_rng(31)
     await start(dut, LIST_INPUTS)
     drv = ListDriver(dut, rng, [3, 77, 120])
     for app_p, beat_p in [(0.6, 0.6), (0.9, 0.4), (0.4, 0.9), (1.0, 1.0)]:
@@ -443,7 +447,7 @@ async def list_random(dut):
 async def list_back_to_back(dut):
     """Single-beat bursts every cycle on one ID while appends to it continue,
     so the pop, the lookup and the append meet in every cycle."""
-    rng = random.Random(32)
+    rng = new_rng(32)
     await start(dut, LIST_INPUTS)
     drv = ListDriver(dut, rng, [9])
     await drv.run(3000, 1.0, 1.0, stray_p=0.0, max_beats=1)
@@ -462,7 +466,7 @@ async def list_two_stage_appends(dut):
     after the append, as the context fill of issue stage 2 makes them. Pops
     hold the head port, so appends to empty lists park while two more are
     already on their way."""
-    rng = random.Random(35)
+    rng = new_rng(35)
     await start(dut, LIST_INPUTS)
     drv = ListDriver(dut, rng, [9, 10, 11, 12], append_delay=2, burst_gap=1)
     await drv.run(3000, 1.0, 1.0, stray_p=0.0, max_beats=1)
@@ -486,7 +490,7 @@ async def list_three_stage_appends(dut):
     of the contexts makes them, and bursts from the cycle of the append
     itself, the earliest R of a read. Pops hold the head port, so appends to
     empty lists park while three more are already on their way."""
-    rng = random.Random(36)
+    rng = new_rng(36)
     await start(dut, LIST_INPUTS)
     drv = ListDriver(dut, rng, [9, 10, 11, 12], append_delay=3, burst_gap=0)
     await drv.run(3000, 1.0, 1.0, stray_p=0.0, max_beats=1)
@@ -509,7 +513,7 @@ async def list_three_stage_appends(dut):
 @cocotb.test()
 async def list_full_empty(dut):
     """Every context in a list, then all popped, then only strays."""
-    rng = random.Random(33)
+    rng = new_rng(33)
     await start(dut, LIST_INPUTS)
     drv = ListDriver(dut, rng, list(range(0, 128, 5)))
     while drv.free or drv.staged:
@@ -525,7 +529,7 @@ async def list_full_empty(dut):
 async def list_reset_mid_traffic(dut):
     """Reset under traffic empties every list, and an append in the first
     cycle after reset is found by its burst."""
-    rng = random.Random(34)
+    rng = new_rng(34)
     await start(dut, LIST_INPUTS)
     drv = ListDriver(dut, rng, [5, 6, 7])
     for _ in range(4):
