@@ -271,6 +271,9 @@ async def free_reset_mid_traffic(dut):
 # ----------------------------------------------------------------------------
 # Per-ID lists
 # ----------------------------------------------------------------------------
+# Lookup in stage 1 and pop in stage 2 after the last beat, release after that
+RELEASE_DELAY = 3
+
 LIST_INPUTS = [
     "app_valid",
     "app_id",
@@ -290,7 +293,10 @@ class ListDriver:
     An entry is appended append_delay cycles after it is picked, with the
     tail of its ID as the caller finds it, and its burst can start burst_gap
     cycles after the append, as at the manager port. A stray burst targets an
-    ID with nothing outstanding.
+    ID with nothing outstanding. A context returns to the pool in the cycle
+    after the stage-2 pop of its last beat, because the executor frees a
+    context only once its response is taken, so no context is appended again
+    while its earlier entry is still listed.
     """
 
     def __init__(self, dut, rng, ids, append_delay=1, burst_gap=2):
@@ -305,6 +311,7 @@ class ListDriver:
         self.fifos = {i: deque() for i in range(IDS)}
         self.tails = {}
         self.free = deque(range(CONTEXTS))
+        self.releasing = deque()
         self.staged = deque()
         self.burst = None
         self.lookup = None
@@ -332,6 +339,8 @@ class ListDriver:
         dut = self.dut
         await FallingEdge(dut.clk)
         self.cycle_no += 1
+        while self.releasing and self.releasing[0][0] <= self.cycle_no:
+            self.free.append(self.releasing.popleft()[1])
 
         # Append of the oldest staged entry once it is due
         dut.app_valid.value = 0
@@ -374,7 +383,7 @@ class ListDriver:
             if beats == 1:
                 self.burst = None
                 if entry is not None:
-                    self.free.append(entry & 0x7F)
+                    self.releasing.append((self.cycle_no + RELEASE_DELAY, entry & 0x7F))
             else:
                 self.burst = [ident, entry, beats - 1, False]
         await settle()
@@ -454,10 +463,23 @@ async def list_back_to_back(dut):
     await drv.run(2000, 0.7, 1.0, stray_p=0.02, max_beats=2)
     drv.ids = [9, 10]
     await drv.run(3000, 1.0, 1.0, stray_p=0.02, max_beats=1)
+
+    # Short list, so the pop of the tail often meets the next append
+    drv.ids = [9]
+    await drv.run(3000, 0.4, 1.0, stray_p=0.0, max_beats=1)
     await drv.drain()
     dut._log.info("%d pops met an append to their ID", drv.pop_meets_append)
     assert drv.known > 3000
     assert drv.pop_meets_append > 20, "too few pops met an append after their tail"
+
+
+async def backlog_with_spread_appends(drv):
+    """A backlog on four IDs pops every cycle while appends spread over every
+    ID, so most appends go to empty lists and park behind the pops."""
+    drv.ids = [9, 10, 11, 12]
+    await drv.run(200, 1.0, 0.0)
+    drv.ids = list(range(IDS))
+    await drv.run(4000, 1.0, 1.0, stray_p=0.0, max_beats=1)
 
 
 @cocotb.test()
@@ -473,6 +495,7 @@ async def list_two_stage_appends(dut):
     await drv.run(3000, 0.8, 1.0, stray_p=0.05, max_beats=2)
     drv.ids = list(range(0, 128, 9))
     await drv.run(3000, 1.0, 1.0, stray_p=0.02, max_beats=1)
+    await backlog_with_spread_appends(drv)
     await drv.drain()
     dut._log.info(
         "%d lookups, %d cycles with a head write waiting, %d with every slot taken",
@@ -497,6 +520,7 @@ async def list_three_stage_appends(dut):
     await drv.run(3000, 0.8, 1.0, stray_p=0.05, max_beats=2)
     drv.ids = list(range(0, 128, 9))
     await drv.run(3000, 1.0, 1.0, stray_p=0.02, max_beats=1)
+    await backlog_with_spread_appends(drv)
     await drv.drain()
     dut._log.info(
         "%d lookups, %d pops met an append, %d cycles with a head write waiting, %d with every slot taken",
