@@ -897,6 +897,9 @@ def retrain_loss_window(lock_fall: int, retrain_tmo: int):
 # Notifications
 # ----------------------------------------------------------------------------
 NTF_UNIT = 1024
+# An ack whose last flit was on pcs_rx this many cycles before an
+# examination has reached the agent by then
+ACK_PATH_MAX = 32
 
 
 @dataclass
@@ -907,6 +910,7 @@ class Notice:
     value: int
     attach_cycle: int
     units: list = field(default_factory=list)  # units of the round with a copy
+    optional: list = field(default_factory=list)  # units whose copy depends on the ack path
     end: Optional[str] = None  # "acked", "timeout", "dropped", "stopped" or "round"
 
     @property
@@ -926,9 +930,14 @@ class NotificationModel:
     acknowledgement policies (ack_after: None never, k after k resends).
 
     An acknowledgement is taken to reach the agent before the next
-    examination of its entry. A change of NTF_REG to another nonzero manager
-    drops the entry's pending notifications and their acknowledgement wait,
-    so the new manager hears of the next event only.
+    examination of its entry, unless the arrivals of the acks at pcs_rx are
+    given (ack_arrived). An ack that arrives within ACK_PATH_MAX cycles
+    before an examination may or may not count there, so the copy of that
+    unit is optional, and so is a timeout decided there.
+
+    A change of NTF_REG to another nonzero manager drops the entry's
+    pending notifications and their acknowledgement wait, so the new
+    manager hears of the next event only.
     """
 
     def __init__(self, attach_count: int = 0, detach_count: int = 0, detach_pending: bool = False):
@@ -940,6 +949,8 @@ class NotificationModel:
         self.ack_after = {}
         self.notices = []
         self.timeouts = []  # (entry, attach cycle)
+        self.optional_timeouts = []  # those that depend on the ack path
+        self.ack_arrivals = None  # (manager, tid) -> cycles on pcs_rx
         self.done_until = None
 
     def _add(self, cycle, what, *args):
@@ -960,6 +971,22 @@ class NotificationModel:
 
     def policy(self, manager: int, ack_after: Optional[int]):
         self.ack_after[manager] = ack_after
+
+    def ack_arrived(self, cycle: int, manager: int, tid: int):
+        """The last flit of an MGT_NTF_ACK was accepted on pcs_rx in cycle."""
+        if self.ack_arrivals is None:
+            self.ack_arrivals = {}
+        self.ack_arrivals.setdefault((manager, tid), []).append(cycle)
+
+    def _ack_state(self, notice, exam):
+        """"acked", "maybe" or None for a notice at an examination."""
+        if self.ack_arrivals is None:
+            policy = self.ack_after.get(notice.manager)
+            return "acked" if policy is not None and len(notice.units) > policy else None
+        arrivals = [c for c in self.ack_arrivals.get((notice.manager, notice.tid), []) if c > notice.attach_cycle]
+        if not arrivals or min(arrivals) >= exam:
+            return None
+        return "acked" if min(arrivals) + ACK_PATH_MAX <= exam else "maybe"
 
     def run(self, until: int) -> list:
         """Every notification of the rounds that start before `until`, with
@@ -1036,10 +1063,13 @@ class NotificationModel:
                         apply(events[index])
                         index += 1
                     mine = [n for n in pending if n.entry == entry and n.end is None]
+                    maybe = []
                     for notice in mine:
-                        policy = self.ack_after.get(notice.manager)
-                        if policy is not None and len(notice.units) > policy:
+                        ack = self._ack_state(notice, exam)
+                        if ack == "acked":
                             notice.end = "acked"
+                        elif ack == "maybe":
+                            maybe.append(notice)
                     mine = [n for n in mine if n.end is None]
                     if not mine:
                         continue
@@ -1048,9 +1078,13 @@ class NotificationModel:
                         for notice in mine:
                             notice.end = "timeout"
                         self.timeouts.append((entry, attach_cycle))
+                        if len(maybe) == len(mine):
+                            self.optional_timeouts.append((entry, attach_cycle))
                     elif state["interval"] and unit == next_resend[entry]:
                         for notice in mine:
                             notice.units.append(unit)
+                            if any(notice is other for other in maybe):
+                                notice.optional.append(unit)
                         next_resend[entry] += state["interval"]
                 pending = [n for n in pending if n.end is None]
                 if attach_cycle + 1 + NTF_UNIT * unit >= round_end:

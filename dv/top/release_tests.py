@@ -606,6 +606,32 @@ FAULT_NTF_ACKS = (None, 1)  # never, and after the first resend
 FAULT_NTF_TIMEOUT = 3
 
 
+def watch_ntf_acks(env, name, model):
+    """Tells the model in which cycle the last flit of each MGT_NTF_ACK is
+    accepted on the pcs_rx of an instance, by the receive rule of the link
+    layer (CRC-good, not uncorrectable, the expected seq)."""
+    side, end = env.sides[name], env.ends[name]
+    state = {"epoch": None, "expected": 0, "unpacker": F.Unpacker()}
+
+    def hook(cycle):
+        if end.epoch != state["epoch"]:
+            state.update(epoch=end.epoch, expected=0, unpacker=F.Unpacker())
+        if side.rx_next is None or not side.locked:
+            return
+        flit, uncorr = side.rx_next
+        if uncorr or not F.crc_ok(flit):
+            return
+        header, quanta = F.split_flit(flit)
+        if header.kind != D.KIND_DATA or header.seq != state["expected"]:
+            return
+        state["expected"] = D.seq_add(header.seq, 1)
+        for msg in state["unpacker"].feed(quanta):
+            if isinstance(msg, F.Mgt) and msg.opcode == D.OPC_MGT_NTF_ACK:
+                model.ack_arrived(cycle + 1, msg.manager, msg.tid)
+
+    env.hooks.append(hook)
+
+
 @release_test()
 async def ntf_timeout_under_faults(dut):
     """Two managers register for a's events by path, one never
@@ -621,6 +647,9 @@ async def ntf_timeout_under_faults(dut):
                 for port, manager_id, policy in zip(FAULT_NTF_PORTS, FAULT_NTF_MANAGERS, FAULT_NTF_ACKS)]
     await env.start()
     model = NotificationModel()
+    # Under faults an ack can reach a after the next examination of its
+    # entry, so the model takes the ack arrivals from the wire
+    watch_ntf_acks(env, "a", model)
     for entry, manager in enumerate(managers):
         model.policy(manager.manager_id, manager.ack_after)
         await env.reg_write("a", D.ntf_reg(D.REG_NTF_REG, entry), manager.manager_id)
@@ -678,10 +707,15 @@ async def ntf_timeout_under_faults(dut):
                               f"{[hex(n.value) for n in mine if n.attach_cycle == attach]}")
         for notice in (n for n in mine if n.attach_cycle == attach):
             copies = [cycle for cycle, msg in got if msg.value == notice.value]
-            if len(copies) != len(notice.units):
+            units = notice.units
+            without = [unit for unit in units if unit not in notice.optional]
+            if notice.optional and len(copies) == len(without):
+                units = without
+            if len(copies) != len(units):
+                optional = f", unit {notice.optional} optional" if notice.optional else ""
                 env.errors.append(f"{who} {notice.kind}: {len(copies)} copies in {copies}, expected "
-                                  f"{len(notice.units)} (units {notice.units})")
-            for cycle, unit in zip(copies, notice.units):
+                                  f"{len(notice.units)} (units {notice.units}{optional})")
+            for cycle, unit in zip(copies, units):
                 if cycle < notice.copy_cycle(unit):
                     env.errors.append(f"{who} {notice.kind} copy of unit {unit} in {cycle}, due in "
                                       f"{notice.copy_cycle(unit)}")
@@ -694,10 +728,13 @@ async def ntf_timeout_under_faults(dut):
                           f"expected {expected_gap}")
     sent = len(notices)
     resent = sum(len(n.units) - 1 for n in notices)
-    for index, expected in zip((D.CNT_NTF_SENT, D.CNT_NTF_RESENT, D.CNT_NTF_TMO), (sent, resent, len(model.timeouts))):
+    optional = (0, sum(len(n.optional) for n in notices), len(model.optional_timeouts))
+    for index, expected, spare in zip((D.CNT_NTF_SENT, D.CNT_NTF_RESENT, D.CNT_NTF_TMO),
+                                      (sent, resent, len(model.timeouts)), optional):
         value = await env.reg_read("a", D.counter_reg(index), check=False)
-        if value != expected:
-            env.errors.append(f"counter {index} is {value}, expected {expected}")
+        if not expected - spare <= value <= expected:
+            allowed = f"{expected - spare} to {expected}" if spare else f"{expected}"
+            env.errors.append(f"counter {index} is {value}, expected {allowed}")
     report(dut, f"{sent} notifications, {resent} resends, {len(model.timeouts)} timeouts, "
                 f"{fault_count(env)} faults injected")
     await env.reg_write("a", D.REG_IRQ_ENABLE, 0)

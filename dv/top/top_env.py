@@ -575,11 +575,21 @@ class Env:
             if self.mode == "switch":
                 busy = busy or any(not e.quiescent() for e in self.ends.values())
                 busy = busy or any(not p.idle() for p in self.switch.peers().values())
+                busy = busy or any(not self._port_caught_up(name) for name in self.ends)
             if not busy:
                 await self.cycles(600)
                 return
             await self.cycles(1)
         raise BenchError("bench did not go idle")
+
+    def _port_caught_up(self, name):
+        """The switch port has accepted every new DATA flit the instance sent
+        in this session. After a lost NAK the instance's last flits, and the
+        credits they return, wait for its replay timer."""
+        end = self.ends[name]
+        if end.state not in (D.LST_UP, D.LST_RETRAIN):
+            return True
+        return end.expected == self.sides[name].monitor.next_new
 
     # ------------------------------------------------------------------
     # Python peers as requesters and managers
