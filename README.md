@@ -119,7 +119,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
 | Control outputs after reset from X, synthesized netlist in Icarus | all known | All 16 known for 2,600 cycles on the 613,432-cell netlist of commit 6010104 (the whole-design `make synth` above). The run without reset fails at cycle 0, as it must. Build 2.3 min at 6.8 GB, reset run 11.7 min at 2.5 GB | `make netlist-xreset` |
 | rw_directed with the synthesized netlist as instance a | passes | Passes in Icarus with the 613,432-cell netlist of commit 6010104 as instance a and the RTL of this release as instance b, 8,799 cycles in 42.5 min at 6.6 GB peak. It also passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
-| Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | Proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). dsl_tx_rply of this release, from the synthesis of its fifth layout run, was proved in 25.6 min at 1.4 GB with `EQUIV_TIMEOUT=3600` on a machine loaded with three layouts; its first try stopped at the default limit of 900 s, undecided. The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse and dsl_ob_trk_tags are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (under 6 min and 1.2 GB each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine) | `make equiv` |
+| Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | Proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). dsl_tx_rply of this release, from the synthesis of its fifth layout run, was proved in 25.6 min at 1.4 GB with `EQUIV_TIMEOUT=3600` on a machine loaded with three layouts; its first try stopped at the default limit of 900 s, undecided. The netlist of its sixth layout run was proved in 17.0 min at 1.4 GB with the same limit. The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse and dsl_ob_trk_tags are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (under 6 min and 1.2 GB each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | Pass, variants fail as expected. `model/tx_rply.m` with the pending replay SRAM write: 2,210,771 states in 191 s, run alone on a loaded machine. The other models were not run again (slowest 130 s) | `make model` |
 | Mutants (deliberate one-line faults) | at least 30 one-line faults across the units, every one killed or proved equivalent, at most two waived | 41 rows, 39 killed and 2 waived as equivalent (M001, M049). Thirteen drawn rows (M003, M005 to M009, M013, M024, M027, M028, M033, M046, M052) left the table with their lines | `make mutants` (in `make ci`) |
 | Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. 11 of 23 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags). Two more were globally routed without overflow and have no detailed route (tables below), dsl_tx_pack_part_body has none after two runs, and nine were not run | `make pnr` |
@@ -238,7 +238,7 @@ of their runs.
 
 | Partition | Runs | Best result | Target |
 |---|---|---|---|
-| dsl_tx_rply | 5 | Attempt 5, on the present RTL, was placed, its clock tree built with 2,242 hold buffers and globally routed without overflow, with 141.5 ps setup slack at WC and 811 more hold buffers after global routing. It was then killed by the kernel for lack of memory at 12.0 GB, 5 min into detailed routing, while three other flow runs and CI shared the machine (110 min from synthesis, 22 of them paused). Of the clock tree hold buffers, 592 drive the write data pins of the replay SRAMs directly, because the macro model asks 50 ps of hold at every input and the repair aims 30 ps past it, 444 drive flops and 797 drive further buffers. Attempt 3, before the replay SRAM port change, stopped in detailed routing with 10,439 violations after its first iteration, 3 h 40 min from the floorplan | `make pnr` |
+| dsl_tx_rply | 6 | Attempt 6, on the present RTL and with the machine to itself (detailed routing on 8 threads, the earlier steps on 2 threads beside another layout), gave the same placement, clock tree and global route as attempt 5 (141.5 ps setup slack at WC, 29.6 ps hold slack, 53,410 cells). The first iteration of detailed routing left 10,780 violations after 13.5 min at 22.9 GB, and the kernel killed the run for lack of memory early in the second iteration, at 23.1 GB. Detailed routing of this partition therefore needs fewer router threads, or a change to the placement of its four replay SRAMs and the 3,053 hold buffers around them, before it fits on a machine of 24 GB. Attempt 5 was placed, its clock tree built with 2,242 hold buffers and globally routed without overflow, with 141.5 ps setup slack at WC and 811 more hold buffers after global routing. It was then killed by the kernel for lack of memory at 12.0 GB, 5 min into detailed routing, while three other flow runs and CI shared the machine (110 min from synthesis, 22 of them paused). Of the clock tree hold buffers, 592 drive the write data pins of the replay SRAMs directly, because the macro model asks 50 ps of hold at every input and the repair aims 30 ps past it, 444 drive flops and 797 drive further buffers. Attempt 3, before the replay SRAM port change, stopped in detailed routing with 10,439 violations after its first iteration, 3 h 40 min from the floorplan | `make pnr` |
 | dsl_ob_axi | 3 | The first two runs failed global routing with congestion (63 overflows at 35% utilization and 0.55 density, 662 at 30% and 0.45) at the read pins of the write-buffer SRAMs, where the response data from `trk_axi_r_data` to `s_axi_rdata` crossed them. The third places the nine SRAMs by hand as a spine across a 440 x 300 um die with the pins of each column facing its own logic, puts the wide port groups on the edges that face their logic (`syn/units/dsl_ob_axi_pins.tcl`), and splits the SRAM clock wires over 60 um after clock tree synthesis. The SRAM clock tree had reached the far SRAM column up to 126 ps after the write assembly flops at BC through unbuffered wires, which caused the hold violations at the SRAM write data pins, not the port budget. It was globally routed without overflow (13% of the tracks), with 3.6 ps setup slack at WC, 9,045 hold buffers after clock tree synthesis and 1,001 after global routing, and was stopped at the start of detailed routing for time (this run resumed from the placement of a run that had stopped in clock tree synthesis with the SRAM clock unchanged; 92 min from placement, 3.2 GB). The setup slack is thin on `axi_trk_rd_ready` into the stage 2 enables of the AR decoder over long wires, which registering that ready would remove. Most of the hold buffers are on ports, because `syn/cts_latency.tcl` takes every port latency from one early flop while the clock tree of this die has 227 ps of skew | `make pnr` |
 | dsl_tx_pack_part_body | 2 | The first run stopped at pin placement, because its 7,279 ports need an edge of 175 um. The second, with a 180 um die, was globally routed and was killed by the kernel for lack of memory in detailed routing at 12.7 GB, while three other flow runs and CI shared the machine | `make pnr` |
 
@@ -265,7 +265,7 @@ found by review, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout not complete | 11 of the 23 partitions are routed clean at both corners (tables above). dsl_tx_rply (five runs) and dsl_ob_axi (three runs) were globally routed without overflow and have no detailed route, because the runs were killed for memory or stopped for time. dsl_tx_pack_part_body has no route after two runs. Nine partitions were not run. `make pnr` therefore does not pass, and no release is stated. |
+| Layout not complete | 11 of the 23 partitions are routed clean at both corners (tables above). dsl_tx_rply (six runs, the last killed for memory at 23.1 GB with the machine to itself) and dsl_ob_axi (three runs) were globally routed without overflow and have no detailed route, because the runs were killed for memory or stopped for time. dsl_tx_pack_part_body has no route after two runs. Nine partitions were not run. `make pnr` therefore does not pass, and no release is stated. |
 | Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each unit and partition alone with its port budgets (`make synth-units`). Missed after three rounds of pipeline work: dsl_ob_trk_tags 434.0 ps (`alloc_id` through the per-ID list valid to `last_q`), dsl_ob_trk_part_core 515.3 ps (`s2_err_q` through the local failure test to `alloc_want`), dsl_tx_pack alone 515.8 ps (shadow read pointer to `pack_axi_rd_valid`; every packer partition alone meets the rule), dsl_mgt 511.8 ps (`NTF_REG` through the slot pick), and dsl_csr_part_regs 494.1 ps (`lnk_state` through the management read multiplexer and the compare to the registered write enable). |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
 | Read tags may use the atomic reserve during quarantine | While a quarantined read tag is ready, a plain read may take one of the four read tags kept for data atomics, so an atomic can then wait behind plain reads. Without it, plain reads deadlocked once every read tag was quarantined. |
