@@ -96,8 +96,9 @@ class Bench:
         self.peer_hook = None
         self.lnk_up = 1
         self.id_set = 1
-        # Request ready driven in the current cycle
+        # Request ready and response valid driven in the current cycle
         self.req_ready = False
+        self.rsp_driven = False
 
         # Piece source, one driver per channel (True for writes)
         self.pending_pieces = deque()
@@ -182,6 +183,7 @@ class Bench:
         dut.pack_trk_drop_write.value = 0
         dut.pack_trk_drop_tag.value = 0
         dut.unpk_trk_valid.value = 0
+        self.rsp_driven = False
         dut.unpk_trk_hdr.value = 0
         dut.unpk_trk_data.value = 0
 
@@ -447,6 +449,7 @@ class Bench:
 
         # Responses
         dut.unpk_trk_valid.value = 0
+        self.rsp_driven = False
         if self.peer_hook is not None and self.peer_hook():
             return
         if rng.random() >= self.rsp_prob:
@@ -496,6 +499,7 @@ class Bench:
                               (request.gen + gen_delta) % 16, status, piece.addr, nq)
         dut = self.dut
         dut.unpk_trk_valid.value = 1
+        self.rsp_driven = True
         dut.unpk_trk_hdr.value = hdr
         dut.unpk_trk_data.value = data
         self.rsp_sent += 1

@@ -481,8 +481,10 @@ async def abort_epochs(dut):
 async def abort_commit_race(dut):
     """Responses meet the abort of the same tag in the same cycle: the
     response commits and no abort is counted for it. Other marked tags
-    complete with SLVERR at the deadline."""
+    complete with SLVERR at the deadline. The sweep can reach marked tags
+    while the link is still down, and those are aborted with no response."""
     bound = 400
+    link_down = 40
     bench = Bench(dut, "abort-race")
     bench.start_prob = 1.0
     bench.error_status_prob = 0.0
@@ -492,28 +494,30 @@ async def abort_commit_race(dut):
     await send_lost(bench, 60, 0)
     marked = list(bench.lost)
     bench.loss()
-    await bench.run(40)
-    bench.set_link(1)
 
     rtags = dut.u_rtags
     wtags = dut.u_wtags
     decided = set()
     commits = 0
-    for _ in range(3000):
+    for cycle in range(link_down + 3000):
+        if cycle == link_down:
+            bench.set_link(1)
         await bench.step()
         request = None
         if int(rtags.tmo_valid.value) and int(rtags.tmo_abort.value):
             request = (True, int(rtags.tmo_tag.value))
         elif int(wtags.tmo_valid.value) and int(wtags.tmo_abort.value):
             request = (False, int(wtags.tmo_tag.value))
-        granted = not int(dut.u_cmp.drop_head_valid.value) and \
-            not int(dut.unpk_trk_valid.value)
+        # A response takes the slot first. An input written at this edge reads
+        # back its old value until the write is applied, so the response
+        # valid comes from the bench's own record.
+        granted = not int(dut.u_cmp.drop_head_valid.value) and not bench.rsp_driven
         if request is not None and granted:
             for candidate in marked:
                 key = (candidate.read_tag, candidate.tag)
                 if key == request and id(candidate) not in decided:
                     decided.add(id(candidate))
-                    if rng.random() < 0.5:
+                    if bench.lnk_up and rng.random() < 0.5:
                         data = rng.getrandbits(2048) if candidate.piece.returns_data else 0
                         bench.send_response(candidate, data=data)
                         candidate.piece.outcome = 0
