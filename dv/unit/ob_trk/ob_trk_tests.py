@@ -1168,7 +1168,10 @@ async def quarantine_stall(dut, salt, reads):
     bench.req_ready_prob = 0.5
     bench.r_ready_prob = 1.0
     bench.b_ready_prob = 1.0
-    bench.rsp_delay = (2, 60)
+    # Every answer leaves the peer well inside 2 x TMO_TICK - 16 cycles of its
+    # start, so no answered tag can time out
+    bench.rsp_prob = 1.0
+    bench.rsp_delay = (2, 40)
     monitor = HoldMonitor(bench)
     await bench.start(tmo_tick=tick, quarantine=quarantine_cycles)
 
@@ -1234,6 +1237,7 @@ async def sweep_inspection_race(dut):
     the cycle before it, commits, and the request that follows must not
     complete the tag again or count a timeout."""
     tick = 40
+    requests = 240
     bench = Bench(dut, "sweep-race")
     bench.start_prob = 1.0
     bench.error_status_prob = 0.0
@@ -1246,7 +1250,7 @@ async def sweep_inspection_race(dut):
     commits = {"inspect": 0, "before": 0}
     for _ in range(8000):
         bench.lose_next = True
-        if issued < 120 and len(bench.pending_pieces) < 2 and bench.lines_needed(1):
+        if issued < requests and len(bench.pending_pieces) < 2 and bench.lines_needed(1):
             write = rng.random() < 0.5
             axi_id = rng.choice([1, 2, 3])
             if rng.random() < 0.1:
@@ -1287,12 +1291,12 @@ async def sweep_inspection_race(dut):
             candidate.piece.outcome = 0
             candidate.piece.data = data
             commits[mode] += 1
-        if issued >= 120 and not bench.pending_pieces and bench.driving is None and \
+        if issued >= requests and not bench.pending_pieces and bench.driving is None and \
                 bench.timeout_seen + sum(commits.values()) >= len(bench.lost):
             break
 
     cocotb.log.info("%d timed-out requests, commits %s", len(bench.lost), commits)
-    assert len(bench.lost) == 120, f"only {len(bench.lost)} requests were sent"
+    assert len(bench.lost) == requests, f"only {len(bench.lost)} requests were sent"
     assert commits["inspect"] > 5 and commits["before"] > 5, f"commits {commits}"
     await bench.drain()
     committed = sum(commits.values())
