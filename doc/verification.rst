@@ -65,7 +65,11 @@ wrappers (dsl_ram_1p, dsl_rf_1r1w) have no reset, so their checkers take the res
 that instantiates the wrapper. Their shadow models take every write from that reset on, because
 the contents are not reset.
 Without this rule the ring and tag checkers of dsl_ob_trk stopped the bench at time 0 for some
-seeds (5, 11, 19 and 23 among them).
+seeds (5, 11, 19 and 23 among them). With it, no test of test_ob_trk.py or test_ob_trk_ring.py
+stops at time 0 at any seed from 1 to 30. In a run at seed 23 every checker bound in these
+two benches started at the first rising clock edge after the first reset was released, or one
+edge later for the checks that wait a cycle. In clocks_before_reset that edge follows the 40 clock
+cycles before reset.
 
 Every unit bench asserts reset before the first clock edge. The benches of the common
 primitives, csr, ib_exe, ob_axi and the tx_pack queue drive rst_n high at time 0 and low 1 ns
@@ -1121,10 +1125,12 @@ Tests                                    Seeds            Result
 =======================================  ===============  =====================================
 common, crd, csr, ib_exe, mgt, ob_axi,   1, 2, 3, 5, 7    All pass
 rx_unpk, tx_pack
-ob_trk                                   1, 2, 3, 5, 7    All pass except
-                                                          quarantine_at_offer_load at seed 5,
-                                                          which counts 19 quarantined read
-                                                          takes where it requires more than 20
+ob_trk (one worker)                      1 to 30    All pass. Seeds 1 to 15 ran before
+                                                          the present stimulus of
+                                                          quarantine_stall_write,
+                                                          quarantine_stall_read and
+                                                          sweep_inspection_race, and these
+                                                          three were run again at seeds 1 to 30
 link (test_link.py, test_rply_flush.py,  1, 2, 3, 5, 7    All pass except random_faults_wrap
 test_rply_review.py)                                      at seed 7, where the bench reports a
                                                           second NAK with ack 551 in one error
