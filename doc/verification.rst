@@ -480,7 +480,11 @@ ntf_timeout_under_faults  Two managers registered by path, one silent and one ac
                           after the first resend. A flap of a under corruption, drops and
                           delay with traffic. Copies against the notification model, the
                           silent entry's timeout irq exactly 2 + 1,024 x TIMEOUT cycles after
-                          the attach irq, the three notification counters
+                          the attach irq, the three notification counters. The model takes
+                          each acknowledgement at the cycle it is accepted on pcs_rx of a,
+                          and an examination up to 32 cycles after that may still send a
+                          copy, because the specification gives no latency from pcs_rx to
+                          the management agent
 reset_side_direct_abort   Flit-for-flit mode with corrupted flits and traffic both ways, and
                           ABORT_BOUND 100, below the minimum of 528. b is reset mid-traffic,
                           a declares the loss and completes every request outstanding within
@@ -972,7 +976,8 @@ The seed is set by DSL_SEED (default 1). dv/lib/sim.py passes it to cocotb, whic
 Python random generators of the benches, and to Verilator as +verilator+seed, which with
 +verilator+rand+reset+2 chooses the random initial values. CI sets no DSL_SEED, so every test
 runs at seed 1. Other seeds run with, for example,
-DSL_SEED=5 python3 -m pytest -n 2 dv/unit/ob_trk.
+DSL_SEED=5 python3 -m pytest -n 2 dv/unit/ob_trk. The model tests in dv/model/tests do not read
+DSL_SEED.
 
 make coverage runs the same tests on instrumented builds and then the coverage check described
 under Code coverage. CI runs make coverage in place of make test, so every test runs once.
@@ -1117,30 +1122,70 @@ test_rply_order.py     Transmit order and keepalive (6 cases). The keepalive IDL
                        ahead of a DATA body offered in its slot, and behind a replay or a NAK.
 =====================  ========================================================================
 
-The unit folders and two top-level tests were also run at the seeds of the following table, each
-unit folder with pytest -n 2 and DSL_SEED set. CI runs seed 1 only.
+Every unit bench, the model tests and every top-level test were also run at the seeds of the
+following table, with one pytest worker, DSL_SEED set and assertions on. CI runs seed 1 only.
+The commit is that of the last run of each row. No later commit changes the RTL or these tests.
 
-=======================================  ===============  =====================================
-Tests                                    Seeds            Result
-=======================================  ===============  =====================================
-common, crd, csr, ib_exe, mgt, ob_axi,   1, 2, 3, 5, 7    All pass
-rx_unpk, tx_pack
-ob_trk (one worker)                      1 to 30    All pass. Seeds 1 to 15 ran before
-                                                          the present stimulus of
-                                                          quarantine_stall_write,
-                                                          quarantine_stall_read and
-                                                          sweep_inspection_race, and these
-                                                          three were run again at seeds 1 to 30
-link (test_link.py, test_rply_flush.py,  1, 2, 3, 5, 7    All pass except random_faults_wrap
-test_rply_review.py)                                      at seed 7, where the bench reports a
-                                                          second NAK with ack 551 in one error
-                                                          episode. Its cause is not yet known.
-Top level: bringup_switch, rw_directed   1 to 5           All pass
-=======================================  ===============  =====================================
+==========================  =========  =======  ==============================================
+Tests                       Seeds      Commit   Result
+==========================  =========  =======  ==============================================
+common, crd, mgt, ob_axi,   2 to 5     7752c9d  All pass
+rx_unpk, tx_pack, link
+(all six files),
+test_ib_exe.py
+csr                         1 to 5     a12169b  All pass
+test_ib_exe_store.py        1 to 10    101ebad  All pass
+ob_trk (both files)         1 to 30    116d776  All pass. Seeds 1 to 15 ran before the
+                                                present stimulus of quarantine_stall_write,
+                                                quarantine_stall_read and
+                                                sweep_inspection_race, and these three were
+                                                run again at seeds 1 to 30
+Model tests                 2 to 5     7752c9d  All pass
+Top level (73 tests)        1 to 5     56fb27b  All pass
+==========================  =========  =======  ==============================================
 
-The Yosys elaboration tests and the CRC table test of dv/unit/common do not depend on the seed
-and were run at seed 1 only. test_rply_sram.py and test_rply_write.py were not part of the runs
-at other seeds.
+These runs found faults in the tests only, none in the design. They are given in the
+following table with their fixes. No stimulus floor or check was lowered.
+
+==============================  ==============================================================
+Test and seed                   Fault and fix
+==============================  ==============================================================
+csr, test_ib_exe_store.py,      The stimulus was drawn from fixed generator seeds, so a run at
+every seed                      another seed changed only the initial state. Every generator
+                                now takes the run seed, salted with its former number
+list_random, seeds 2 and 4      The driver returned a context to its pool two cycles before
+                                the list popped it, then appended it again with itself as the
+                                tail. The context free ring is written only when the response
+                                is taken, so the driver now frees a context the cycle after
+                                its pop
+list_two_stage,                 Stimulus floors missed (every pending slot taken, more than 20
+list_three_stage,               pops that meet an append). A backlog phase on four IDs and a
+list_back_to_back,              short-list phase on one ID were added
+seeds 2 to 5
+abort_commit_race, seed 4       With ABORT_BOUND 400 the sweep aborted 26 tags while the link
+                                was still down, and the test watched only after the link came
+                                back. It now watches from the loss
+quarantine_stall_write,         The peer held a ready response 60 cycles after it could send
+seed 8                          it, past the window of 2 x TMO_TICK - 16 cycles in which a
+                                commit is guaranteed, so the tag timed out as specified. The
+                                peer now sends every answer within 40 cycles
+sweep_inspection_race,          Four and five commits of the "before" case where more than
+seeds 9 and 15                  five are required. The test now times out 240 requests instead
+                                of 120, and the lowest count over seeds 1 to 30 is 11
+ntf_timeout_under_faults,       Corrupted resends and a lost NAK left the link to recover on
+seed 5                          a's replay timer, so the acknowledgement reached a after the
+                                next examination and a third copy was correct. The model now
+                                takes acknowledgement arrivals from the wire. The end of the
+                                test also waited only for the switch side, before a's replay
+                                timer resent its last flits and their credits, so the bench now
+                                also waits until every switch port in UP or RETRAIN has taken
+                                every new DATA flit of its instance
+==============================  ==============================================================
+
+The model tests do not read DSL_SEED and use seeds of their own, so their runs at seeds 2 to 5
+repeat seed 1. The Yosys elaboration tests and the CRC table test of dv/unit/common do not
+depend on the seed. Seed 7, at which random_faults_wrap of the link bench failed before its
+NAK episode check was corrected, was not run again.
 
 The unit tests and checker assertions of the following table cover the pipeline cases described
 in the design description.
