@@ -280,6 +280,6 @@ found by review, with its reason.
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
 | Netlist of an earlier commit | `make netlist-test` and `make netlist-xreset` passed on the whole-design netlist of commit 6010104. The last timing changes of dsl_ib_exe, dsl_tx_pack, dsl_rx_unpk and dsl_csr, and the replay SRAM port and the transmit order change of dsl_tx_rply, came later and are not in that netlist. `make synth` was not run again on this release, because layout runs held the machine. |
 | Flop count of dsl_ob_trk | The stale request drop at a loss adds about 11 flops to the 11,982 measured alone before it (budget 12,000); the whole-design synthesis, which includes the drop, does not report units alone. |
-| Tests at other seeds | CI runs seed 1. Every unit bench and every top-level test passes at seeds 2 to 5 (the dsl_ob_trk bench at 1 to 30, the ib_exe storage tests at 1 to 10), on the commits given in the seed table of the verification document. The runs found faults in tests only, which were fixed without lowering a check or a floor. The model tests do not read the seed, so their runs at other seeds repeat seed 1. |
+| Tests at other seeds | CI runs seed 1. Every unit bench and every top-level test passes at seeds 2 to 5 with assertions on: the unit benches on 7752c9d (csr on a12169b, the ib_exe storage tests at seeds 1 to 10 on 101ebad), the dsl_ob_trk bench at seeds 1 to 30 on 116d776, and the 73 top-level tests at seeds 1 to 5 on 56fb27b. The runs found faults in tests only, fixed without lowering a check or a floor, as the seed table of the verification document gives: the csr and ib_exe storage stimulus ignored the seed, list_random freed a context before its pop (seeds 2 and 4), three ib_exe list floors were missed, abort_commit_race (seed 4), quarantine_stall_write (seed 8), sweep_inspection_race (seeds 9 and 15) and ntf_timeout_under_faults (seed 5). The model tests do not read the seed, so their runs at other seeds repeat seed 1. |
 | Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 191 s on a loaded machine (`make model`), and `model/tx_rply.m` once reached the five-minute limit in its liveness phase on a machine loaded about twice over. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
 | cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream; with its default depth of 2, target_write_stream measured 66.7% (`make test`). |
