@@ -110,8 +110,8 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Idle latency, inbound flit to local AR | at most 14 cycles | 12 cycles | `make coverage` (`target_idle_latency`) |
 | Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make coverage` (`target_write_stream`) |
 | 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.4% | `make coverage` (`target_read_stream`) |
-| Flip-flops outside SRAM macros, whole design | at most 85,000 | 70,727 (613,432 cells), before the last changes named below the area table, which add about 75 flops by the unit figures and 2 in dsl_tx_rply | `make synth` |
-| Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 698.8 ps on the dsl_rx_unpk parse position into the continuation range. The credit loop leaves 1,230.0 ps | `make synth` |
+| Flip-flops outside SRAM macros, whole design | at most 85,000 | 70,803 (629,695 cells) on the RTL of this release | `make synth` |
+| Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 634.1 ps, from the dsl_rx_unpk parse remainder (`rem_q`) to its malformed-message flags. The credit loop leaves 1,218.7 ps | `make synth` |
 | Worst setup slack before placement, every unit and partition alone with its port budgets | at least 520 ps | not met in 5 of the 28 units and partitions timed alone (tables below) | `make synth-units` |
 | RTL lines and branches covered, whole design and every unit | at least 90% | 99.7% of lines and 99.1% of branches; every unit at least 95.8% of lines and 91.8% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
 | Cover points of the test plan | every one hit | 181 of 181 hit, and 25 of 25 unnamed checker covers | `make coverage` (in `make ci`) |
@@ -135,9 +135,9 @@ Rows marked with an asterisk were not synthesized again after the last change of
 | Unit | Budget | Flops | Cells | Slack (ps) | Target |
 |---|---|---|---|---|---|
 | dsl_ob_axi | 9,000 | 8,856 | 50,386 | 586.2 | `make synth-units` |
-| dsl_ob_trk | 12,000 | 11,982* | 86,400* | 574.5* (before the stale request drop, which adds about 11 flops) | `make synth-units` |
+| dsl_ob_trk | 12,000 | 11,982* | 86,400* | 574.5* (before the stale request drop; 11,993 flops in the whole-design synthesis of this release) | `make synth-units` |
 | dsl_tx_pack | 11,000 | 10,101 | 168,524 | 515.8 (shadow read pointer to `pack_axi_rd_valid`) | `make synth-units` |
-| dsl_tx_rply | 8,000 | 6,535* | 41,636* | 583.2* (before the keepalive and forced ack change, which removes one flop and adds one gate to the ready) | `make synth-units` |
+| dsl_tx_rply | 8,000 | 6,535* | 41,636* | 583.2* (before the keepalive and forced ack change; 6,534 flops in the whole-design synthesis of this release) | `make synth-units` |
 | dsl_rx_chk | 4,500 | 4,388 | 23,280 | 684.0 | `make synth-units` |
 | dsl_rx_unpk | 7,000 | 6,986 | 109,884 | 690.5 | `make synth-units` |
 | dsl_ib_exe | 12,000 | 11,961 | 69,911 | 575.0 | `make synth-units` |
@@ -171,24 +171,22 @@ below (`make synth-units UNITS=<partition>`, slow corner, before placement).
 
 The area of each unit in the whole-design synthesis is given below, split into standard cells
 and SRAM or register-file macros, in square micrometres rounded to 100. `make synth` ran on the
-RTL before the last timing changes of dsl_ib_exe (write queue head lookahead), dsl_tx_pack
-(continuation split), dsl_rx_unpk (line range before the loss gate) and dsl_csr (registered
-management write enable), which were synthesized by unit only. It took 43 minutes with a peak
-of 2.9 GB.
+RTL of this release (commit 7752c9d, whose RTL and flow configuration are those of the release)
+in 26 minutes with a peak of 3.0 GB, with no layout beside it.
 
 | Unit | Logic | Macros | Total | Target |
 |---|---|---|---|---|
-| dsl_ob_axi | 7,100 | 13,700 | 20,800 | `make synth` |
-| dsl_ob_trk | 10,900 | 31,700 | 42,600 | `make synth` |
-| dsl_tx_pack | 18,100 | 200 | 18,400 | `make synth` |
+| dsl_ob_axi | 7,200 | 13,700 | 20,900 | `make synth` |
+| dsl_ob_trk | 11,000 | 31,700 | 42,700 | `make synth` |
+| dsl_tx_pack | 19,300 | 200 | 19,500 | `make synth` |
 | dsl_tx_rply | 6,100 | 11,000 | 17,100 | `make synth` |
 | dsl_rx_chk | 3,800 | 0 | 3,800 | `make synth` |
-| dsl_rx_unpk | 12,800 | 0 | 12,800 | `make synth` |
-| dsl_ib_exe | 9,700 | 34,600 | 44,400 | `make synth` |
+| dsl_rx_unpk | 12,900 | 0 | 12,900 | `make synth` |
+| dsl_ib_exe | 9,800 | 34,600 | 44,400 | `make synth` |
 | dsl_mgt | 1,500 | 0 | 1,500 | `make synth` |
 | dsl_csr | 8,600 | 0 | 8,600 | `make synth` |
 | dsl_lnk and dsl_crd | 400 | 0 | 400 | `make synth` |
-| Whole design | 79,000 | 91,300 | 170,300 | `make synth` |
+| Whole design | 80,300 | 91,300 | 171,500 | `make synth` |
 
 The layout results are given in the following table. The controller is far past 40,000 cells,
 so `make pnr` lays it out unit by unit: the six smaller units whole and the five larger ones as
@@ -279,7 +277,6 @@ found by review, with its reason.
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
 | Netlist of an earlier commit | `make netlist-test` and `make netlist-xreset` passed on the whole-design netlist of commit 6010104. The last timing changes of dsl_ib_exe, dsl_tx_pack, dsl_rx_unpk and dsl_csr, and the replay SRAM port and the transmit order change of dsl_tx_rply, came later and are not in that netlist. `make synth` was not run again on this release, because layout runs held the machine. |
-| Flop count of dsl_ob_trk | The stale request drop at a loss adds about 11 flops to the 11,982 measured alone before it (budget 12,000); the whole-design synthesis, which includes the drop, does not report units alone. |
 | Tests at other seeds | CI runs seed 1. Every unit bench and every top-level test passes at seeds 2 to 5 with assertions on: the unit benches on 7752c9d (csr on a12169b, the ib_exe storage tests at seeds 1 to 10 on 101ebad), the dsl_ob_trk bench at seeds 1 to 30 on 116d776, and the 73 top-level tests at seeds 1 to 5 on 56fb27b. The runs found faults in tests only, fixed without lowering a check or a floor, as the seed table of the verification document gives: the csr and ib_exe storage stimulus ignored the seed, list_random freed a context before its pop (seeds 2 and 4), three ib_exe list floors were missed, abort_commit_race (seed 4), quarantine_stall_write (seed 8), sweep_inspection_race (seeds 9 and 15) and ntf_timeout_under_faults (seed 5). The model tests do not read the seed, so their runs at other seeds repeat seed 1. |
 | Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 191 s on a loaded machine (`make model`), and `model/tx_rply.m` once reached the five-minute limit in its liveness phase on a machine loaded about twice over. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
 | cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream; with its default depth of 2, target_write_stream measured 66.7% (`make test`). |
