@@ -2101,10 +2101,9 @@ packer's start decision and the dsl_crd counters, is registered and checked agai
 less the consumption still in flight. The address, enables and write data of a macro leave
 registers through little logic, because the macros are placed away from most of their drivers.
 
-make synth of the whole design leaves 698.8 ps before placement at the slow corner, on the parse
-position of dsl_rx_unpk into the continuation range, and the credit loop through dsl_tx_pack and
-dsl_crd leaves 1,230.0 ps. That run predates the last timing changes of dsl_ib_exe, dsl_tx_pack,
-dsl_rx_unpk and dsl_csr, which were synthesized by unit only.
+make synth of the whole design leaves 634.1 ps before placement at the slow corner, from the
+parse remainder of dsl_rx_unpk to its malformed-message flags, and the credit loop through
+dsl_tx_pack and dsl_crd leaves 1,218.7 ps.
 dsl_tx_pack alone leaves 515.8 ps (make synth-units UNITS=dsl_tx_pack), so it misses the rule by
 4.2 ps on pack_axi_rd_valid.
 
