@@ -87,12 +87,12 @@ make ci
 
 It runs `lint`, `elab`, `coverage` (every unit and top-level test on builds with line, branch
 and user coverage, in place of the plain `test` run), `xreset` (the RTL started from X in
-Icarus), `formal` and `mutants`. From a fresh clone with an empty HOME, with two test workers
-and two compile jobs (the settings outside CI), the coverage tests took 63 minutes and xreset,
-formal and mutants 51 minutes on a machine shared with three layout runs. An earlier run on a
-machine shared with fewer took 62 minutes, 31 of them the coverage tests. An earlier run on 8 cores alone took 25 minutes and 120 minutes
-of processor time. `.ci/run` installs the packages and runs
-the same command. Other targets are `test` (the same tests without coverage), `model` (rumur,
+Icarus), `formal` and `mutants`. `.ci/run` installs the packages and runs the same command.
+From a fresh clone with an empty HOME and `CI=true` (eight test workers and four compile jobs on
+8 cores, with a one-core synthesis beside it), `.ci/run` took 29 minutes, 11 of them the coverage
+tests. With two test workers and two compile jobs (the settings outside CI) on a machine shared
+with three layout runs, the coverage tests took 63 minutes and xreset, formal and mutants 51
+minutes. Other targets are `test` (the same tests without coverage), `model` (rumur,
 outside CI), `synth` (full design, flop count and timing before placement, about 45 minutes),
 `synth-units` (one unit or partition alone, `UNITS=`), `synth-parts` (every layout partition
 alone), `pnr` (layout of every partition in `PARTITIONS`, judged by `scripts/pnr_check.py`),
