@@ -117,7 +117,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Cover points of the test plan | every one hit | 181 of 181 hit, and 25 of 25 unnamed checker covers | `make coverage` (in `make ci`) |
 | Formal proofs | every one passes, bounded ones state their depth | 13 jobs pass: 8 unbounded (among them, per tag class, the completion of every tag marked at a loss within max(ABORT_BOUND, 528) cycles plus the refused sweep cycles S, which no proof bounds), 4 bounded (link 21 cycles, link between two ends 20, tags 10 from reset, dsl_ib_exe as a unit 11 from reset), 1 reachability job | `make formal` (in `make ci`) |
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
-| Control outputs after reset from X, synthesized netlist in Icarus | all known | All 16 known for 2,600 cycles on the 613,432-cell netlist of commit 6010104 (the whole-design `make synth` above). The run without reset fails at cycle 0, as it must. Build 2.3 min at 6.8 GB, reset run 11.7 min at 2.5 GB | `make netlist-xreset` |
+| Control outputs after reset from X, synthesized netlist in Icarus | all known | All 16 known for 2,600 cycles on the 629,695-cell netlist of this release (the whole-design `make synth` above). The run without reset fails at cycle 0, as it must. Build 4.7 min at 6.9 GB, reset run 11.4 min at 2.5 GB, beside `.ci/run` | `make netlist-xreset` |
 | rw_directed with the synthesized netlist as instance a | passes | Passes in Icarus with the 613,432-cell netlist of commit 6010104 as instance a and the RTL of this release as instance b, 8,799 cycles in 42.5 min at 6.6 GB peak. It also passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
 | Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | Proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). dsl_tx_rply of this release, from the synthesis of its fifth layout run, was proved in 25.6 min at 1.4 GB with `EQUIV_TIMEOUT=3600` on a machine loaded with three layouts; its first try stopped at the default limit of 900 s, undecided. The netlist of its sixth layout run was proved in 17.0 min at 1.4 GB with the same limit. The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse and dsl_ob_trk_tags are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (under 6 min and 1.2 GB each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | Pass, variants fail as expected. `model/tx_rply.m` with the pending replay SRAM write: 2,210,771 states in 191 s, run alone on a loaded machine. The other models were not run again (slowest 130 s) | `make model` |
