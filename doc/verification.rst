@@ -1584,7 +1584,11 @@ Liberty cell models                                   Verilog, not used further
 ========================================  ==========  ========================================  =========  ========
 
 make netlist-xreset thus passed on the second netlist in 42 minutes, with every control
-output known after reset. The Verilator runs show that a split of the netlist by unit does not
+output known after reset. On the 629,695-cell netlist of the present release it passed again:
+netlist-gate took 1.9 minutes at 5.6 GB, the Icarus build 4.7 minutes at 6.9 GB and the reset
+run 11.4 minutes at 2.5 GB (no unknown control output in 2,600 cycles, 7 changes), and the run
+with +no_reset failed at the first cycle, as required. make netlist-test passed on the same
+netlist, 8,800 cycles of rw_directed in 42.9 minutes at 6.8 GB. The Verilator runs show that a split of the netlist by unit does not
 keep Verilator within 10 GB, because the largest unit alone (dsl_tx_pack) passed 11 GB. The
 Verilator route was then left for Icarus (section Netlist test). The bench itself was checked before by
 running rw_directed with a copy of the RTL renamed dsl_top_gate as instance a, which passed,

@@ -118,7 +118,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Formal proofs | every one passes, bounded ones state their depth | 13 jobs pass: 8 unbounded (among them, per tag class, the completion of every tag marked at a loss within max(ABORT_BOUND, 528) cycles plus the refused sweep cycles S, which no proof bounds), 4 bounded (link 21 cycles, link between two ends 20, tags 10 from reset, dsl_ib_exe as a unit 11 from reset), 1 reachability job | `make formal` (in `make ci`) |
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
 | Control outputs after reset from X, synthesized netlist in Icarus | all known | All 16 known for 2,600 cycles on the 629,695-cell netlist of this release (the whole-design `make synth` above). The run without reset fails at cycle 0, as it must. Build 4.7 min at 6.9 GB, reset run 11.4 min at 2.5 GB, beside `.ci/run` | `make netlist-xreset` |
-| rw_directed with the synthesized netlist as instance a | passes | Passes in Icarus with the 613,432-cell netlist of commit 6010104 as instance a and the RTL of this release as instance b, 8,799 cycles in 42.5 min at 6.6 GB peak. It also passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
+| rw_directed with the synthesized netlist as instance a | passes | Passes in Icarus with the 629,695-cell netlist of this release as instance a and the RTL as instance b, 8,800 cycles in 42.9 min at 6.8 GB peak, beside `.ci/run` and the netlist reset check. It also passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
 | Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | Proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). dsl_tx_rply of this release, from the synthesis of its fifth layout run, was proved in 25.6 min at 1.4 GB with `EQUIV_TIMEOUT=3600` on a machine loaded with three layouts; its first try stopped at the default limit of 900 s, undecided. The netlist of its sixth layout run was proved in 17.0 min at 1.4 GB with the same limit. The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse and dsl_ob_trk_tags are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (under 6 min and 1.2 GB each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | Pass, variants fail as expected. `model/tx_rply.m` with the pending replay SRAM write: 2,210,771 states in 191 s, run alone on a loaded machine. The other models were not run again (slowest 130 s) | `make model` |
 | Mutants (deliberate one-line faults) | at least 30 one-line faults across the units, every one killed or proved equivalent, at most two waived | 41 rows, 39 killed and 2 waived as equivalent (M001, M049). Thirteen drawn rows (M003, M005 to M009, M013, M024, M027, M028, M033, M046, M052) left the table with their lines | `make mutants` (in `make ci`) |
@@ -276,7 +276,6 @@ found by review, with its reason.
 | Window mask read per piece | The destination, remote base and mask of the window decided at the handshake are read again for each piece, so a mask rewritten while a burst is split can change its translation. The specification asks software to change a window only while no burst that hits it is being split. |
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message; conservation holds only for conforming peers. |
-| Netlist of an earlier commit | `make netlist-test` and `make netlist-xreset` passed on the whole-design netlist of commit 6010104. The last timing changes of dsl_ib_exe, dsl_tx_pack, dsl_rx_unpk and dsl_csr, and the replay SRAM port and the transmit order change of dsl_tx_rply, came later and are not in that netlist. `make synth` was not run again on this release, because layout runs held the machine. |
 | Tests at other seeds | CI runs seed 1. Every unit bench and every top-level test passes at seeds 2 to 5 with assertions on: the unit benches on 7752c9d (csr on a12169b, the ib_exe storage tests at seeds 1 to 10 on 101ebad), the dsl_ob_trk bench at seeds 1 to 30 on 116d776, and the 73 top-level tests at seeds 1 to 5 on 56fb27b. The runs found faults in tests only, fixed without lowering a check or a floor, as the seed table of the verification document gives: the csr and ib_exe storage stimulus ignored the seed, list_random freed a context before its pop (seeds 2 and 4), three ib_exe list floors were missed, abort_commit_race (seed 4), quarantine_stall_write (seed 8), sweep_inspection_race (seeds 9 and 15) and ntf_timeout_under_faults (seed 5). The model tests do not read the seed, so their runs at other seeds repeat seed 1. |
 | Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 191 s on a loaded machine (`make model`), and `model/tx_rply.m` once reached the five-minute limit in its liveness phase on a machine loaded about twice over. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
 | cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream; with its default depth of 2, target_write_stream measured 66.7% (`make test`). |
