@@ -9,8 +9,10 @@ Outcomes: killed (the test failed, including an assertion or the cycle
 watchdog of the testbench), survived (the test passed), build error, time-out,
 line gone (the old text is no longer on that line, nor on exactly one other
 line of the file, where edits above it would have moved it) and error (pytest
-could not run). Only killed counts, and a survivor passes only when its row
-carries a waiver. At most two rows of the table may be waived.
+could not run). Lines are compared with every run of white space made one
+blank and the ends stripped, so a line that was only reformatted keeps its
+row. Only killed counts, and a survivor passes only when its row carries a
+waiver. At most two rows of the table may be waived.
 
 A waived row may carry an equivalence proof, proofs/<id>.eqy, an eqy
 configuration in which @GOLD@ and @GATE@ stand for the unchanged and the
@@ -65,6 +67,10 @@ def copy_repo(destination):
             shutil.copy2(source, destination / item)
 
 
+def normalized(text):
+    return " ".join(text.split())
+
+
 def apply_mutant(copy, row):
     """Apply the row on its line, or on the one line that now holds its old
     text when edits above it have moved it. Return False if the line is gone."""
@@ -72,11 +78,12 @@ def apply_mutant(copy, row):
     if not path.is_file():
         return False
     lines = path.read_text().split("\n")
+    old_text = normalized(row["old_text"])
 
     def holds_old_text(number):
         if not 0 <= number < len(lines):
             return False
-        return lines[number].partition("//")[0].strip() == row["old_text"]
+        return normalized(lines[number].partition("//")[0]) == old_text
 
     index = int(row["line"]) - 1
     if not holds_old_text(index):
