@@ -56,6 +56,7 @@ module dsl_lnk (
   localparam [EPOCH_W-1:0] EPOCH_NONE = {EPOCH_W{1'b0}};
   localparam [EPOCH_W-1:0] EPOCH_TOP = {EPOCH_W{1'b1}};
   localparam [EPOCH_W-1:0] EPOCH_FIRST = 8'd1;
+  localparam [IVL_W-1:0] IVL_ONE = {{(IVL_W - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
   // Received CTRL flit fields
@@ -429,6 +430,9 @@ module dsl_lnk (
   wire [3:0] load_type = want_param ? CTRL_PARAM : want_resume ? CTRL_RESUME : CTRL_IDLE;
   wire [QUANT_W-1:0] q0_common = {CTRL_MAGIC, 24'd0, peer_epoch_q, epoch_q, 1'b0, state_q, 4'd0};
 
+  // Cycles since the last load, saturating
+  wire [IVL_W-1:0] ivl_inc = (ivl_q == {IVL_W{1'b1}}) ? ivl_q : ivl_q + 1'b1;
+
   reg [Q1_W-1:0] load_q1;
 
   always @(*) begin
@@ -436,9 +440,9 @@ module dsl_lnk (
     if (want_param) begin
       load_q1 = {crd_lnk_adv_mgt, crd_lnk_adv_rsp, crd_lnk_adv_req, 8'd0, LINK_VERSION};
     end else if (want_resume) begin
-      load_q1[CR_ACK_LSB-QUANT_W+:SEQ_W] = chk_rply_rx_ack;
-      load_q1[CR_ROUND-QUANT_W]          = round_q;
-      load_q1[CR_ECHO-QUANT_W]           = have_resume_q;
+      // dsl_tx_rply writes the ack field at insertion, with the header ack
+      load_q1[CR_ROUND-QUANT_W] = round_q;
+      load_q1[CR_ECHO-QUANT_W]  = have_resume_q;
     end
   end
 
@@ -451,14 +455,11 @@ module dsl_lnk (
       resume_ok_q  <= 1'b0;
       ctrl_valid_q <= 1'b0;
     end else begin
+      // The due flag is registered from the next count, so a repeat is
+      // loaded exactly PARAM_INTERVAL cycles after the load before it.
+      ivl_q       <= load ? IVL_ONE : ivl_inc;
+      ivl_due_q   <= ~load & (ivl_inc >= cfg_param_interval);
       resume_ok_q <= resume_ok;
-
-      if (load) begin
-        ivl_q <= {IVL_W{1'b0}};
-      end else if (ivl_q != {IVL_W{1'b1}}) begin
-        ivl_q <= ivl_q + 1'b1;
-      end
-      ivl_due_q <= ~load & (ivl_q >= cfg_param_interval);
 
       if (enter_param | enter_up | send_now | (resume_ok & ~resume_ok_q)) begin
         now_q <= 1'b1;
@@ -514,7 +515,7 @@ module dsl_lnk (
   assign lnk_crd_peer_rsp    = peer_rsp_q;
   assign lnk_crd_peer_mgt    = peer_mgt_q;
 
-  wire unused_ok = &{1'b0, chk_lnk_ctrl_body[BODY_W-1:CP_ADV_MGT_LSB+ADV_W],
+  wire unused_ok = &{1'b0, chk_rply_rx_ack, chk_lnk_ctrl_body[BODY_W-1:CP_ADV_MGT_LSB+ADV_W],
                      chk_lnk_ctrl_body[CQ_MAGIC_LSB-1:CQ_PEPOCH_LSB+EPOCH_W],
                      chk_lnk_ctrl_body[CQ_EPOCH_LSB-1:CQ_STATE_LSB+LST_W]};
 

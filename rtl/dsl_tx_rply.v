@@ -168,10 +168,13 @@ module dsl_tx_rply (
   reg s0_kind_q;
   reg s0_rply_q;
   reg s0_nak_q;
+  reg s0_resume_q;
   reg [SEQ_W-1:0] s0_seq_q;
   reg [VC_W-1:0] s0_cvc_q;
   reg [CCNT_W-1:0] s0_ccnt_q;
   reg [BODY_W-1:0] s0_body_q;
+
+  wire ctrl_resume = (lnk_rply_ctrl_body[CQ_TYPE_LSB+:4] == CTRL_RESUME);
 
   // --------------------------------------------------------------------------
   // Replay SRAM
@@ -212,12 +215,13 @@ module dsl_tx_rply (
 
   always @(posedge clk) begin
     if (sel_any) begin
-      s0_kind_q <= ~(sel_new | sel_rply);
-      s0_rply_q <= sel_rply;
-      s0_nak_q  <= sel_nak;
-      s0_seq_q  <= sel_rply ? read_seq_q : sel_new ? next_seq_q : {SEQ_W{1'b0}};
-      s0_cvc_q  <= sel_new ? pack_rply_cvc : {VC_W{1'b0}};
-      s0_ccnt_q <= sel_new ? pack_rply_ccnt : {CCNT_W{1'b0}};
+      s0_kind_q   <= ~(sel_new | sel_rply);
+      s0_rply_q   <= sel_rply;
+      s0_nak_q    <= sel_nak;
+      s0_resume_q <= sel_ctrl & ctrl_resume;
+      s0_seq_q    <= sel_rply ? read_seq_q : sel_new ? next_seq_q : {SEQ_W{1'b0}};
+      s0_cvc_q    <= sel_new ? pack_rply_cvc : {VC_W{1'b0}};
+      s0_ccnt_q   <= sel_new ? pack_rply_ccnt : {CCNT_W{1'b0}};
     end
     if (sel_new) begin
       s0_body_q <= pack_rply_body;
@@ -232,8 +236,13 @@ module dsl_tx_rply (
   // Header insertion and CRC
   // ==========================================================================
   // The ack goes into the header here, one stage after the select, so a
-  // replayed flit and every CTRL flit carry the ack of this cycle.
-  wire [BODY_W-1:0] ins_body = s0_rply_q ? ram_rdata[BODY_W-1:0] : s0_body_q;
+  // replayed flit and every CTRL flit carry the ack of this cycle. A RESUME
+  // flit gets the same ack in quantum 1.
+  wire [BODY_W-1:0] source_body = s0_rply_q ? ram_rdata[BODY_W-1:0] : s0_body_q;
+  wire [SEQ_W-1:0] ins_q1_ack = s0_resume_q ? chk_rply_rx_ack : source_body[CR_ACK_LSB+:SEQ_W];
+  wire [BODY_W-1:0] ins_body = {
+    source_body[BODY_W-1:CR_ACK_LSB+SEQ_W], ins_q1_ack, source_body[CR_ACK_LSB-1:0]
+  };
   wire [VC_W-1:0] ins_cvc = s0_rply_q ? ram_rdata[RW_CVC_LSB+:VC_W] : s0_cvc_q;
   wire [CCNT_W-1:0] ins_ccnt = s0_rply_q ? ram_rdata[RW_CCNT_LSB+:CCNT_W] : s0_ccnt_q;
   wire [HDR_W-1:0] ins_hdr = {ins_ccnt, ins_cvc, s0_nak_q, chk_rply_rx_ack, s0_seq_q, s0_kind_q};
