@@ -2124,46 +2124,73 @@ Port budgets
 ============
 
 Every partition is laid out from one configuration per partition, built on syn/common.mk, and
-from the one constraint file syn/constraints.sdc. Until the clock tree is built, port delays
-are taken from a virtual clock whose source latency (350 ps) stands for the clock tree of the
-flops on the far side, and the ideal clock carries the same latency. Right after clock tree
-synthesis, syn/cts_latency.tcl reads the constraint file again with the clock pin of one flop
-of the partition as the reference pin of every port delay, so each port is timed from the
-clock as it arrives at that flop, at each corner. The far side hangs on the same balanced tree,
-so this is the arrival its flops see. The flow's timing repair of the clock tree step runs
-after that, and hold is repaired to 30 ps past zero, because detailed routing lowered the hold
-slack of the first routed partitions by up to 17 ps. The budgets are given in the following
-table.
+from the one constraint file syn/constraints.sdc. Every port carries a maximum and a minimum
+delay, every input a maximum and a minimum transition, and every output a load. Until the clock
+tree is built, port delays are taken from a virtual clock whose source latency (350 ps) stands
+for the clock tree of the flops on the far side, and the ideal clock carries the same latency.
+Right after clock tree synthesis, syn/cts_latency.tcl measures the clock arrival at every flop
+of the partition at both corners, with the propagated clock and placement parasitics. It then
+reads the constraint file again with the clock pin of the reference flop, the flop nearest the
+median arrival at both corners, as the reference pin of every port delay. Each port is then
+timed from the clock as it arrives at that flop, at each corner. The flow's timing repair of the
+clock tree step runs after that, and hold is repaired to 30 ps past zero, because detailed
+routing lowered the hold slack of the first routed partitions by up to 17 ps.
+
+The chip-level clock tree must bring the reference flops of all partitions, and the flops of the
+host beyond the chip ports, to one latency per corner within the reference tolerance. The skew
+between the reference and every other flop of a partition is timed inside the partition, so a
+path between two partitions loses only the difference of the two reference arrivals, which the
+tolerance bounds. A port delay of OpenSTA holds one reference pin for its minimum and its
+maximum, so the earliest flop cannot serve one check and the latest flop the other. The log of
+the clock tree step gives the arrival spread and the reference. scripts/pnr_check.py reports
+them, and fails a layout whose log lacks them or whose final constraints take a port delay from
+another pin or leave a port without its load or transition. The allowances are given in the
+following table.
+
+=================================  ========  ==================================================
+Allowance                          Value     Basis
+=================================  ========  ==================================================
+Reference tolerance                40 ps     Reference flops aligned by the chip-level tree
+Wire between two partitions        60 ps     About 100 um of route with one repeater at WC
+Output load                        10 fF     50 um of route (8.7 fF) and one input pin
+Input transition, maximum          80 ps     BUFx2 driving the output load at WC
+Input transition, minimum          30 ps     BUFx2 driving the output load at BC
+=================================  ========  ==================================================
+
+The budgets are given in the following table.
 
 ===================================  ============  ============  ===========================
 Port                                 Max (ps)      Min (ps)      Time left to the partition
 ===================================  ============  ============  ===========================
-Input of dsl_top (host chip)         417           20            4/5 of the cycle
-Output of dsl_top (host chip)        417           -20           4/5 of the cycle
-Input between two partitions         833           20            3/5 of the cycle
-Output between two partitions        1,250         -20           2/5 of the cycle
+Input of dsl_top (host chip)         417           0             4/5 of the cycle
+Output of dsl_top (host chip)        417           -40           4/5 of the cycle
+Input between two partitions         883           0             1,200 ps
+Output between two partitions        1,300         -40           783 ps
 ===================================  ============  ============  ===========================
 
-A path between two partitions leaves the driver within 2/5 of the cycle and reaches the receiver
-within the remaining 3/5, so the budgets of two neighbours add up to one cycle and each side is
-closed alone. A partition output therefore leaves a flop through little logic, and no path runs
-from a partition input to a partition output without a flop.
+A path between two partitions leaves the driver within 783 ps and reaches the capturing flop
+within 1,200 ps of the receiver's reference edge. With the wire allowance and the reference
+tolerance, the two sides add up to one cycle (2,083 ps), and each side is closed alone. A
+partition output therefore leaves a flop through little logic, and no path runs from a
+partition input to a partition output without a flop. For hold, an input may change at its
+reference edge and an output must hold for the reference tolerance past it, with no wire delay
+counted. A chip port leaves the host a fifth of the cycle, which includes the host's wire and
+the alignment of its tree.
 
 One virtual clock cannot stand for the tree at both corners. The insertion delay of dsl_rx_chk
 is about 80 ps at BC and 140 ps at WC, and the latency of a virtual clock applies to both
 corners, with its late value on the capture side of a hold check. With the virtual clock kept
 after the tree was built, hold repair of dsl_rx_chk saw more than 140 ps of hold violation on
-every flit output and ran out of buffers, and the clock tree step of dsl_tx_rply inserted 8,057
-hold buffers. With the reference pin, the clock tree step of dsl_rx_chk inserts 1,059 hold
-buffers and that of dsl_tx_rply 4,504. Most of the latter sat on the write data pins of the
-replay SRAMs, which pack_rply_body reached from the partition input without a flop in the RTL
-of that layout. The macro has a hold time of 50 ps and its clock pin is reached about 11 ps
-after the reference flop at BC, against the 20 ps minimum input delay of a port. The SRAM is
-written from the select register one cycle after the select (see Replay SRAM port). The
-routed layout of dsl_tx_rply uses that RTL. Its clock tree step inserted 2,242 hold buffers,
-592 of them driving the write data pins of the replay SRAMs directly, because the macro model
-asks 50 ps of hold at every input and the repair aims 30 ps past it. The routed layout closes
-hold at BC with 12.4 ps to spare.
+every flit output and ran out of buffers.
+
+The routed layouts of dsl_crd and dsl_mgt were taken with these budgets. Every other routed
+layout was taken with the earlier ones, which had no allowances, a reference flop taken in
+database order, and budgets of 833 ps and 1,250 ps between partitions with minimum delays of
+20 ps and -20 ps. Those layouts have to be run again. The clock tree step of dsl_tx_rply with
+the earlier budgets inserted 2,242 hold buffers, 592 of them driving the write data pins of the
+replay SRAMs directly, because the macro model asks 50 ps of hold at every input and the repair
+aims 30 ps past it. The SRAM is written from the select register one cycle after the select
+(see Replay SRAM port).
 
 Units laid out whole
 ====================

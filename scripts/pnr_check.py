@@ -7,10 +7,19 @@ neither setup nor hold slack is negative at the slow or the fast corner. A
 missing report or metric is a failure."""
 
 import json
+import re
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+
+SPREAD = re.compile(r"cts_latency: (\w+) clock arrival over (\d+) flops "
+                    r"min (\S+) median (\S+) max (\S+) ps")
+REFERENCE = re.compile(r"cts_latency: reference (\S+)((?: \w+ \S+ ps)+)$")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay .*-(min|max) .*\[get_ports \{(.+)\}\]")
+REFERENCE_PIN = re.compile(r"-reference_pin \[get_pins \{(.+?)\}\]")
+TRANSITION = re.compile(r"^set_input_transition -(min|max) \S+ \[get_ports \{(.+)\}\]")
+LOAD = re.compile(r"^set_load -pin_load \S+ \[get_ports \{(.+)\}\]")
 
 
 def read_checks(path, problems):
@@ -20,6 +29,87 @@ def read_checks(path, problems):
     except (OSError, ValueError, KeyError) as error:
         problems.append(f"{path} is unreadable: {error}")
         return None
+
+
+def check_reference(log, design, problems):
+    """Report the clock arrival spread and the reference flop of the port
+    delays, and return the reference pin, or None."""
+    text = log.read_text(errors="replace") if log.is_file() else ""
+    spread = {}
+    for match in SPREAD.finditer(text):
+        corner, count, low, median, high = match.groups()
+        spread[corner] = (int(count), float(low), float(median), float(high))
+    reference = None
+    arrival = {}
+    for line in text.splitlines():
+        match = REFERENCE.match(line)
+        if match:
+            reference = match.group(1)
+            fields = match.group(2).split()
+            arrival = {fields[i]: float(fields[i + 1]) for i in range(0, len(fields), 3)}
+    for corner in CORNERS:
+        if corner not in spread:
+            problems.append(f"{log.name} has no clock arrival spread at {corner}")
+            continue
+        count, low, median, high = spread[corner]
+        label = f"flop clock arrival at {corner} (ps)"
+        print(f"pnr {design}: {label:34} min {low:.1f} median {median:.1f} max {high:.1f}"
+              f" over {count} flops")
+    if reference is None:
+        problems.append(f"{log.name} names no reference pin of the port delays")
+        return None
+    print(f"pnr {design}: {'port delay reference':34} {reference}")
+    for corner in CORNERS:
+        if corner not in arrival:
+            problems.append(f"reference arrival at {corner} is missing")
+            continue
+        label = f"reference arrival at {corner} (ps)"
+        print(f"pnr {design}: {label:34} {arrival[corner]:.1f}")
+        if corner in spread and not spread[corner][1] <= arrival[corner] <= spread[corner][3]:
+            problems.append(f"reference arrival at {corner} is outside the flop arrivals")
+    return reference
+
+
+def check_ports(sdc, design, reference, problems):
+    """Every port delay must hang on the reference pin, every input with a
+    delay must have a minimum and a maximum transition, every output a load."""
+    if not sdc.is_file():
+        problems.append(f"{sdc} is missing")
+        return
+    delays = {"input": {}, "output": {}}
+    transitions = {}
+    loads = set()
+    for line in sdc.read_text().splitlines():
+        match = PORT_DELAY.match(line)
+        if match:
+            direction, bound, port = match.groups()
+            delays[direction].setdefault(port, set()).add(bound)
+            pin = REFERENCE_PIN.search(line)
+            if pin is None or pin.group(1) != reference:
+                problems.append(f"{sdc.name}: {direction} delay of {port} is not taken "
+                                f"from the reference pin")
+            continue
+        match = TRANSITION.match(line)
+        if match:
+            transitions.setdefault(match.group(2), set()).add(match.group(1))
+            continue
+        match = LOAD.match(line)
+        if match:
+            loads.add(match.group(1))
+    both = {"min", "max"}
+    for direction, ports in delays.items():
+        for port, bounds in ports.items():
+            if bounds != both:
+                problems.append(f"{sdc.name}: {direction} {port} lacks a min or max delay")
+    inputs, outputs = delays["input"], delays["output"]
+    lacking = [port for port in inputs if transitions.get(port) != both]
+    lacking += [port for port in outputs if port not in loads]
+    for port in lacking[:10]:
+        problems.append(f"{sdc.name}: {port} has no input transition or load")
+    if not inputs and not outputs:
+        problems.append(f"{sdc.name} has no port delay")
+    print(f"pnr {design}: {'ports with delays, load, slew':34} "
+          f"{len(inputs)} in, {len(outputs)} out, {len(lacking)} lacking")
 
 
 def main():
@@ -95,6 +185,9 @@ def main():
     detail_nets = metric("detailedroute__route__net")
     if global_nets is not None and detail_nets is not None and detail_nets < global_nets:
         problems.append(f"{global_nets:g} nets globally routed but {detail_nets:g} detail routed")
+
+    reference = check_reference(logs / "4_1_cts.log", design, problems)
+    check_ports(results / "6_final.sdc", design, reference, problems)
 
     finish_report = reports / "6_finish.rpt"
     text = finish_report.read_text() if finish_report.is_file() else ""

@@ -8,17 +8,31 @@ set setup_uncertainty   25
 set hold_uncertainty    5
 set io_clock_latency    350
 
+# Chip-level tree and wires between partitions
+set reference_tolerance 40
+set wire_allowance      60
+set port_load           10
+set input_slew_max      80
+set input_slew_min      30
+
 # Ports of dsl_top, launched and captured by flops of the host chip
 set chip_input_max      417
-set chip_input_min      20
+set chip_input_min      0
 set chip_output_max     417
-set chip_output_min     -20
+set chip_output_min     [expr {-$chip_input_min - $reference_tolerance}]
 
 # Ports between two partitions of the controller
-set part_input_max      833
-set part_input_min      20
-set part_output_max     1250
-set part_output_min     -20
+set part_driver_share   783
+set part_receiver_share 1200
+set part_input_max      [expr {$clock_period - $part_receiver_share}]
+set part_input_min      0
+set part_output_max     [expr {$clock_period - $part_driver_share}]
+set part_output_min     [expr {-$part_input_min - $reference_tolerance}]
+
+if {$part_driver_share + $part_receiver_share + $wire_allowance + $reference_tolerance
+    != $clock_period} {
+  error "constraints: the budgets between partitions do not add up to one cycle"
+}
 
 # ----------------------------------------------------------------------------
 # Clocks
@@ -27,12 +41,13 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
 set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 
-# The flops on the far side of every port hang on the same clock tree. Until
-# that tree is built, port delays are taken from a virtual clock whose source
-# latency stands for it, and the ideal clock gets the same latency. Once it is
-# built, syn/cts_latency.tcl reads this file again with dsl_port_reference set
-# to the clock pin of one flop of the partition, and every port delay is then
-# taken from the clock as it arrives at that pin, at each corner.
+# Until the tree is built, port delays are taken from a virtual clock whose
+# source latency stands for the tree of the flops beyond every port, and the
+# ideal clock gets the same latency. After clock tree synthesis,
+# syn/cts_latency.tcl reads this file again with dsl_port_reference set to
+# the clock pin of the partition's reference flop, the flop at the median
+# clock arrival, and every port delay is then taken from the clock as it
+# arrives at that pin, at each corner.
 if {[info exists ::dsl_port_reference]} {
   set_propagated_clock [get_clocks clk]
   set port_clock [list -clock clk -reference_pin $::dsl_port_reference]
@@ -48,11 +63,18 @@ if {[info exists ::dsl_port_reference]} {
 # ----------------------------------------------------------------------------
 # Port budgets
 # ----------------------------------------------------------------------------
-# A chip port leaves the host a fifth of the period. Between two partitions
-# the driving side gets two fifths of the period and the receiving side three
-# fifths, so the budgets of two neighbours add up to one cycle and a path
-# through a port is closed on both sides alone. Partition outputs must
-# therefore leave flops through little logic.
+# The chip-level tree must bring the reference flop of every partition, and
+# the flops of the host, to one latency per corner within the reference
+# tolerance. A route between two partitions is allowed 60 ps, about 100 um
+# with one repeater at WC. The driving side of a path between two partitions
+# keeps 783 ps and the receiving side 1200 ps, so the two sides, the wire
+# allowance and the tolerance add up to one cycle and each side is closed
+# alone. Partition outputs must therefore leave flops through little logic.
+# A chip port leaves the host a fifth of the period, its wire and its tree
+# included.
+#
+# For hold, an input may change at its reference edge and an output must
+# hold for the tolerance past it, with no wire delay counted.
 set chip_pattern {^(pcs_|s_axi_|m_axi_|apb_|irq$)}
 
 set chip_inputs  {}
@@ -89,6 +111,20 @@ if {[llength $chip_outputs] > 0} {
 if {[llength $part_outputs] > 0} {
   set_output_delay -max $part_output_max {*}$port_clock $part_outputs
   set_output_delay -min $part_output_min {*}$port_clock $part_outputs
+}
+
+# Port load and input slew
+# An output drives 50 um of route (8.7 fF) and one input pin of the
+# neighbour. An input sees the slew of a BUFx2 driving that load, 80 ps at
+# WC and 30 ps at BC.
+set data_inputs [concat $chip_inputs $part_inputs]
+set data_outputs [concat $chip_outputs $part_outputs]
+if {[llength $data_inputs] > 0} {
+  set_input_transition -max $input_slew_max $data_inputs
+  set_input_transition -min $input_slew_min $data_inputs
+}
+if {[llength $data_outputs] > 0} {
+  set_load -pin_load $port_load $data_outputs
 }
 
 # ----------------------------------------------------------------------------

@@ -4,30 +4,91 @@
 # Sourced by the flow right after clock tree synthesis (POST_CTS_TCL), with
 # the flow's own timing repair of that step skipped (SKIP_CTS_REPAIR_TIMING).
 #
-# The flops beyond every port hang on the same balanced clock tree, so each
-# port delay is taken from the clock as it arrives at one flop of this
-# partition, at each corner. The virtual clock used before the tree existed
-# has one latency for both corners, and a partition whose tree is 80 ps deep
-# at BC and 140 ps at WC then saw over 140 ps of false hold on every output
-# port (dsl_rx_chk ran out of hold buffers). Macro clock pins are not used as
-# the reference, because every port leaves or enters a flop.
+# Every port delay is taken from the clock as it arrives at one reference
+# flop of the partition, at each corner, because the virtual clock used before
+# the tree existed has one latency for both corners and puts false hold on the
+# outputs at BC. The reference is the flop nearest the median clock arrival at
+# both corners, and the chip-level tree must bring the reference flops of all
+# partitions to one latency per corner within the reference tolerance of
+# syn/constraints.sdc. One port delay holds a single reference pin for its
+# minimum and its maximum, so the earliest and the latest flop cannot serve
+# apart. Macro clock pins are not used, because every port leaves or enters a
+# flop.
 
 set constraints [file join [file dirname [file normalize [info script]]] constraints.sdc]
-set ::dsl_port_reference {}
+
+# ----------------------------------------------------------------------------
+# Clock arrival at every flop
+# ----------------------------------------------------------------------------
+# report_arrival is the only per-scene arrival query, and the late arrival of
+# the rising clock edge is taken from its text.
+proc dsl_clock_arrival {pin scene} {
+  sta::redirect_string_begin
+  report_arrival -scene $scene -digits 3 $pin
+  set text [sta::redirect_string_end]
+  if {![regexp {\(clk \^\) r ([-0-9.]+|---):([-0-9.]+|---) f ([-0-9.]+|---):([-0-9.]+|---)} \
+          $text -> rise_min rise_max fall_min fall_max]} {
+    error "cts_latency: no clock arrival at [get_full_name $pin] in $scene"
+  }
+  foreach value [list $rise_max $fall_max] {
+    if {$value ne "---"} {
+      return $value
+    }
+  }
+  error "cts_latency: no clock arrival at [get_full_name $pin] in $scene"
+}
+
+set_propagated_clock [get_clocks clk]
+estimate_parasitics -placement
+
+set flop_pins {}
 foreach pin [all_registers -clock_pins -edge_triggered] {
   set cell [get_cells -of_objects $pin]
   if {![string match fake* [get_property [get_lib_cells -of_objects $cell] name]]} {
-    set ::dsl_port_reference $pin
-    break
+    lappend flop_pins $pin
   }
 }
-if {$::dsl_port_reference eq {}} {
+if {[llength $flop_pins] == 0} {
   error "cts_latency: no flop clock pin to take the port delays from"
 }
 
+set scenes $::env(CORNERS)
+foreach scene $scenes {
+  set arrivals($scene) {}
+  foreach pin $flop_pins {
+    lappend arrivals($scene) [dsl_clock_arrival $pin $scene]
+  }
+  set sorted [lsort -real $arrivals($scene)]
+  set median($scene) [lindex $sorted [expr {[llength $sorted] / 2}]]
+  puts [format "cts_latency: %s clock arrival over %d flops min %.1f median %.1f max %.1f ps" \
+    $scene [llength $flop_pins] [lindex $sorted 0] $median($scene) [lindex $sorted end]]
+}
+
+# ----------------------------------------------------------------------------
+# Reference flop
+# ----------------------------------------------------------------------------
+set best_distance {}
+for {set index 0} {$index < [llength $flop_pins]} {incr index} {
+  set distance 0.0
+  foreach scene $scenes {
+    set offset [expr {abs([lindex $arrivals($scene) $index] - $median($scene))}]
+    set distance [expr {max($distance, $offset)}]
+  }
+  if {$best_distance eq {} || $distance < $best_distance} {
+    set best_distance $distance
+    set best_index $index
+  }
+}
+set ::dsl_port_reference [lindex $flop_pins $best_index]
+
 delete_clock [get_clocks io_clk]
 source $constraints
-puts "cts_latency: port delays taken from [get_full_name $::dsl_port_reference]"
+
+set line "cts_latency: reference [get_full_name $::dsl_port_reference]"
+foreach scene $scenes {
+  append line [format " %s %.1f ps" $scene [lindex $arrivals($scene) $best_index]]
+}
+puts $line
 
 # ----------------------------------------------------------------------------
 # Repair skipped in the clock tree step
