@@ -27,7 +27,6 @@ module dsl_lnk (
     input  wire         chk_lnk_good,
     input  wire         chk_lnk_ctrl_valid,
     input  wire [959:0] chk_lnk_ctrl_body,
-    input  wire [  9:0] chk_rply_rx_ack,
     input  wire         exe_lnk_ready,
     input  wire         pack_lnk_ready,
     output wire         lnk_crd_capture,
@@ -515,7 +514,7 @@ module dsl_lnk (
   assign lnk_crd_peer_rsp    = peer_rsp_q;
   assign lnk_crd_peer_mgt    = peer_mgt_q;
 
-  wire unused_ok = &{1'b0, chk_rply_rx_ack, chk_lnk_ctrl_body[BODY_W-1:CP_ADV_MGT_LSB+ADV_W],
+  wire unused_ok = &{1'b0, chk_lnk_ctrl_body[BODY_W-1:CP_ADV_MGT_LSB+ADV_W],
                      chk_lnk_ctrl_body[CQ_MAGIC_LSB-1:CQ_PEPOCH_LSB+EPOCH_W],
                      chk_lnk_ctrl_body[CQ_EPOCH_LSB-1:CQ_STATE_LSB+LST_W]};
 

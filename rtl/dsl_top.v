@@ -471,7 +471,6 @@ module dsl_top (
       .chk_lnk_good        (chk_lnk_good),
       .chk_lnk_ctrl_valid  (chk_lnk_ctrl_valid),
       .chk_lnk_ctrl_body   (chk_lnk_ctrl_body),
-      .chk_rply_rx_ack     (chk_rply_rx_ack),
       .exe_lnk_ready       (exe_lnk_ready),
       .pack_lnk_ready      (pack_lnk_ready),
       .lnk_crd_capture     (lnk_crd_capture),

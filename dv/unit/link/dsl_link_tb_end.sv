@@ -131,7 +131,6 @@ module dsl_link_tb_end #(
         .chk_lnk_good        (chk_good),
         .chk_lnk_ctrl_valid  (chk_ctrl_valid),
         .chk_lnk_ctrl_body   (chk_ctrl_body),
-        .chk_rply_rx_ack     (chk_rx_ack),
         .exe_lnk_ready       (exe_lnk_ready),
         .pack_lnk_ready      (pack_lnk_ready),
         .lnk_crd_capture     (lnk_capture),
