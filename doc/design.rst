@@ -477,7 +477,10 @@ alike. Each tag partition receives the response valid and tag (straight from the
 the drop queue head (from a register slice) and, for the write class, the read class's sweep
 request, and selects its lookup address and its own grant by the completion priority. The R and
 B generators take deliveries through a skid register, so dlv_ready leaves a flop, and their
-retire and free notices leave registers one cycle after the R beat or B that causes them.
+retire and free notices leave registers one cycle after the event that causes them. A read tag is
+freed when the last R beat of its piece enters the R output slice of dsl_ob_axi, and a write tag
+when its piece passes the B stage, which for the last piece of a write is the load of its B into
+the B register.
 
 The packer takes nothing from the cycle after a loss until the link is up again. A request still
 in the register while lnk_up_q is low, or a held piece that moves into it, is therefore dropped by

@@ -265,11 +265,15 @@ RD (AR)                  ARID = {1'b0, src[6:0] ^ {4'b0000, src[9:7]}}
 ATM, every type (AW)     AWID = {1'b1, ctx[6:0]}, R and B return on this ID
 =======================  ===========================================================
 
-A network-on-chip may rely only on these properties of the rule: every plain write and every read
-of one source uses one ID, plain writes and reads use
-IDs with bit 7 clear, and atomics use IDs with bit 7 set that no other outstanding transaction
-uses, as AXI5 requires for atomics. B responses map back to their contexts through one FIFO of
-contexts per AWID, and R data through one FIFO of contexts per ARID.
+A network-on-chip may rely only on the following properties of the rule.
+
+* Every plain write and every read of one source uses one ID.
+* WR, WRP and RD use IDs with bit 7 clear.
+* Every ATM, one with atop 0 included, uses an ID with bit 7 set that no other outstanding
+  transaction uses, as AXI5 requires for atomics.
+
+B responses map back to their contexts through one FIFO of contexts per AWID, and R data through
+one FIFO of contexts per ARID.
 
 APB4
 ====
@@ -341,10 +345,11 @@ credit VC    [23:22]  VC whose credits are returned: 0 none, 1 REQ, 2 RSP, 3 MGT
 credit cnt   [31:24]  Message credits returned for that VC
 ===========  =======  ======================================================================
 
-The ack and nak fields are written as the flit leaves the controller, so a replayed flit carries
-the current ack. The credit fields of a DATA flit are stored with it for replay and replayed
-unchanged, so a credit return is delivered exactly once. The credit fields of a CTRL flit are
-zero and are ignored by the receiver.
+The ack and nak fields are written when the flit enters the transmitter's five-flit output
+queue, one cycle after its select, so a replayed flit carries the ack current at its replay. The
+credit fields of a DATA flit are stored with it for replay and replayed unchanged, so a credit
+return is delivered exactly once. The credit fields of a CTRL flit are zero and are ignored by
+the receiver.
 
 CRC
 ===
@@ -389,9 +394,9 @@ free RSP slots    [97:89]    Free receive slots advertised for the RSP VC
 free MGT slots    [106:98]   Free receive slots advertised for the MGT VC
 ================  =========  ================================================================
 
-A RESUME flit carries the sender's current ack in quantum 1, bits [73:64], its round bit in bit
-74 and its echo bit in bit 75 (section 4.9). Every other quantum of a CTRL flit body is zero. A receiver ignores a CTRL flit whose magic is wrong or whose type is
-not listed.
+A RESUME flit repeats the ack of its own header in quantum 1, bits [73:64], and carries its
+round bit in bit 74 and its echo bit in bit 75 (section 4.9). Every other quantum of a CTRL flit
+body is zero. A receiver ignores a CTRL flit whose magic is wrong or whose type is not listed.
 
 The link epoch is an 8-bit value. Each entry to PARAM takes the next epoch (previous + 1, with
 255 followed by 1). The first epoch after reset is 1. The value 0 means "no epoch".
@@ -641,9 +646,10 @@ cycle the peer is known to be UP until it leaves UP. New AXI requests are sent o
 Parameter handshake
 ===================
 
-In PARAM a side sends a PARAM flit on entry and then every PARAM_INTERVAL cycles. Each PARAM flit carries the
-side's epoch, the latest peer epoch it has received (0 if none), its state and its captured free
-slots. The handshake has three steps.
+In PARAM a side sends a PARAM flit on entry, at once when it records a new peer epoch, and
+otherwise every PARAM_INTERVAL cycles, counted from its previous PARAM flit. Each PARAM flit
+carries the side's epoch, the latest peer epoch it has received (0 if none), its state and its
+captured free slots. The handshake has three steps.
 
 1. Side A sends PARAM flits with its epoch eA.
 2. Side B receives one, records eA and A's free slots, and from then on sends PARAM flits with
@@ -657,9 +663,9 @@ the peer is UP. The peer is known to be UP when a CRC-good CTRL flit arrives fro
 UP, sender epoch equal to the recorded peer epoch and peer epoch seen equal to the own epoch, or
 when a CRC-good DATA flit arrives in UP. An IDLE flit whose state field is not UP does not show
 that the peer is UP. No DATA flit is sent before the peer is known to be UP.
-A side in UP that receives a PARAM flit with the current epochs answers with an IDLE flit, sent
-as urgent CTRL (section Transmit order and keepalive). A lost UP flit is thereby repaired within
-one interval.
+A side in UP that receives a PARAM flit with the current epochs answers at once, with an IDLE
+flit when it knows the peer is UP and otherwise with a PARAM flit (state UP). Both are sent as
+urgent CTRL (section 4.5). A lost UP flit is thereby repaired within one interval.
 
 A side in PARAM records the sender epoch and parameters of every CRC-good PARAM flit it
 receives, whatever its peer epoch seen, and a newer epoch replaces the one recorded before. Only
@@ -695,17 +701,19 @@ stale and is ignored. The acks a side sends never move backwards within a sessio
 Ack policy
 ==========
 
-Every flit carries in its header the ack that is current when the header is written. An ack
-counts as sent when it is placed in a header, because no flit is dropped after that point. Once
-new DATA flits have been accepted since the last ack was placed, an ack-only IDLE CTRL flit is
-sent in the first cycle in which the transmitter has no other flit to send, so a one-way stream
-is acknowledged within a cycle or two.
+Every flit carries in its header the ack that is current when the header is written, which is
+when the flit enters the transmitter's five-flit output queue, one cycle after its select. An ack
+counts as placed then, because a flit in the queue is dropped only at a loss, which ends the
+session. Once new DATA flits have been accepted since the last ack was placed, an ack-only IDLE
+CTRL flit is sent in the first cycle in which the transmitter has no other flit to send, so a
+one-way stream is acknowledged within a cycle or two.
 
-Two registers bound the coalescing while the transmitter cannot place any flit (pcs_tx_ready
-low, for example). After a cycle in which no flit was selected, an ack-only flit is placed ahead
-of new DATA flits if ACK_COAL[7:0] or more DATA flits have been accepted since the last ack was
-placed, or if the unsent ack has waited ACK_COAL[15:8] cycles without a flit being placed. While
-DATA flits are leaving, each of them carries the ack and no ack-only flit is forced.
+Two registers bound the coalescing while the transmitter cannot place any flit. While
+pcs_tx_ready is low, flits can still enter the output queue, each placing the ack, until it holds
+five. After a cycle in which no flit was selected, an ack-only flit is placed ahead of new DATA
+flits if ACK_COAL[7:0] or more DATA flits have been accepted since the last ack was placed, or if
+the unsent ack has waited ACK_COAL[15:8] cycles without a flit being placed. While DATA flits are
+leaving, each of them carries the ack and no ack-only flit is forced.
 
 Transmit order and keepalive
 ============================
@@ -809,11 +817,11 @@ the channel are lost.
 
 The round bit is 0 at every entry to PARAM, and every entry to RETRAIN from UP toggles it, so
 the first retrain of a session is round 1. After pcs_locked rises again, each side sends a
-RESUME flit at once and then every PARAM_INTERVAL cycles. A RESUME flit carries the session's
-epochs and the sender's state in quantum 0, and its current ack, its round bit and an echo bit
-in quantum 1. The echo bit is set once the sender holds a RESUME of its round from the peer,
-and it is cleared when the sender goes UP. The resume handshake has three steps, built like the
-parameter handshake.
+RESUME flit at once and then every PARAM_INTERVAL cycles, counted from its previous RESUME
+flit. A RESUME flit carries the session's epochs and the sender's state in quantum 0, and its
+current ack, its round bit and an echo bit in quantum 1. The echo bit is set once the sender
+holds a RESUME of its round from the peer, and it is cleared when the sender goes UP. The resume
+handshake has three steps, built like the parameter handshake.
 
 1. Side A sends RESUME flits with state RETRAIN, its round and echo = 0.
 2. Side B, in RETRAIN of the same round, receives one with the session's epochs, applies its
@@ -889,14 +897,15 @@ and its tag completes by timeout or abort. Every response that the transmitter h
 the inbound executor and not handed whole to the link layer is counted on CNT_EXE_STALE (at
 most four per loss, added within two cycles). The transmitter takes no response in the cycle of
 the loss, so a response offered then is dropped and counted by the inbound executor. Replay
-contents are discarded. The receiver
-discards the flits that arrived at pcs_rx in the cycle of the loss and in the two cycles before
-it, and drops any partly received message. Inbound requests whose message was incomplete free
-their slots, and responses to requests of an earlier session are dropped and counted, so a
-response never outlives the session of its request. The management agent drops the requests it
-holds without a response. An operation that the register block has already accepted completes,
-so at most one management response of the old session can still leave in the new one. The link
-leaves PARAM for UP only after this clean-up.
+contents are discarded. The receiver clears its pipeline at the loss and drops any partly
+received message. A message whose last flit arrived at pcs_rx in the cycle of the loss or in the
+six cycles before it can be discarded, and one that arrived earlier is delivered. Up to five
+cycles before the loss it is always discarded, and six cycles before only when it starts in that
+flit. Inbound requests whose message was incomplete free their slots, and responses to requests
+of an earlier session are dropped and counted, so a response never outlives the session of its
+request. The management agent drops the requests it holds without a response. An operation that
+the register block has already accepted completes, so at most one management response of the old
+session can still leave in the new one. The link leaves PARAM for UP only after this clean-up.
 
 Quiet period after reset
 ========================
@@ -964,10 +973,11 @@ responses keep the per-ID order of section 5.4.
 Case                                                        Response
 ==========================================================  ==================================
 No enabled window hits AxADDR                               DECERR for the whole burst
-FIXED burst of more than one beat, reserved burst type,     SLVERR for the whole burst
-WRAP burst with AxLEN other than 1, 3, 7 or 15 or with
-AxADDR not aligned to 2^AxSIZE, INCR burst that crosses a
-4 KB boundary
+Read or plain write that is a FIXED burst of more than one  SLVERR for the whole burst
+beat, has a reserved burst type, is a WRAP burst with
+AxLEN other than 1, 3, 7 or 15 or with AxADDR not aligned
+to 2^AxSIZE, or is an INCR burst that crosses a 4 KB
+boundary
 Atomic with an AWATOP value not in section 5.5, or AWLEN    SLVERR (B only for an AWATOP not
 not zero                                                    listed)
 Piece allocated a tag while the link is not UP with DATA    SLVERR for that piece
@@ -975,8 +985,11 @@ allowed (section 4.1), or while the device identifier
 holds its reset value
 ==========================================================  ==================================
 
-A burst that matches a DECERR case and a SLVERR case is answered with DECERR. A burst answered
-as a whole is carried as one error piece, which takes tags like any other piece.
+A burst that matches a DECERR case and a SLVERR case is answered with DECERR. The second row
+does not apply to atomics, whose burst is checked by the third row only. An AtomicCompare of one
+beat whose AWADDR is the midpoint of its container (AWBURST WRAP and AWLEN 0, as AXI5 gives it)
+is therefore accepted. A burst answered as a whole is carried as one error piece, which takes
+tags like any other piece.
 
 The link state and the identifier are checked per piece at tag allocation, not per burst, so
 one burst can have pieces with different statuses. A piece that passes this check stays valid.
@@ -1001,11 +1014,18 @@ run out, the port stops accepting requests of that kind until they are freed.
 
 Read pieces and write pieces (atomics included) enter the tracker on separate channels. A piece
 is taken for tag allocation only when a tag of each kind it needs is free and not yet promised
-to an earlier piece, so a piece that waits for a tag never holds a piece of the other kind. Read
-tags and write tags are held until their responses are taken at the port, so a stalled R channel
-stops only reads and a stalled B channel stops only writes. Plain reads hold at most 252 read
-tags. The other four are kept for data-returning atomics, so an atomic never waits for a read tag
-behind plain reads.
+to an earlier piece, so a piece that waits for a tag never holds a piece of the other kind. Plain
+reads hold at most 252 read tags. The other four are kept for data-returning atomics, so an atomic
+never waits for a read tag behind plain reads. While four or fewer read tags are free, a read tag
+that returns from quarantine admits exactly one plain read, within the same limit.
+
+A read tag is released when the last R beat of its piece enters the two-entry R output stage of
+the port, before RREADY has taken it. A write tag is released when its piece's response passes
+the B stage in order. For a piece that is not the last of its write this is at once, and for the
+last piece it is when its B is loaded into the B register, ahead of the two-entry B output stage.
+A released tag returns to its free list unless it is quarantined (section 5.8). A stalled R
+channel therefore stops reads, and data-returning atomics once their read tags are used up
+(section 5.5). A stalled B channel stops only writes.
 
 Responses are returned in AXI order per ID. R beats of one ARID appear in AR acceptance order and
 B responses of one AWID in AW acceptance order, even when one ID spans several peers and when
@@ -1018,9 +1038,7 @@ gen and src_id match the tag's generation and destination. A response that does 
 dropped and counted. The tracker takes one completion per cycle, and when several are due it
 takes them in the following order: a response, a link-loss drop, a read-tag timeout or abort, a
 write-tag timeout or abort, a local error. A response that commits therefore wins over a timeout
-or abort of its tag in the same cycle, and the completions behind it wait. A read tag
-is freed when the last R beat of its piece has been accepted, and a write tag when its piece's
-response has been taken in order.
+or abort of its tag in the same cycle, and the completions behind it wait.
 
 Atomics
 =======
@@ -1045,10 +1063,11 @@ needs both the read and the write permission of its window, and it is executed b
 network-on-chip with AWATOP as received. Atomics executed by the controller itself are later work.
 
 If a read with the ID of a data-returning atomic is outstanding, which AXI5 does not allow, the
-order of the atomic's R beat against that read's beats is not specified. Because plain reads
-leave four read tags free, up to four data-returning atomics can complete and return their B
-while RREADY is held low. A fifth waits for an R beat to be accepted, and the write pieces behind
-it wait with it.
+order of the atomic's R beat against that read's beats is not specified. Plain reads leave
+four read tags free, and two more are freed as the R beats of data-returning atomics fill the R
+output stage (section 5.4). While RREADY is held low, up to six data-returning atomics can
+therefore complete and return their B. The next one waits for an R beat to be accepted, and the
+write pieces behind it wait with it.
 
 Tag timeout
 ===========
@@ -1058,9 +1077,9 @@ to zero when tx_pack places the first quantum of the tag's request message in a 
 of the message), and every later tick advances it until it saturates at 3. A sweep inspects one
 read tag and one write tag per cycle. When it reaches a saturated tag and no completion of higher
 priority takes the cycle (section 5.4), the tag completes with SLVERR and a timeout is counted.
-Section 8.2 gives the resulting window. A replay of the flit does not restart the age. A
-TMO_TICK of 0 disables the timeout. A tag that has an abort deadline (section 5.7) no longer
-times out.
+A data-returning atomic counts one timeout. Section 8.2 gives the resulting window. A replay of
+the flit does not restart the age. A TMO_TICK of 0 disables the timeout. A tag that has an abort
+deadline (section 5.7) no longer times out.
 
 Until its message starts to leave, a tag cannot time out. It can then only be completed by the
 link-loss drop, which also removes its queued message. The start precedes the first presentation
@@ -1099,9 +1118,9 @@ Quarantine
 
 A tag completed by a timeout or by an abort deadline stays off its free list for at least
 QUARANTINE cycles after its completion. It returns to the free list no later than
-2 x QUARANTINE + 16 cycles after its completion or after its last R beat or its B has been
-accepted, whichever is later. A response for it that arrives meanwhile does not match and is
-dropped and counted as stale. A QUARANTINE of 0 disables the quarantine. The quarantine is set
+2 x QUARANTINE + 16 cycles after its completion or after its release (section 5.4), whichever
+is later. A response for it that arrives meanwhile does not match and is dropped and counted as
+stale. A QUARANTINE of 0 disables the quarantine. The quarantine is set
 longer than the fabric's message lifetime, so a late response can neither complete a reused tag
 nor meet a wrapped generation.
 
@@ -1200,8 +1219,10 @@ the order is free. Two definitions are used.
   A management operation takes effect in its commit cycle inside dsl_csr, in which no APB
   access completes. An APB write that completes before the commit cycle is ordered first, and
   one that completes later is ordered after, so the two never take effect in the same cycle. An
-  APB access phase that falls in the commit cycle gets one wait state and is ordered after the
-  management operation. The cycle rules are given in the register map.
+  APB access phase that falls in the commit cycle gets one wait state. A read there returns the
+  value held before the management operation, because a read is sampled in the cycle before
+  PREADY is high, and a write there is ordered after it. The cycle rules are given in the
+  register map.
 * A request uses the configuration it finds at its lookup. The outbound window hit is decided at
   the AW or AR handshake of the burst, and the window's destination and remote base are read for
   each piece as the burst is split. The identifier and link state are read at tag allocation. The
@@ -1234,10 +1255,12 @@ An atomic and a write of one source            Ordered by arrival at the target.
                                                holds the later ones.
 Two atomics from two sources on one address    Order free. Each is one atomic operation of the
                                                network-on-chip.
-APB write and management operation on one      Ordered by the cycle in which they take effect,
+APB access and management operation on one     Ordered by the cycle in which they take effect,
 register                                       which is never the same cycle. An APB access
-                                               phase in the commit cycle gets one wait state
-                                               and is ordered after the management operation.
+                                               phase in the commit cycle gets one wait state.
+                                               A read there returns the value held before
+                                               the management operation, and a write there
+                                               is ordered after it.
 Two conditional writes on one register         Ordered by arrival at dsl_csr. The first succeeds
                                                if the register holds its reset value. The second
                                                fails (FAILED) and returns the first's value.

@@ -147,10 +147,12 @@ that response cycle, so an operation takes at least four cycles.
 Operations of both ports are therefore ordered by the cycle in which they take
 effect. An APB write that completes before the commit cycle is ordered first,
 and the management operation compares against its result. An APB access never
-completes in the commit cycle, and one that completes later is ordered after the
-management operation. Two management operations are ordered by acceptance, so
-of two back-to-back CWRITEs of a claim register the second fails and reads back
-the first one's value.
+completes in the commit cycle, and a write that completes later is ordered after
+the management operation. A read sampled in the commit cycle or earlier returns
+the value held before the management operation, even when it completes later.
+Two management operations are ordered by acceptance, so of two back-to-back
+CWRITEs of a claim register the second fails and reads back the first one's
+value.
 
 Counters, interrupt status and the event fields change without a write. For
 these, a management compare uses the value of the read cycle, which can be one
@@ -586,7 +588,9 @@ listed below.
    * - FW_CMD
      - [1]
      - WRITE
-     - 1 writes FW_DATA into the row, 0 reads the row into FW_DATA
+     - 1 writes FW_DATA into the row, 0 reads the row into FW_DATA. Reads back
+       the last value written, and a management CWRITE of FW_CMD compares all
+       32 bits.
    * - FW_STATUS
      - [0]
      - BUSY
@@ -686,11 +690,14 @@ a counter before it saturates. The counters are listed in the following table.
    * - 0x0434
      - 13
      - CNT_DECERR
-     - axi_evt_decerr
+     - axi_evt_decerr, one per burst answered as a whole by the local error
+       table (section 5.3)
    * - 0x0438
      - 14
      - CNT_SLVERR
-     - axi_evt_slverr
+     - axi_evt_slverr, one per burst answered as a whole by the local error
+       table (section 5.3). Pieces that fail at tag allocation (link not UP
+       with DATA allowed, identifier unset) are not counted.
    * - 0x043C
      - 15
      - CNT_ATTACH

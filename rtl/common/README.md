@@ -148,7 +148,7 @@ The pipeline has no stall. The data and sideband registers load only with a vali
 
 ## 8 dsl_free_list
 
-The free list hands out indices 0 to COUNT-1, for a COUNT of at least 2. `alloc_valid` is high while an index is free, and the index in `alloc_index` is taken when `alloc_ready` is high. Indices are returned with `free_valid` and `free_index`, which is always accepted. After reset the indices come from a counter in order, so no reset walk is needed, and returned indices are reused oldest first from a ring (a dsl_fifo of COUNT entries). An index freed in one cycle can be allocated in the next. Freeing an index that is not allocated is illegal.
+The free list hands out indices 0 to COUNT-1, for a COUNT of at least 2. `alloc_valid` is high while an index is free, and the index in `alloc_index` is taken when `alloc_ready` is high. Indices are returned with `free_valid` and `free_index`, which is always accepted. After reset the indices come from a counter in order, so no reset walk is needed. The counter is used until it has handed out all COUNT indices, and only then the ring (a dsl_fifo of COUNT entries), from which returned indices are reused oldest first. Once the ring is in use, an index freed in one cycle can be allocated in the next. Freeing an index that is not allocated is illegal.
 
 ## 9 Checkers
 
