@@ -1409,10 +1409,10 @@ The following are not yet tested at the top level:
 * a RESUME of the other round received in UP at the RTL, because the PCS model drops the lock
   of both ends together (the switch-port rule is covered in the model tests),
 * APB and management access ordering in one cycle,
-* RREADY held low at s_axi while plain reads hold 252 read tags, with a fifth data atomic
+* RREADY held low at s_axi while plain reads hold 252 read tags, with a seventh data atomic
   waiting behind them,
-* whether CNT_DECERR and CNT_SLVERR count the pieces that fail at tag allocation or at the
-  target, which the specification does not state (axi_error_counters logs these counts),
+* CNT_DECERR and CNT_SLVERR left unchanged by pieces that fail at tag allocation
+  (axi_error_counters logs these counts),
 * the forced ack of the switch-port model at the top level, whose transmitter is always ready
   (the model tests cover it).
 

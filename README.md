@@ -299,7 +299,7 @@ found by review, with its reason.
 | Register-file area in ob_trk | ob_trk keeps its tag records, generations, order links, per-ID tails and tag rings in 34 fakeregfile_128x64 macros, most of them at a small fraction of their bits. Folding several entries into one macro word would let a write and a read of neighbouring entries meet on one macro address, which the macro returns as unknown. The request queue of tx_pack (6 x 134 bits) likewise takes three fakeregfile_32x46 macros. |
 | Lines copied between units | The packer keeps one 2,048-bit response line register and one 2,304-bit request line register, copied from the senders' output registers. dsl_ob_trk registers the response line once more next to its reorder SRAM and the request line in its request register toward the packer, both for timing. |
 | Two flop stores over 4 Kbit | The PCS output FIFO of tx_rply (5 x 992 bits) and the W staging of ib_exe (2 x 2304 bits) are read and written every cycle, so they stay in flops. They are listed with the reason in `syn/elab_staging.txt`. |
-| A fifth data atomic can wait behind RREADY | Plain reads hold at most 252 read tags, leaving four for data atomics. With RREADY held low and four data atomics waiting for their R beat, a fifth waits for a read tag and the writes behind it on the write intake wait too. |
+| A seventh data atomic can wait behind RREADY | Plain reads hold at most 252 read tags, leaving four for data atomics, and a read tag is released when its last R beat enters the two-entry R output stage. With RREADY held low, up to six data atomics complete, and the next waits for a read tag with the writes behind it on the write intake. |
 | Old-epoch flits around a loss | A lock drop in PARAM raises no loss, so PARAM flits of the old epoch already in the output FIFO of dsl_tx_rply are still sent. The peer ignores them, as the handshake model allows. A DATA flit presented at the loss edge is kept and can reach a peer that is still in the old session after this side has dropped its replay copy, as the loss flush is designed. |
 | Window mask read per piece | The destination, remote base and mask of the window decided at the handshake are read again for each piece, so a mask rewritten while a burst is split can change its translation. The specification asks software to change a window only while no burst that hits it is being split. |
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
