@@ -418,12 +418,21 @@ quarantine tick every QUARANTINE cycles advances the age of DONE and FREE tags u
 tag with age below 2 is pushed to the quarantine ring instead of the free ring. Allocation takes
 the quarantine ring head first once its age has reached 2, then the fresh counter, then the free
 ring head. The head gives its credit when it becomes ready, and the next head is looked at only
-after it has been taken, so each credit is backed by exactly one tag. The head is not made ready
-while a tag of the fresh counter or the free ring is offered to the piece in the allocation stage
-and refused, because the offer would change under a request that tx_pack has not taken yet. It
-becomes ready in the first cycle without such a refusal. A tag is therefore off the free list for
-at least QUARANTINE cycles after its completion, and a response for it meanwhile finds it not
-outstanding and counts as stale. QUARANTINE = 0 sets age 3 at every completion.
+after it has been taken or moved to the free ring, so each credit is backed by exactly one tag.
+The head is not made ready while a tag of the fresh counter or the free ring is offered to the
+piece in the allocation stage and refused, because the offer would change under a request that
+tx_pack has not taken yet. It becomes ready in the first cycle without such a refusal. A tag is
+therefore off the free list for at least QUARANTINE cycles after its completion, and a response
+for it meanwhile finds it not outstanding and counts as stale. QUARANTINE = 0 sets age 3 at every
+completion.
+
+A ready read tag at the quarantine head is moved to the free ring, with the credit it has already
+given, while the core admits no plain read (the registered test of more than four read credits
+is low, sent as quar_return). The move takes a cycle in which no piece waits in the allocation
+stage for a read tag and the release stage does not push into the free ring. Without it, reads
+held at the four credits kept for data atomics could not take the head, and no quarantined tag
+behind it would ever be credited, so reads would wait for a data atomic even with every read tag
+quarantined. The write class has no such reserve and never moves a tag (quar_return is tied low).
 
 After reset a 16-bit counter runs until it reaches the current QUARANTINE, and until then the
 admission of both intake slices is held, so no tag of either class is handed out and the pieces
@@ -441,13 +450,12 @@ or a quarantined tag at the head of the quarantine ring has served its time. An 
 therefore always finds its tag within the ring latency, and a piece waiting for a tag waits in its
 own slice, never in the shared stage. Plain reads are admitted only while more than four read
 credits are left, so data atomics, which take a read and a write tag, never wait behind plain
-reads. A read may also take the last credits while a quarantined read tag is ready. Only one
-quarantined tag is credited at a time, so with every read tag quarantined the reads would otherwise
-wait for an atomic that frees the head. A quarantined tag's credit reaches the counter one cycle
-after the tag is ready. The free ring's credit leaves the release stage register, because the ring
-is chosen by the tag's age in the free cycle. The credit tests (more than four read credits, any
-read credit, any write credit) are registered with the counters, so the choice between the slices
-starts at flops. The two slices alternate when both are admissible. A data atomic's read tag joins the read per-ID list of its AWID, and
+reads. Each quarantined tag that returns gives exactly one credit, so plain reads never hold more
+than 252 read tags, and the checker counts them from admission to free. A quarantined tag's credit
+reaches the counter one cycle after the tag is ready. The free ring's credit leaves the release
+stage register, because the ring is chosen by the tag's age in the free cycle. The credit tests
+(more than four read credits, any read credit, any write credit) are registered with the counters,
+so the choice between the slices starts at flops. The two slices alternate when both are admissible. A data atomic's read tag joins the read per-ID list of its AWID, and
 the order of its R beat against reads of the same ID is not specified, because AXI5 requires the ID
 to be unique. R and B delivery already use separate rings and generators, so a stalled R channel
 holds only read credits and a stalled B channel only write credits.
@@ -495,7 +503,7 @@ Offer and delivery registers
 ============================
 
 Each tag partition drives its allocation and delivery ports from registers. The offer register
-holds the tag, generation, valid and quarantine flag that the allocation stage sees in the next
+holds the tag, generation and valid flag that the allocation stage sees in the next
 cycle. It is loaded at every edge with the next state of the first ready offer source among the
 quarantine ring head (when the quarantined tag is ready after the edge), the fresh counter after
 its step, and the free ring head after its pop. Each ring gives the value of its first output buffer
@@ -524,7 +532,6 @@ alloc_valid_q           1     Quarantine ready, fresh counter active or free rin
                               each after the edge
 alloc_tag_q             8     Tag of the source chosen by the same priority after the edge
 alloc_gen_q             4     Generation of that source (0 for the fresh counter)
-alloc_quar_q            1     Quarantined tag ready after the edge
 dlv_valid_q             1     Done or promoted ring head valid after the edge
 dlv_tag_q               8     Head picked by the alternation rule after the edge
 dlv_status_q            2     Status carried with that head
@@ -542,8 +549,8 @@ Flop count
 
 The estimate per block and the measured total (flow synthesis, make synth-units
 UNITS=dsl_ob_trk) are given in the following table. The offer and delivery registers add 16 flops
-per tag class after synthesis, because alloc_quar_q has the same input as quar_ready_q and is
-merged with it, and the promotion forward copy (8 flops per class) is removed. The measured total
+per tag class after synthesis, because the promotion forward copy (8 flops per class) is
+removed. The measured total
 was taken before the stale request drop, whose nine-entry drop queue and pointers add 11 flops to
 the match and completion block by estimate. The unit has not been synthesized alone with the
 drop.
@@ -593,7 +600,7 @@ partition. The outputs and their sending side are given in the following table.
 =============================================  ===============================================
 Outputs                                        Sending side
 =============================================  ===============================================
-alloc_valid, alloc_tag, alloc_gen, alloc_quar  Offer register
+alloc_valid, alloc_tag, alloc_gen              Offer register
 dlv_valid, dlv_tag, dlv_status                 Delivery register
 tmo_valid, tmo_tag, tmo_abort                  Sweep request register
 avail_free, avail_quar                         Release stage, quarantine credit register
@@ -603,9 +610,9 @@ marked                                         Epoch register
 
 The core sends the tag partitions the allocation want (stage 2 registers), pre_land and the
 stage-2 AXI ID (registers), the slice output IDs and admissions for the tail read (slice
-registers and the registered credit tests), the drop queue head (register slice), the completion
-write (registers), and the retire, free and delivery ready of the R and B generators
-(registers). The response valid and tag, the start
+registers and the registered credit tests), the read credit test as quar_return (register), the
+drop queue head (register slice), the completion write (registers), and the retire, free and
+delivery ready of the R and B generators (registers). The response valid and tag, the start
 marks and the other class's tag valid and sweep request pass through the core as plain nets,
 which syn/constraints.sdc does not time again. The request to tx_pack leaves the request
 register, and R data leaves a register whose halves are swapped as the beat address crosses
@@ -648,7 +655,9 @@ list valid bit looked up when the piece enters stage 2, with the retire and allo
 ID forwarded, would remove the lookup from the path. The second needs the local failure test taken
 into a register with the stage-2 fields. None of these figures includes the stale request drop,
 which has not been synthesized alone. It adds pack_trk_drop to the load term of the request
-register, one more OR level towards s1_ready.
+register, one more OR level towards s1_ready. Nor do they include the move of a ready quarantined
+read tag to the free ring, which puts a two-way choice ahead of the free ring's push data and
+removes alloc_quar_q.
 
 ===========================================================================
 Transmit packer storage

@@ -216,10 +216,9 @@ module dsl_ob_trk (
   // and not promised to a piece ahead of it, so a stalled R or B channel,
   // which holds its own tags, never parks a piece of the other kind in the
   // allocation stage. Plain reads leave the last four read tags to data
-  // atomics, so an atomic never waits behind reads either. A ready
-  // quarantined read tag is credited alone, until it is taken, so a read
-  // may take it from the reserve. Otherwise reads would wait forever once
-  // every read tag has been quarantined.
+  // atomics, so an atomic never waits behind reads either. While reads are
+  // held at those four, the read tag table moves a ready quarantined tag to
+  // its free ring, so the quarantined tags behind it are still credited.
   reg  [ TAG_W:0] rcredit_q;
   reg  [ TAG_W:0] wcredit_q;
   reg             prefer_write_q;
@@ -228,7 +227,6 @@ module dsl_ob_trk (
   wire            r_avail_quar;
   wire            w_avail_free;
   wire            w_avail_quar;
-  wire            r_quar_ready;
 
   // Nothing is admitted during the reset quarantine
   wire            rd_open = rd_valid & boot_done_q;
@@ -282,7 +280,7 @@ module dsl_ob_trk (
     end else begin
       rcredit_q <= rcredit_next;
       wcredit_q <= wcredit_next;
-      rd_credit_q <= (rcredit_next > ATOMIC_RTAGS) | (r_quar_ready & (rcredit_next != 0));
+      rd_credit_q <= (rcredit_next > ATOMIC_RTAGS);
       r_any_q <= (rcredit_next != 0);
       w_any_q <= (wcredit_next != 0);
       if (s1_take) begin
@@ -640,7 +638,6 @@ module dsl_ob_trk (
   // Only read tags hold lines, and the write class keeps no pairing
   /* verilator lint_off UNUSEDSIGNAL */
   wire [          8:0] wlook_extra;
-  wire                 w_quar_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   // The tag tables pick the ID for their tail read from the slice outputs
   // by the rule of the piece choice, so no ID runs through the fan-out of
@@ -691,7 +688,6 @@ module dsl_ob_trk (
       .alloc_valid     (r_alloc_valid),
       .alloc_tag       (r_alloc_tag),
       .alloc_gen       (r_alloc_gen),
-      .alloc_quar      (r_quar_ready),
       .alloc_wait      (s2_valid_q & ~s2_held_q & s2_needs_r_q),
       .alloc_want      (s2_want & s2_needs_r_q),
       .alloc_peer_need (s2_needs_w_q),
@@ -738,6 +734,7 @@ module dsl_ob_trk (
       .tmo_peer_valid  (1'b0),
       .quar_enable     (quar_enable_q),
       .quar_tick       (quar_tick_q),
+      .quar_return     (~rd_credit_q),
       .mark_valid      (abort_mark_valid),
       .mark_epoch      (abort_mark_epoch),
       .flush           (abort_flush),
@@ -752,7 +749,6 @@ module dsl_ob_trk (
       .alloc_valid     (w_alloc_valid),
       .alloc_tag       (w_alloc_tag),
       .alloc_gen       (w_alloc_gen),
-      .alloc_quar      (w_quar_ready),
       .alloc_wait      (s2_valid_q & ~s2_held_q & s2_needs_w_q),
       .alloc_want      (s2_want & s2_needs_w_q),
       .alloc_peer_need (s2_needs_r_q),
@@ -799,6 +795,7 @@ module dsl_ob_trk (
       .tmo_peer_valid  (rtmo_valid),
       .quar_enable     (quar_enable_q),
       .quar_tick       (quar_tick_q),
+      .quar_return     (1'b0),
       .mark_valid      (abort_mark_valid),
       .mark_epoch      (abort_mark_epoch),
       .flush           (abort_flush),

@@ -13,7 +13,6 @@ module dsl_ob_trk_tags #(
     output wire               alloc_valid,
     output wire [        7:0] alloc_tag,
     output wire [        3:0] alloc_gen,
-    output wire               alloc_quar,
     input  wire               alloc_wait,
     input  wire               alloc_want,
     input  wire               alloc_peer_need,
@@ -73,9 +72,10 @@ module dsl_ob_trk_tags #(
     output wire       tmo_abort,
     input  wire       tmo_peer_valid,
 
-    // Quarantine
+    // Quarantine, and a ready quarantined tag back to the free ring
     input wire quar_enable,
     input wire quar_tick,
+    input wire quar_return,
 
     // Abort epochs
     input  wire       mark_valid,
@@ -162,7 +162,6 @@ module dsl_ob_trk_tags #(
   reg                    alloc_valid_q;
   reg     [   TAG_W-1:0] alloc_tag_q;
   reg     [   GEN_W-1:0] alloc_gen_q;
-  reg                    alloc_quar_q;
   wire                   quar_ready_next;
 
   // Tail read
@@ -208,6 +207,7 @@ module dsl_ob_trk_tags #(
   wire                   start_hit;
   wire                   quar_expired;
   wire                   quar_arm;
+  wire                   quar_move;
   wire                   offer_held;
   wire                   free_to_quar;
   wire                   take_fresh;
@@ -274,7 +274,7 @@ module dsl_ob_trk_tags #(
   // --------------------------------------------------------------------------
   // A quarantined tag that has served its time goes first. Its credit was
   // given when it became ready, and the next head of the quarantine ring is
-  // credited only after it has been taken.
+  // credited only after it has been taken or moved to the free ring.
   assign take_quar   = quar_ready_q;
   assign take_fresh  = ~quar_ready_q & fresh_active_q;
   assign offer_valid = quar_ready_q | fresh_active_q | free_head_valid;
@@ -311,10 +311,8 @@ module dsl_ob_trk_tags #(
       alloc_valid_q <= 1'b1;
       alloc_tag_q   <= {TAG_W{1'b0}};
       alloc_gen_q   <= {GEN_W{1'b0}};
-      alloc_quar_q  <= 1'b0;
     end else begin
       alloc_valid_q <= quar_ready_next | fresh_active_next | free_next_valid;
-      alloc_quar_q  <= quar_ready_next;
       if (quar_ready_next) begin
         alloc_tag_q <= quar_next;
         alloc_gen_q <= quar_next_gen;
@@ -331,7 +329,6 @@ module dsl_ob_trk_tags #(
   assign alloc_valid = alloc_valid_q;
   assign alloc_tag   = alloc_tag_q;
   assign alloc_gen   = alloc_gen_q;
-  assign alloc_quar  = alloc_quar_q;
 
   // --------------------------------------------------------------------------
   // Per-ID tail
@@ -528,7 +525,14 @@ module dsl_ob_trk_tags #(
   assign avail_free = rel_valid_q & ~rel_quar_q;
   assign avail_quar = avail_quar_q;
 
-  assign quar_ready_next = quar_ready_q ? ~(alloc_fire & take_quar) : quar_arm;
+  // quar_return is raised while plain reads wait at the tags kept for data
+  // atomics. They cannot take the ready head, and no quarantined tag behind
+  // it would be credited, so the head moves to the free ring with the credit
+  // it already gave. The move waits for a cycle in which no piece waits for
+  // a tag and the release stage does not push into the free ring.
+  assign quar_move = quar_return & quar_ready_q & ~alloc_wait & ~avail_free;
+
+  assign quar_ready_next = quar_ready_q ? ~((alloc_fire & take_quar) | quar_move) : quar_arm;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,8 +547,8 @@ module dsl_ob_trk_tags #(
   ) u_free_ring (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rel_valid_q & ~free_to_quar),
-      .push_data ({rel_gen, rel_tag_q}),
+      .push_valid(avail_free | quar_move),
+      .push_data (quar_move ? {quar_head_gen, quar_head} : {rel_gen, rel_tag_q}),
       .pop_valid (free_head_valid),
       .pop_ready (alloc_fire & ~take_fresh & ~take_quar),
       .pop_data  ({free_head_gen, free_head}),
@@ -560,7 +564,7 @@ module dsl_ob_trk_tags #(
       .push_valid(free_to_quar),
       .push_data ({rel_gen, rel_tag_q}),
       .pop_valid (quar_head_valid),
-      .pop_ready (alloc_fire & take_quar),
+      .pop_ready ((alloc_fire & take_quar) | quar_move),
       .pop_data  ({quar_head_gen, quar_head}),
       .next_valid(quar_next_valid),
       .next_data ({quar_next_gen, quar_next})

@@ -16,7 +16,6 @@ module dsl_ob_trk_chk (
     input logic [   7:0] axi_trk_wr_wrap_mask,
     input logic [   8:0] rcredit,
     input logic [   8:0] wcredit,
-    input logic          r_quar_ready_now,
     input logic          rd_credit,
     input logic          r_any,
     input logic          w_any,
@@ -24,6 +23,9 @@ module dsl_ob_trk_chk (
     input logic          r_alloc_valid,
     input logic          r_alloc_fire,
     input logic [  11:0] r_alloc,
+    input logic          s2_write,
+    input logic          r_free_valid,
+    input logic [   7:0] r_free_tag,
     input logic          w_alloc_wait,
     input logic          w_alloc_valid,
     input logic          w_alloc_fire,
@@ -192,16 +194,9 @@ module dsl_ob_trk_chk (
                    ((axi_trk_wr_wrap_mask + 8'd1) & axi_trk_wr_wrap_mask) == 8'd0)
   else $error("ob_trk: write piece wrap mask is not one less than a power of two");
 
-  logic r_quar_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) r_quar_ready <= 1'b0;
-    else r_quar_ready <= r_quar_ready_now;
-  end
-
   // The registered credit tests follow the counts
   assert property (@(posedge clk) disable iff (!armed)
-                   rd_credit == ((rcredit > 9'd4) || (r_quar_ready && rcredit != 9'd0)) &&
+                   rd_credit == (rcredit > 9'd4) &&
                    r_any == (rcredit != 9'd0) && w_any == (wcredit != 9'd0))
   else $error("ob_trk: registered credit test differs from the credit count");
 
@@ -211,9 +206,30 @@ module dsl_ob_trk_chk (
   else $error("ob_trk: tag credit above the tag count");
   assert property (@(posedge clk) disable iff (!armed) s1_take && pick_write |-> wcredit != 9'd0)
   else $error("ob_trk: write piece admitted without a write tag credit");
-  assert property (@(posedge clk) disable iff (!armed)
-                   s1_take && !pick_write |-> rcredit > 9'd4 || (r_quar_ready && rcredit != 9'd0))
+  assert property (@(posedge clk) disable iff (!armed) s1_take && !pick_write |-> rcredit > 9'd4)
   else $error("ob_trk: read piece admitted into the tags kept for atomics");
+
+  // Plain reads hold at most 252 read tags, each from its admission until
+  // its tag is freed
+  localparam int PLAIN_READ_TAGS = 252;
+
+  logic [255:0] plain_tag_q;
+  int           plain_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plain_tag_q <= '0;
+      plain_held  <= 0;
+    end else begin
+      if (r_free_valid) plain_tag_q[r_free_tag] <= 1'b0;
+      if (r_alloc_fire) plain_tag_q[r_alloc[7:0]] <= !s2_write;
+      plain_held <= plain_held + int'(s1_take && !pick_write) -
+          int'(r_free_valid && plain_tag_q[r_free_tag]);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!armed) plain_held <= PLAIN_READ_TAGS)
+  else $error("ob_trk: plain reads hold %0d read tags", plain_held);
 
   // A tag offered to the waiting piece stays offered until it is taken
   assert property (@(posedge clk) disable iff (!armed)
@@ -281,7 +297,6 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .axi_trk_wr_wrap_mask(axi_trk_wr_wrap_mask),
     .rcredit             (rcredit_q),
     .wcredit             (wcredit_q),
-    .r_quar_ready_now    (r_quar_ready),
     .rd_credit           (rd_credit_q),
     .r_any               (r_any_q),
     .w_any               (w_any_q),
@@ -289,6 +304,9 @@ bind dsl_ob_trk dsl_ob_trk_chk u_dsl_ob_trk_chk (
     .r_alloc_valid       (r_alloc_valid),
     .r_alloc_fire        (r_alloc_fire),
     .r_alloc             ({r_alloc_gen, r_alloc_tag}),
+    .s2_write            (s2_write_q),
+    .r_free_valid        (rfree_valid),
+    .r_free_tag          (rfree_tag),
     .w_alloc_wait        (u_wtags.alloc_wait),
     .w_alloc_valid       (w_alloc_valid),
     .w_alloc_fire        (w_alloc_fire),
@@ -459,11 +477,10 @@ module dsl_ob_trk_tags_chk (
     input logic [7:0] dlv_tag,
     // Registered port copies and the values they stand for
     input logic [3:0] alloc_gen,
-    input logic       alloc_quar,
     input logic       offer_valid,
     input logic [7:0] offer_tag,
     input logic [3:0] offer_gen,
-    input logic       quar_ready,
+    input logic       quar_move,
     input logic       deliver_valid,
     input logic [7:0] deliver_tag,
     input logic [1:0] deliver_status
@@ -502,7 +519,7 @@ module dsl_ob_trk_tags_chk (
   // The offer and delivery ports leave registers loaded with the next value
   // of their source multiplexers, and match them in every cycle
   assert property (@(posedge clk) disable iff (!armed)
-                   alloc_valid == offer_valid && alloc_quar == quar_ready &&
+                   alloc_valid == offer_valid &&
                    (!offer_valid || (alloc_tag == offer_tag && alloc_gen == offer_gen)))
   else $error("ob_trk tags: offered tag register differs from its sources");
   assert property (@(posedge clk) disable iff (!armed)
@@ -542,6 +559,11 @@ module dsl_ob_trk_tags_chk (
   assert property (@(posedge clk) disable iff (!armed)
                    prom_push && cmp_push |-> prom_next != cmp_tag)
   else $error("ob_trk tags: tag pushed to both deliverable rings");
+
+  // A ready quarantined tag moves to the free ring only when the allocation
+  // takes nothing
+  assert property (@(posedge clk) disable iff (!armed) quar_move |-> !alloc_fire)
+  else $error("ob_trk tags: quarantined tag moved to the free ring during an allocation");
 
   // Every tag of one kind in quarantine at once
   c_quar_ring_full :
@@ -606,11 +628,10 @@ bind dsl_ob_trk_tags dsl_ob_trk_tags_chk u_dsl_ob_trk_tags_chk (
     .alloc_id       (alloc_id),
     .dlv_tag        (dlv_tag),
     .alloc_gen      (alloc_gen),
-    .alloc_quar     (alloc_quar),
     .offer_valid    (offer_valid),
     .offer_tag      (offer_tag),
     .offer_gen      (offer_gen),
-    .quar_ready     (quar_ready_q),
+    .quar_move      (quar_move),
     .deliver_valid  (deliver_valid),
     .deliver_tag    (deliver_tag),
     .deliver_status (deliver_status)

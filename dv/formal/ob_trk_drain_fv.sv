@@ -36,6 +36,7 @@ module ob_trk_drain_fv #(
     input logic         tmo_tick,
     input logic         quar_enable,
     input logic         quar_tick,
+    input logic         quar_return,
 
     // Completion sources of dsl_ob_trk_cmp
     input logic         rsp_valid,
@@ -139,7 +140,6 @@ module ob_trk_drain_fv #(
       .alloc_valid     (alloc_valid),
       .alloc_tag       (alloc_tag),
       .alloc_gen       (),
-      .alloc_quar      (),
       .alloc_wait      (alloc_wait),
       .alloc_want      (alloc_want),
       .alloc_peer_need (alloc_peer_need),
@@ -186,6 +186,7 @@ module ob_trk_drain_fv #(
       .tmo_peer_valid  (WRITE_CLASS ? other_tmo_valid : 1'b0),
       .quar_enable     (quar_enable),
       .quar_tick       (quar_tick),
+      .quar_return     (quar_return),
       .mark_valid      (mark_valid),
       .mark_epoch      (mark_epoch),
       .flush           (flush),

@@ -31,6 +31,7 @@ module ob_trk_tags_fv (
     input logic       tmo_peer_valid,
     input logic       quar_enable,
     input logic       quar_tick,
+    input logic       quar_return,
     input logic       mark_valid,
     input logic       mark_epoch,
     input logic [1:0] flush
@@ -84,7 +85,6 @@ module ob_trk_tags_fv (
       .alloc_valid     (alloc_valid),
       .alloc_tag       (alloc_tag),
       .alloc_gen       (),
-      .alloc_quar      (),
       .alloc_wait      (piece_q),
       .alloc_want      (alloc_want),
       .alloc_peer_need (alloc_peer_need),
@@ -131,6 +131,7 @@ module ob_trk_tags_fv (
       .tmo_peer_valid  (tmo_peer_valid),
       .quar_enable     (quar_enable),
       .quar_tick       (quar_tick),
+      .quar_return     (quar_return),
       .mark_valid      (mark_valid),
       .mark_epoch      (mark_epoch),
       .flush           (flush),

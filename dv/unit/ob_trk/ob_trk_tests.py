@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from ob_trk_bench import NODE_ID, NUM_TAGS, Bench, watchdog
-from ob_trk_model import OKAY, SLVERR, decode_request, reset_first_request
+from ob_trk_model import OKAY, OPC_RD, SLVERR, decode_request, reset_first_request
 
 IDS_MANY = list(range(0, 256, 7))
 PLAIN_READ_TAGS = 252
@@ -1124,6 +1124,85 @@ async def quarantine_exhaustion(dut):
     assert not early, f"reads sent in {early}, inside the quarantine after {first_timeout}"
     bench.lose_next = False
     await bench.drain()
+
+
+# ----------------------------------------------------------------------------
+# Read tags kept for data atomics while quarantined tags return
+# ----------------------------------------------------------------------------
+def plain_reads_held(bench):
+    return sum(1 for request in bench.outstanding[True].values() if request.opcode == OPC_RD)
+
+
+async def quarantine_reserve_run(dut, salt, every_tag):
+    """Reads to a silent peer time out into quarantine, and the peer holds
+    every read that follows. While the quarantined tags return, plain reads
+    never hold more than 252 read tags, they hold exactly 252 once every tag
+    is back, and four data atomics then still find a read tag. With
+    every_tag, lost data atomics quarantine the four other read tags too."""
+    bench = Bench(dut, salt)
+    quarantine_cycles = bench.rng.randrange(300, 701)
+    kept = NUM_TAGS - PLAIN_READ_TAGS
+    later_reads = 300
+    bench.piece_prob = 1.0
+    bench.start_prob = 1.0
+    bench.req_ready_prob = 1.0
+    bench.r_ready_prob = 1.0
+    bench.b_ready_prob = 1.0
+    await bench.start(quarantine=quarantine_cycles)
+
+    # Unanswered single-beat 64-byte reads, and data atomics after them
+    lost = PLAIN_READ_TAGS + (kept if every_tag else 0)
+    for k in range(PLAIN_READ_TAGS):
+        bench.add(bench.maker.burst(False, IDS_MANY[k % 6], DSTS[k % 4], 6, 1))
+    while bench.requests < lost or bench.start_queue:
+        if every_tag and bench.requests == PLAIN_READ_TAGS and not bench.pending_pieces:
+            for k in range(kept):
+                bench.add(bench.maker.atomic(k, DSTS[k % 4], 0x20, 3,
+                                             line_source=bench.take_line))
+        bench.lose_next = bench.requests < lost
+        await bench.step()
+        assert bench.cycle < quarantine_cycles + 2000, f"{bench.requests} of {lost} requests"
+    bench.lose_next = False
+
+    # Every lost request times out into quarantine
+    dut.cfg_tmo_tick.value = 100
+    while bench.timeout_seen < lost:
+        await bench.step()
+        assert bench.cycle < quarantine_cycles + 4000, f"{bench.timeout_seen} of {lost} timeouts"
+    dut.cfg_tmo_tick.value = 0
+    assert bench.timeout_seen == lost, f"{bench.timeout_seen} timeouts for {lost} requests"
+
+    # Held reads while the quarantined tags return
+    bench.hold_responses = True
+    for k in range(later_reads):
+        bench.add(bench.maker.burst(False, IDS_MANY[k % 6], DSTS[k % 4], 6, 1))
+    for _ in range(2 * quarantine_cycles + 2000):
+        await bench.step()
+        held = plain_reads_held(bench)
+        assert held <= PLAIN_READ_TAGS, f"cycle {bench.cycle}: plain reads hold {held} read tags"
+    assert held == PLAIN_READ_TAGS, f"plain reads hold {held} read tags after the quarantine"
+
+    # The kept tags go to data atomics
+    for k in range(kept):
+        bench.add(bench.maker.atomic(k, DSTS[k % 4], 0x20, 3, line_source=bench.take_line))
+    for _ in range(200):
+        await bench.step()
+    atomics = len(bench.outstanding[True]) - plain_reads_held(bench)
+    assert atomics == kept, f"{atomics} of {kept} data atomics found a read tag"
+    await bench.drain()
+    assert bench.requests == lost + later_reads + kept, f"{bench.requests} requests"
+
+
+@watchdog(40000)
+async def quarantine_reserve(dut):
+    """252 plain read tags quarantined, then held reads."""
+    await quarantine_reserve_run(dut, "qreserve", every_tag=False)
+
+
+@watchdog(40000)
+async def quarantine_reserve_every_tag(dut):
+    """Every read tag quarantined, then held reads."""
+    await quarantine_reserve_run(dut, "qreserveall", every_tag=True)
 
 
 # ----------------------------------------------------------------------------

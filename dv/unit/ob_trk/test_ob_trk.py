@@ -41,6 +41,8 @@ TESTS = [
     "writes_while_rready_low",
     "reads_while_bready_low",
     "quarantine_exhaustion",
+    "quarantine_reserve",
+    "quarantine_reserve_every_tag",
     "reset_quarantine",
     "reset_quarantine_change",
     "line_write_neighbours",
