@@ -1016,8 +1016,9 @@ Read pieces and write pieces (atomics included) enter the tracker on separate ch
 is taken for tag allocation only when a tag of each kind it needs is free and not yet promised
 to an earlier piece, so a piece that waits for a tag never holds a piece of the other kind. Plain
 reads hold at most 252 read tags. The other four are kept for data-returning atomics, so an atomic
-never waits for a read tag behind plain reads. While four or fewer read tags are free, a read tag
-that returns from quarantine admits exactly one plain read, within the same limit.
+never waits for a read tag behind plain reads. A read tag that returns from quarantine counts as
+one free read tag, also while every read tag is quarantined, so the limit holds after a timeout
+or an abort.
 
 A read tag is released when the last R beat of its piece enters the two-entry R output stage of
 the port, before RREADY has taken it. A write tag is released when its piece's response passes
