@@ -89,6 +89,7 @@ module dsl_tx_pack_chk (
   end
   assign armed = rst_n && (reset_seen.size() != 0);
   localparam logic [5:0] OPC_WRP = 6'h12;
+  localparam logic [5:0] OPC_ATM = 6'h13;
   localparam logic [5:0] OPC_WR_RSP = 6'h21;
 
   // --------------------------------------------------------------------------
@@ -285,9 +286,17 @@ module dsl_tx_pack_chk (
   // --------------------------------------------------------------------------
   logic [5:0] req_len, req_nq, rsp_len;
   logic [5:0] req_first, rsp_first;
+  logic [7:0] req_addr, req_size_mask, req_start;
+
+  // Atomic data starts at the container base, and the addr of an
+  // AtomicCompare can point to the upper half of its container
+  assign req_addr      = trk_pack_req_hdr[71:64];
+  assign req_size_mask = (8'd1 << trk_pack_req_hdr[60:58]) - 8'd1;
+  assign req_start     = (trk_pack_req_hdr[5:0] == OPC_ATM) ? req_addr & ~req_size_mask : req_addr;
+
   always_comb begin
     req_len   = trk_pack_req_hdr[11:6];
-    req_first = {1'b0, trk_pack_req_hdr[71:67]};
+    req_first = {1'b0, req_start[7:3]};
     req_nq    = req_len - ((trk_pack_req_hdr[5:0] == OPC_WRP) ? 6'd6 : 6'd2);
     rsp_len   = exe_pack_rsp_hdr[11:6];
     rsp_first = {1'b0, exe_pack_rsp_hdr[53:49]};

@@ -147,3 +147,13 @@ def test_top(module, testcase):
         )
     except BuildError as error:
         pytest.fail(f"top-level bench did not build: {error}", pytrace=False)
+
+
+ATOMIC_TESTS = [
+    "compare_wrap_block_end",
+]
+
+
+@pytest.mark.parametrize("testcase", ATOMIC_TESTS)
+def test_top_atomic(testcase):
+    test_top("atomic_tests", testcase)
