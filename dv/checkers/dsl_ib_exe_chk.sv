@@ -189,10 +189,8 @@ module dsl_ib_exe_chk (
                    m_axi_rvalid && r_in_burst_q |-> m_axi_rid == r_burst_id_q)
   else $error("ib_exe: RID changed inside a burst (read interleaving)");
 
-  // Atomics use IDs with bit 7 set, plain writes and reads bit 7 clear
-  assert property (@(posedge clk) disable iff (!checking)
-                   m_axi_awvalid |-> (m_axi_awatop != 6'd0) == m_axi_awid[7])
-  else $error("ib_exe: AWID range does not match the atomic type");
+  // Reads use IDs with bit 7 clear. The AWID range is checked against the
+  // request type at the AW handshake, below.
   assert property (@(posedge clk) disable iff (!checking) m_axi_arvalid |-> !m_axi_arid[7])
   else $error("ib_exe: ARID in the atomic range");
 
@@ -290,7 +288,7 @@ module dsl_ib_exe_chk (
       if (list_append_write) begin
         write_appends++;
       end
-      if (m_axi_awvalid && m_axi_awready && m_axi_awatop == 6'd0) begin
+      if (m_axi_awvalid && m_axi_awready && !m_axi_awid[7]) begin
         plain_aw_taken++;
       end
       if (m_axi_arvalid && m_axi_arready) begin
@@ -415,13 +413,17 @@ module dsl_ib_exe_chk (
   // ==========================================================================
   // Slot accounting and write order per source
   // ==========================================================================
+  localparam logic [5:0] OPC_ATM = 6'h13;
+
   int                 slots_held;
   int unsigned        src_of_slot      [0:127];
+  logic               atm_of_slot      [0:127];
   int unsigned        seq_of_slot      [0:127];
   int unsigned        next_seq;
   int unsigned        aw_src;
   int unsigned        aw_seq;
-  logic        [63:0] aw_mirror_q      [    $];
+  logic               aw_atm;
+  logic        [64:0] aw_mirror_q      [    $];
   int unsigned        order_q    [int unsigned][$];
   int unsigned        w_beats;
   int unsigned        aw_beats_q       [    $];
@@ -440,6 +442,7 @@ module dsl_ib_exe_chk (
       if (unpk_exe_valid) begin
         slots_held++;
         src_of_slot[arr_slot] <= int'(unpk_exe_hdr[31:22]);
+        atm_of_slot[arr_slot] <= unpk_exe_hdr[5:0] == OPC_ATM;
       end
       if (exe_crd_free) begin
         slots_held--;
@@ -455,15 +458,23 @@ module dsl_ib_exe_chk (
         next_seq++;
       end
       if (aw_push) begin
-        aw_mirror_q.push_back({src_of_slot[aw_push_slot], seq_of_slot[aw_push_slot]});
+        aw_mirror_q.push_back(
+            {atm_of_slot[aw_push_slot], src_of_slot[aw_push_slot], seq_of_slot[aw_push_slot]});
       end
       if (m_axi_awvalid && m_axi_awready) begin
         if (aw_mirror_q.size() == 0) begin
           $error("ib_exe: AW without a queued write");
         end else begin
+          aw_atm = aw_mirror_q[0][64];
           aw_src = aw_mirror_q[0][63:32];
           aw_seq = aw_mirror_q[0][31:0];
           void'(aw_mirror_q.pop_front());
+
+          // Every ATM takes an ID with bit 7 set, atop 0 included, and WR
+          // and WRP take one with bit 7 clear
+          assert (m_axi_awid[7] == aw_atm)
+          else $error("ib_exe: AWID range does not match the request type");
+
           if (!order_q.exists(aw_src) || order_q[aw_src].size() == 0) begin
             $error("ib_exe: AW of source %0d was never queued", aw_src);
           end else begin

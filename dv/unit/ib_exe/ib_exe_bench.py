@@ -69,6 +69,8 @@ class MemoryModel:
         # Observations
         self.ar_log = []
         self.aw_log = []
+        self.w_log = []
+        self.b_log = []
         self.outstanding_r = 0
         self.outstanding_b = 0
         self.max_outstanding = 0
@@ -137,6 +139,7 @@ class MemoryModel:
 
     def take_w(self, data, strb, last):
         self.w.append((data, strb, last))
+        self.w_log.append((data, strb, last))
 
     def complete_writes(self, now):
         """Perform every write whose AW and W beats have all arrived."""
@@ -483,6 +486,7 @@ class Bench:
                 dut.m_axi_bid.value = mem.b_drive[1]
                 dut.m_axi_bresp.value = mem.b_drive[2]
                 if int(dut.m_axi_bready.value):
+                    mem.b_log.append((now, mem.b_drive[1], mem.b_drive[2]))
                     mem.pending_b.remove(mem.b_drive)
                     mem.outstanding_b -= 1
                     mem.b_drive = None

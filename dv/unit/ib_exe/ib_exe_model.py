@@ -215,6 +215,9 @@ class ExeModel:
                 elif req.opcode in (D.OPC_WR, D.OPC_WRP):
                     strobes = req.strobes if req.opcode == D.OPC_WRP else None
                     self.memory.write(req.addr, req.data, strobes)
+                elif req.atop == 0:
+                    # AWATOP 0 makes the one container beat a plain write
+                    self.memory.write(lo, req.data)
                 else:
                     original = M.perform_atomic(self.memory, req.addr, req.size, req.atop, req.data)
                     if returns_data:

@@ -1255,3 +1255,93 @@ async def write_head_bucket_lookahead(dut):
     assert seen["emptied"] > 10, "no last write B clearing the bucket of a waiting atomic"
     bench.finish()
 
+
+@watchdog(80000)
+async def atm_atop_zero(dut):
+    """ATMs with atop 0 of every size from sources granted read and write.
+    Each one leaves as a single AW beat with an ID of the atomic range,
+    AWATOP 0 and the strobes of its whole container, and is answered by
+    WR_RSP after its B. A mixed stream with writes, reads and other atomics
+    of the same sources then lands in arrival order."""
+    bench = Bench(dut, "atop_zero")
+    configure(bench)
+    await bench.reset()
+    rng = bench.rng
+    tags = Tags()
+    first, second, other = 6, 135, 20
+    assert bucket(first) == bucket(second) != bucket(other)
+    await grant_all(bench, [first, second, other])
+    mem = bench.mem
+
+    # One at a time, with the container at the end of a block and inside one
+    page = WRITE_BASE + (first % 64) * 0x1000
+    containers = []
+    for size in range(6):
+        nbytes = 1 << size
+        for container in (page + 0x100 - nbytes, page + 0x240 + nbytes * rng.randrange(64 // nbytes)):
+            req = atomic_req(tags, rng, first, container, size, 0)
+            containers.append((first, container, nbytes))
+            aw_mark, w_mark, b_mark = len(mem.aw_log), len(mem.w_log), len(mem.b_log)
+            bench.submit(req)
+            await bench.drain()
+            label = f"atop 0 size {size} at {container:#x}"
+            assert req.status == OKAY, f"{label}: status {req.status}"
+            assert req.expect["opcode"] == D.OPC_WR_RSP and req.expect["len"] == 1
+            assert req.key in bench.response_cycles, f"{label}: no response"
+
+            aws = mem.aw_log[aw_mark:]
+            beats = mem.w_log[w_mark:]
+            bs = mem.b_log[b_mark:]
+            assert len(aws) == 1 and len(beats) == 1 and len(bs) == 1, (
+                f"{label}: {len(aws)} AW, {len(beats)} W beats and {len(bs)} B"
+            )
+            aw = aws[0][1]
+            assert aw["id"] >> 7 == 1, f"{label}: AWID {aw['id']:#x} outside the atomic range"
+            assert (aw["addr"], aw["len"], aw["size"], aw["atop"]) == (container, 0, size, 0), (
+                f"{label}: AW {aw}"
+            )
+            data, strb, last = beats[0]
+            lane = container & 0x7F
+            assert last, f"{label}: W beat without WLAST"
+            assert strb == ((1 << nbytes) - 1) << lane, f"{label}: WSTRB {strb:#x}"
+            lanes = data.to_bytes(128, "little")[lane : lane + nbytes]
+            assert lanes == req.data, f"{label}: W data {lanes.hex()} != {req.data.hex()}"
+            b_cycle, bid, _ = bs[0]
+            assert bid == aw["id"], f"{label}: B on ID {bid:#x} for AWID {aw['id']:#x}"
+            assert bench.response_cycles[req.key] > b_cycle, f"{label}: WR_RSP before the B"
+
+    # Mixed stream, then every container read back
+    for _ in range(240):
+        src = rng.choice([first, second, other])
+        page = WRITE_BASE + (src % 64) * 0x1000
+        kind = rng.random()
+        if kind < 0.4:
+            size = rng.randint(0, 5)
+            nbytes = 1 << size
+            if rng.random() < 0.3:
+                addr = page + 0x100 * rng.randrange(4) + 0x100 - nbytes
+            else:
+                addr = page + nbytes * rng.randrange(0x400 // nbytes)
+            req = atomic_req(tags, rng, src, addr, size, 0)
+            containers.append((src, addr, nbytes))
+        elif kind < 0.55:
+            req = random_atomic(tags, rng, src, page)
+            req.addr = page + (req.addr & 0x3FF)
+        elif kind < 0.85:
+            addr, nbytes, size = random_range(rng, page, 0x400)
+            req = write_req(tags, rng, src, addr, nbytes, size, partial=rng.random() < 0.3)
+        else:
+            addr, nbytes, size = random_range(rng, READ_BASE, 0x1000)
+            req = read_req(tags, src, addr, nbytes, size)
+        bench.submit(req)
+    await bench.drain(limit=40000)
+
+    # Reads and writes of one source are not ordered, so the read-back
+    # follows the drain
+    for src, addr, nbytes in containers:
+        bench.submit(read_req(tags, src, addr, nbytes, size=3))
+    await bench.drain()
+    zero_atop = sum(1 for _, fields in mem.aw_log if fields["atop"] == 0 and fields["id"] >> 7)
+    dut._log.info("%d ATMs with atop 0 at the manager port", zero_atop)
+    assert zero_atop == len(containers), f"{zero_atop} AW for {len(containers)} ATMs with atop 0"
+    bench.finish()

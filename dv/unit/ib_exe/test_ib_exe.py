@@ -49,6 +49,7 @@ TESTS = [
     "firewall_read_racing_lookups",
     "lowest_window_index",
     "write_head_bucket_lookahead",
+    "atm_atop_zero",
 ]
 
 
