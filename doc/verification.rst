@@ -301,8 +301,8 @@ Top-level tests
 
 The top-level tests are in dv/top/top_tests.py, dv/top/abort_tests.py, dv/top/mgmt_tests.py,
 dv/top/recovery_tests.py, dv/top/cover_tests.py, dv/top/release_tests.py,
-dv/top/stress_tests.py, dv/top/gap_tests.py, dv/top/order_tests.py and dv/top/corner_tests.py,
-with one pytest entry each in dv/top/test_top.py.
+dv/top/stress_tests.py, dv/top/gap_tests.py, dv/top/order_tests.py, dv/top/corner_tests.py and
+dv/top/ctrl_tag_tests.py, with one pytest entry each in dv/top/test_top.py.
 They are listed in the following table.
 
 ========================  =====================================================================
@@ -647,6 +647,30 @@ inbound_window_overlap    Inbound windows of a nested both ways (the smaller one
                           that holds the address, as the reference model predicts. With the
                           lower window of each pair disabled, the region passes to the other.
                           CNT_DENIED and CNT_NOWIN equal the SLVERR and DECERR answers
+param_interval_spacing    a alone with pcs_tx_ready high. With every flit toward it lost, a
+                          stays in PARAM (a new epoch at each loss limit), and consecutive
+                          PARAM flits of one epoch must be PARAM_INTERVAL apart at pcs_tx, at
+                          64 (written before the quiet period ends) and at 1,000. At 1,023
+                          the port's PARAM flits reach a but a's are lost, so a stays in one
+                          epoch with the same spacing. Held in RETRAIN by lost port RESUME
+                          flits, a must send its RESUME flits PARAM_INTERVAL apart, at 200
+                          and at 1,000
+resume_ack_current        Both instances carry mostly writes to each other and to the peers,
+                          with pcs_tx_ready high in half the cycles and PARAM_INTERVAL at 40.
+                          Both links are cut six times. After three of the resumes every CTRL
+                          flit marked UP from the ports is corrupted for 300 to 500 cycles.
+                          In the other three every port RESUME flit marked UP or with echo 1
+                          is lost for as long, so the instances stay in RETRAIN and send
+                          RESUME flits while they accept the ports' replays, new DATA and 24
+                          peer writes of 256 bytes each. The quantum-1 ack of every RESUME
+                          flit must equal its header ack, and no ack sent may lie behind one
+                          sent earlier in the session
+read_tag_reserve          252 single-beat reads of a to a peer that withholds its responses
+                          time out with TMO_TICK at 100 and are quarantined (QUARANTINE 600
+                          to 700). 300 more plain reads are issued before the first tag can
+                          return. Once every tag is back, exactly 252 of them may be held at
+                          the peer, on distinct tags. Four AtomicLoads must then return their
+                          B with RREADY low, and every read completes after the release
 ========================  =====================================================================
 
 dv/top/test_regmap.py compares the register chapter of the specification with

@@ -110,6 +110,12 @@ CORNER_TESTS = [
     "inbound_window_overlap",
 ]
 
+CTRL_TAG_TESTS = [
+    "param_interval_spacing",
+    "resume_ack_current",
+    "read_tag_reserve",
+]
+
 
 def _params():
     modules = (
@@ -123,6 +129,7 @@ def _params():
         ("gap_tests", GAP_TESTS),
         ("order_tests", ORDER_TESTS),
         ("corner_tests", CORNER_TESTS),
+        ("ctrl_tag_tests", CTRL_TAG_TESTS),
     )
     for module, names in modules:
         for name in names:

@@ -1,0 +1,619 @@
+# ============================================================================
+# ctrl_tag_tests.py : CTRL flit spacing and acks, read-tag reserve
+# ============================================================================
+from __future__ import annotations
+
+import bisect
+import random
+
+import cocotb
+
+from top_env import INBOUND_BASE, LOCAL, NODE, PEER_NODES, BenchError, Env
+from model import defs as D
+from model import flit as F
+from model.refmodel import OKAY, PLAIN_READ_TAGS, SLVERR, quarantine_window
+from abort_tests import REQUEST_PATH, Observer, make_holding, release, remote_of
+from order_tests import LockLog
+
+TIMEOUT_US = 3000
+
+# Field positions of the Interface Specification, sections Flit header
+# and CTRL flits (body bits count from bit 0 of quantum 0)
+HEADER_KIND = 0
+HEADER_ACK_LSB = 11
+ACK_BITS = 10
+CTRL_TYPE_BITS = 4
+CTRL_STATE_LSB = 4
+CTRL_STATE_BITS = 3
+CTRL_EPOCH_LSB = 8
+CTRL_PEER_EPOCH_LSB = 16
+CTRL_MAGIC_LSB = 48
+CTRL_MAGIC = 0xD51C
+RESUME_ACK_LSB = 64
+RESUME_ROUND = 74
+RESUME_ECHO = 75
+TYPE_PARAM = 2
+TYPE_RESUME = 3
+STATE_PARAM = 2
+STATE_UP = 3
+STATE_RETRAIN = 4
+SEQ_SPACE = 1 << ACK_BITS
+
+
+def ctrl_test(**kwargs):
+    return cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us", **kwargs)
+
+
+def report(dut, text):
+    dut._log.info("measured: %s", text)
+
+
+# ----------------------------------------------------------------------------
+# Flits as the specification lays them out
+# ----------------------------------------------------------------------------
+class Flit:
+    def __init__(self, cycle, raw):
+        self.cycle = cycle
+        value = int.from_bytes(raw, "little")
+        header = value & 0xFFFFFFFF
+        body = value >> 32
+        self.kind = header >> HEADER_KIND & 1
+        self.ack = header >> HEADER_ACK_LSB & (SEQ_SPACE - 1)
+        self.ctrl = self.kind == 1 and body >> CTRL_MAGIC_LSB & 0xFFFF == CTRL_MAGIC
+        self.type = body & ((1 << CTRL_TYPE_BITS) - 1) if self.ctrl else None
+        self.state = body >> CTRL_STATE_LSB & ((1 << CTRL_STATE_BITS) - 1)
+        self.epoch = body >> CTRL_EPOCH_LSB & 0xFF
+        self.peer_epoch = body >> CTRL_PEER_EPOCH_LSB & 0xFF
+        self.resume_ack = body >> RESUME_ACK_LSB & (SEQ_SPACE - 1)
+        self.round = body >> RESUME_ROUND & 1
+        self.echo = body >> RESUME_ECHO & 1
+
+    def describe(self):
+        if self.is_data:
+            return f"DATA ack {self.ack}"
+        name = {TYPE_PARAM: "PARAM", TYPE_RESUME: "RESUME"}.get(self.type, f"CTRL type {self.type}")
+        state = D.LST_NAMES.get(self.state, self.state)
+        text = f"{name} {state} epoch {self.epoch} peer epoch {self.peer_epoch}"
+        if self.type == TYPE_RESUME:
+            text += f" round {self.round} echo {self.echo}"
+        return text
+
+    @property
+    def is_data(self):
+        return self.kind == 0
+
+    def is_type(self, ctrl_type):
+        return self.ctrl and self.type == ctrl_type
+
+
+class PcsTxLog:
+    """Every flit one instance's PCS takes."""
+
+    def __init__(self, env, name):
+        self.flits = []
+        monitor = env.sides[name].monitor
+        original = monitor.on_flit
+
+        def on_flit(cycle, raw):
+            self.flits.append(Flit(cycle, raw))
+            original(cycle, raw)
+
+        monitor.on_flit = on_flit
+
+    def of_type(self, ctrl_type, start=0, end=None):
+        return [f for f in self.flits
+                if f.is_type(ctrl_type) and f.cycle >= start and (end is None or f.cycle <= end)]
+
+
+def behind(ack, reference):
+    """ack lies before reference in the sequence space."""
+    return 0 < (reference - ack) % SEQ_SPACE < SEQ_SPACE // 2
+
+
+def drop_all(flit):
+    return True
+
+
+# ----------------------------------------------------------------------------
+# 1 PARAM and RESUME spacing
+# ----------------------------------------------------------------------------
+PARAM_SHORT = 64
+PARAM_LONG = 1000
+PARAM_LIMIT = 1023
+RESUME_SHORT = 200
+RESUME_LONG = 1000
+
+# The port's RESUME repeats are lost in the RESUME phase. Repeated every
+# 256 cycles they would pre-empt its keepalive, and no flit would reach a.
+PORT_RESUME_INTERVAL = 600
+
+
+def spacing_errors(name, flits, interval, what, start):
+    """Gaps between consecutive flits of one epoch (PARAM) or round
+    (RESUME), each of which must equal interval. Returns the gaps."""
+    gaps = []
+    errors = []
+    for earlier, later in zip(flits, flits[1:]):
+        if earlier.cycle < start or (earlier.epoch, earlier.round) != (later.epoch, later.round):
+            continue
+        gap = later.cycle - earlier.cycle
+        gaps.append(gap)
+        if gap != interval:
+            errors.append(f"{name}: {what} flits in cycles {earlier.cycle} ({earlier.describe()}) and "
+                          f"{later.cycle} ({later.describe()}) are {gap} cycles apart, PARAM_INTERVAL is {interval}")
+    return gaps, errors
+
+
+async def param_phase(env, log, interval, cycles, minimum, label):
+    start = env.cycle
+    await env.cycles(cycles)
+    end = env.cycle
+    params = log.of_type(TYPE_PARAM, start, end)
+    others = [f for f in log.flits if start <= f.cycle <= end and not f.is_type(TYPE_PARAM)]
+    if others:
+        env.errors.append(f"a ({label}): {len(others)} flits other than PARAM, first in cycle {others[0].cycle}")
+    wrong_state = [f for f in params if f.state != STATE_PARAM]
+    if wrong_state:
+        env.errors.append(f"a ({label}): PARAM flit with state {wrong_state[0].state} in cycle {wrong_state[0].cycle}")
+    gaps, errors = spacing_errors("a", params, interval, "PARAM", start)
+    env.errors.extend(errors[:4])
+    epochs = sorted({f.epoch for f in params})
+    report(env.dut, f"{label}: {len(params)} PARAM flits in epochs {epochs}, gaps {sorted(set(gaps))}")
+    if len(gaps) < minimum:
+        raise BenchError(f"{label}: only {len(gaps)} gaps between PARAM flits of one epoch, {minimum} needed")
+
+
+@ctrl_test()
+async def param_interval_spacing(dut):
+    """a is enabled alone with PARAM_INTERVAL written to 64 before the
+    quiet period ends, pcs_tx_ready high throughout and every flit toward
+    it lost, so it stays in PARAM (re-entered with a new epoch at each loss
+    limit). Consecutive PARAM flits of one epoch must be exactly 64 cycles
+    apart at pcs_tx, and then 1,000 cycles apart with PARAM_INTERVAL at
+    1,000. With PARAM_INTERVAL at 1,023 the port's PARAM flits reach a
+    without its epoch (a's flits are lost toward the port), so a stays in
+    one epoch, and its PARAM flits must be 1,023 cycles apart. After a
+    bring-up and a lock drop, a is held in RETRAIN because the port's
+    RESUME flits are lost, and its RESUME flits must be PARAM_INTERVAL
+    apart, at 200 and at 1,000."""
+    env = Env(dut, max_cycles=60000)
+    log = PcsTxLog(env, "a")
+    lock = LockLog(env, "a")
+    to_a, from_a = env.channels("a")
+    await env.start()
+
+    # Nothing reaches a
+    to_a.drop_filter = drop_all
+    await env.reg_write("a", D.REG_PARAM_INTERVAL, PARAM_SHORT)
+    written = env.cycle
+    await env.link_enable("a")
+    for _ in range(D.RESET_QUIET + 400):
+        if log.flits:
+            break
+        await env.cycles(1)
+    else:
+        raise BenchError("a sent no PARAM flit after the quiet period")
+    if log.flits[0].cycle <= written:
+        raise BenchError(f"first PARAM flit in cycle {log.flits[0].cycle}, before PARAM_INTERVAL was written")
+    await param_phase(env, log, PARAM_SHORT, 3000, 20, "PARAM_INTERVAL 64")
+
+    await env.link_enable("a", False)
+    await env.reg_write("a", D.REG_PARAM_INTERVAL, PARAM_LONG)
+    await env.link_enable("a")
+    await param_phase(env, log, PARAM_LONG, 4200, 3, "PARAM_INTERVAL 1000")
+
+    # Port's PARAM flits reach a, a's are lost
+    await env.link_enable("a", False)
+    to_a.drop_filter = None
+    from_a.drop_filter = drop_all
+    await env.reg_write("a", D.REG_PARAM_INTERVAL, PARAM_LIMIT)
+    await env.link_enable("a")
+    await param_phase(env, log, PARAM_LIMIT, 5400, 4, "PARAM_INTERVAL 1023")
+    state = (await env.reg_read("a", D.REG_LINK_STATUS, check=False)) & 7
+    if state != D.LST_PARAM:
+        env.errors.append(f"a in {D.LST_NAMES.get(state, state)} with the port's epoch unechoed, expected PARAM")
+
+    # RESUME flits in a retrain the port never answers
+    await env.link_enable("a", False)
+    from_a.drop_filter = None
+    await env.bring_up(names=("a",), timing={D.REG_PARAM_INTERVAL: 256})
+    await env.wait_done([env.read("a", LOCAL[1][0], 0, 7)])
+    await env.quiesce()
+    port = env.ends["a"]
+    port.cfg.param_interval = PORT_RESUME_INTERVAL
+    await env.reg_write("a", D.REG_PARAM_INTERVAL, RESUME_SHORT)
+    to_a.drop_filter = lambda raw: Flit(0, raw).is_type(TYPE_RESUME)
+    cut = env.cycle
+    env.wires["a"].pcs.cut(cut, 100)
+    for _ in range(400):
+        await env.cycles(1)
+        relock = lock.rise_after(cut)
+        if relock is not None:
+            break
+    else:
+        raise BenchError("pcs_locked of a did not return after the cut")
+    await env.cycles(12 * RESUME_SHORT)
+    await env.reg_write("a", D.REG_PARAM_INTERVAL, RESUME_LONG)
+    changed = env.cycle
+    await env.cycles(6 * RESUME_LONG + 200)
+    end = env.cycle
+    state = (await env.reg_read("a", D.REG_LINK_STATUS, check=False)) & 7
+    if state != D.LST_RETRAIN:
+        raise BenchError(f"a in {D.LST_NAMES.get(state, state)} while the port's RESUME flits were lost, "
+                         "expected RETRAIN")
+
+    resumes = log.of_type(TYPE_RESUME, relock, end)
+    # The gap across the register write mixes both values, so it is left out
+    before = [f for f in resumes if f.cycle <= changed]
+    after = [f for f in resumes if f.cycle > changed]
+    for flits, interval, minimum in ((before, RESUME_SHORT, 8), (after, RESUME_LONG, 4)):
+        gaps, errors = spacing_errors("a", flits, interval, "RESUME", relock)
+        env.errors.extend(errors[:4])
+        report(dut, f"RESUME at PARAM_INTERVAL {interval}: {len(flits)} flits, gaps {sorted(set(gaps))}")
+        if len(gaps) < minimum:
+            raise BenchError(f"only {len(gaps)} gaps between RESUME flits at PARAM_INTERVAL {interval}, "
+                             f"{minimum} needed")
+    if port.detach_count:
+        env.errors.append("the switch port declared a loss during the retrain")
+
+    to_a.drop_filter = None
+    await env.wait_link_state("a", D.LST_UP)
+    await env.wait_data_allowed(("a",))
+    await env.wait_done([env.read("a", LOCAL[1][0] + 0x1000, 0, 7, label="read after the resume")])
+    await env.quiesce()
+    await env.finish()
+
+
+# ----------------------------------------------------------------------------
+# 2 Ack in quantum 1 of RESUME flits
+# ----------------------------------------------------------------------------
+RESUME_INTERVAL = 40
+ROUNDS = ("up", "retrain") * 3
+TRAFFIC_DEPTH = 10
+WRITE_SHARE = 0.7
+SLOTS_PER_SIDE = 0x400
+SIDE_REGION = {"a": 0x00000, "b": 0x40000}
+FRESH_REGION = 0x80000
+MOVING_MINIMUM = 10
+INBOUND_WRITES = 24
+INBOUND_REGION = 0xF0000
+ARRIVAL_WINDOW = 16
+
+
+class ResumeFaults:
+    """Faults on the flits a switch port sends toward its instance. Mode
+    "up" corrupts one bit of every CTRL flit marked UP, so a resume in
+    progress at the instance never ends. Mode "retrain" drops every RESUME
+    flit marked UP or with echo 1, so the instance stays in RETRAIN while
+    the port, UP, replays and sends new DATA."""
+
+    def __init__(self, channel, rng):
+        self.mode = None
+        self.count = 0
+        original = channel.push
+
+        def push(cycle, raw):
+            flit = Flit(cycle, raw)
+            if self.mode == "up" and flit.ctrl and flit.state == STATE_UP:
+                raw = F.corrupt(raw, rng.randrange(8 * D.FLIT_BYTES))
+                self.count += 1
+            elif self.mode == "retrain" and flit.is_type(TYPE_RESUME) and (flit.state == STATE_UP or flit.echo):
+                self.count += 1
+                return
+            original(cycle, raw)
+
+        channel.push = push
+
+
+class Traffic:
+    """Reads and writes of both instances to each other and to the peers,
+    TRAFFIC_DEPTH outstanding per instance, so DATA moves both ways on
+    both links."""
+
+    def __init__(self, env, rng):
+        self.env = env
+        self.rng = rng
+        self.running = True
+        self.txns = {"a": [], "b": []}
+        self.written = {"a": [], "b": []}
+        self.slots = {(name, window): 0 for name in "ab" for window in (0, 1, 2)}
+        self.fresh = 0
+
+    def submit(self, name):
+        rng = self.rng
+        window = rng.choice((0, 1, 2))
+        axi_id = rng.randrange(4)
+        done = [entry for entry in self.written[name] if entry[1].done]
+        if rng.random() < WRITE_SHARE and self.slots[(name, window)] < SLOTS_PER_SIDE:
+            slot = self.slots[(name, window)]
+            self.slots[(name, window)] += 1
+            addr = remote_of(window, SIDE_REGION[name] + 0x100 * slot)
+            txn = self.env.write(name, addr, rng.randrange(1 << 16), 1, 7, axi_id=axi_id)
+            self.written[name].append((addr, txn))
+        elif done and rng.random() < 0.6:
+            addr, _ = rng.choice(done)
+            txn = self.env.read(name, addr, 1, 7, axi_id=axi_id)
+        else:
+            self.fresh += 1
+            addr = remote_of(window, FRESH_REGION + 0x100 * (self.fresh % 0x700))
+            txn = self.env.read(name, addr, 1, 7, axi_id=axi_id)
+        self.txns[name].append(txn)
+
+    async def run(self):
+        while self.running:
+            for name in ("a", "b"):
+                busy = sum(1 for txn in self.txns[name][-4 * TRAFFIC_DEPTH:] if not txn.done)
+                for _ in range(TRAFFIC_DEPTH - busy):
+                    self.submit(name)
+            await self.env.cycles(8)
+
+    def all(self):
+        return self.txns["a"] + self.txns["b"]
+
+
+class InboundWrites:
+    """256-byte writes of the Python peers into both instances, queued at
+    the switch ports while the instances are in RETRAIN."""
+
+    def __init__(self, env, rng):
+        self.env = env
+        self.rng = rng
+        self.sent = []  # (peer, tag, name)
+        self.count = {"a": 0, "b": 0}
+
+    def queue(self, name, writes):
+        memory = self.env.system.nodes[name].memory
+        for _ in range(writes):
+            peer = self.env.peers[self.rng.choice(PEER_NODES)]
+            addr = INBOUND_BASE + INBOUND_REGION + 0x100 * self.count[name]
+            self.count[name] += 1
+            data = bytes(self.rng.randrange(256) for _ in range(256))
+            msg = F.Request(D.OPC_WR, NODE[name], 0, 0, 0, addr, 256, size=7, data=data)
+            self.sent.append((peer, self.env.peer_request(peer, msg), name))
+            memory.write(addr, data)
+
+    async def check(self):
+        for peer, tag, name in self.sent:
+            response = await self.env.peer_wait(peer, tag)
+            if response.status != OKAY or response.opcode != D.OPC_WR_RSP:
+                self.env.errors.append(f"write of peer {peer.node_id:#x} into {name}, tag {tag}: opcode "
+                                       f"{response.opcode:#x} status {response.status}")
+
+
+def resume_ack_errors(name, flits, arrivals):
+    """Every RESUME flit's quantum-1 ack equals its header ack and lies
+    behind no ack sent earlier in the session. Also counts the RESUME
+    flits that left within ARRIVAL_WINDOW cycles of a DATA flit at the
+    instance's pcs_rx, whose ack was likely to move while they waited."""
+    errors = []
+    latest = None  # (ack, cycle) of the newest ack sent in the session
+    epoch = None
+    moving = 0
+    data_cycles = sorted(cycle for cycle, is_data in arrivals if is_data)
+    for flit in flits:
+        if flit.is_type(TYPE_PARAM) and flit.epoch != epoch:
+            epoch = flit.epoch
+            latest = None
+        if flit.is_type(TYPE_RESUME):
+            text = f"{name} cycle {flit.cycle}: {flit.describe()}"
+            if flit.resume_ack != flit.ack:
+                errors.append(f"{text} with header ack {flit.ack} and quantum-1 ack {flit.resume_ack}, "
+                              "expected the current ack in both")
+            if latest is not None and behind(flit.resume_ack, latest[0]):
+                errors.append(f"{text} with quantum-1 ack {flit.resume_ack}, behind ack {latest[0]} "
+                              f"already sent in cycle {latest[1]}")
+            index = bisect.bisect_left(data_cycles, flit.cycle - ARRIVAL_WINDOW)
+            if index < len(data_cycles) and data_cycles[index] < flit.cycle:
+                moving += 1
+        if latest is not None and behind(flit.ack, latest[0]):
+            errors.append(f"{name} cycle {flit.cycle}: {flit.describe()} with header ack {flit.ack}, behind ack "
+                          f"{latest[0]} already sent in cycle {latest[1]}")
+        elif latest is None or flit.ack != latest[0]:
+            latest = (flit.ack, flit.cycle)
+    return errors, moving
+
+
+async def wait_state(env, names, state, limit):
+    pending = set(names)
+    for _ in range(limit // 16):
+        for name in sorted(pending):
+            value = await env.reg_read(name, D.REG_LINK_STATUS, check=False)
+            if value & 7 == state:
+                pending.discard(name)
+        if not pending:
+            return
+        await env.cycles(16)
+    raise BenchError(f"LINK_STATUS of {sorted(pending)} did not reach {D.LST_NAMES[state]}")
+
+
+@ctrl_test()
+async def resume_ack_current(dut):
+    """Both instances carry reads and mostly writes to each other and to
+    the peers, with pcs_tx_ready high in about half the cycles and
+    PARAM_INTERVAL at 40. Six times, both links are cut and relock. In the
+    rounds of mode "up", the resume completes and for 300 to 500 cycles
+    after both instances are UP again every CTRL flit marked UP from the
+    switch ports toward them is corrupted, so a resume in progress never
+    ends while they replay and send new DATA. In the rounds of mode
+    "retrain", every RESUME flit of the ports marked UP or with echo 1 is
+    lost for 300 to 500 cycles, so the instances stay in RETRAIN and send
+    RESUME flits while the ports replay and send new DATA, which they
+    accept, among them 24 writes of 256 bytes from the peers to each. The quantum-1 ack of every RESUME flit at pcs_tx must equal the
+    header ack of that flit, and no ack may lie behind an ack already sent
+    in the session. Every request completes as the reference model
+    predicts."""
+    env = Env(dut, peer_latency=40, max_cycles=120000)
+    rng = random.Random(env.rng.random())
+    logs = {name: PcsTxLog(env, name) for name in ("a", "b")}
+    faults = {name: ResumeFaults(env.channels(name)[0], random.Random(rng.random())) for name in ("a", "b")}
+    await env.start()
+    await env.bring_up(timing={D.REG_QUARANTINE: 400, D.REG_RETRAIN_TMO: 20000})
+    for name in ("a", "b"):
+        await env.reg_write(name, D.REG_PARAM_INTERVAL, RESUME_INTERVAL)
+        env.sides[name].tx_ready_chance = 0.5
+    traffic = Traffic(env, rng)
+    inbound = InboundWrites(env, rng)
+    runner = cocotb.start_soon(traffic.run())
+
+    for mode in ROUNDS:
+        await env.cycles(rng.randint(300, 700))
+        length = rng.randint(60, 200)
+        hold = rng.randint(300, 500)
+        for fault in faults.values():
+            fault.mode = mode
+        for name in ("a", "b"):
+            env.wires[name].pcs.cut(env.cycle, length)
+            if mode == "retrain":
+                inbound.queue(name, INBOUND_WRITES)
+        await env.cycles(length)
+        if mode == "up":
+            await wait_state(env, ("a", "b"), D.LST_UP, 8000)
+            await env.cycles(hold)
+        else:
+            await env.cycles(hold)
+            for name in ("a", "b"):
+                state = (await env.reg_read(name, D.REG_LINK_STATUS, check=False)) & 7
+                if state != D.LST_RETRAIN:
+                    raise BenchError(f"{name} in {D.LST_NAMES.get(state, state)} with the port's RESUME flits "
+                                     "marked UP or with echo 1 lost, expected RETRAIN")
+        for fault in faults.values():
+            fault.mode = None
+        await wait_state(env, ("a", "b"), D.LST_UP, 8000)
+        report(dut, f"round {mode}: cut {length} cycles, faults for {hold} cycles, "
+                    f"{sum(fault.count for fault in faults.values())} port flits hit so far")
+
+    traffic.running = False
+    await runner
+    for name in ("a", "b"):
+        env.sides[name].tx_ready_chance = 1.0
+    await env.wait_done(traffic.all(), limit=40000)
+    await inbound.check()
+    for name, end in env.ends.items():
+        if end.detach_count:
+            env.errors.append(f"switch port {name} declared a loss")
+
+    for name in ("a", "b"):
+        errors, moving = resume_ack_errors(name, logs[name].flits, env.sides[name].rx_log)
+        resumes = logs[name].of_type(TYPE_RESUME)
+        up = sum(1 for f in resumes if f.state == STATE_UP)
+        report(dut, f"{name}: {len(resumes)} RESUME flits ({up} marked UP), {moving} within {ARRIVAL_WINDOW} "
+                    f"cycles of a DATA flit at pcs_rx, {len(errors)} ack errors, {len(traffic.txns[name])} requests")
+        env.errors.extend(errors[:6])
+        if moving < MOVING_MINIMUM:
+            env.errors.append(f"{name}: stimulus too weak, only {moving} RESUME flits within {ARRIVAL_WINDOW} "
+                              f"cycles of a DATA flit at pcs_rx, {MOVING_MINIMUM} needed")
+    await env.quiesce()
+    await env.finish()
+
+
+# ----------------------------------------------------------------------------
+# 3 Read tags kept for data-returning atomics
+# ----------------------------------------------------------------------------
+SECOND_WAVE = 300
+QUARANTINE_RANGE = (600, 700)
+RESERVE_ATOMICS = 4
+TIMEOUT_TICK = 100
+QUARANTINE_SETTLE = 2000
+ATOMIC_WAIT = 2000
+ATOP_LOAD_ADD = 0x20
+
+
+@ctrl_test()
+async def read_tag_reserve(dut):
+    """With QUARANTINE drawn from 600 to 700 and TMO_TICK 0, a sends 252
+    single-beat 64-byte plain reads to a peer that withholds every
+    response. TMO_TICK is set to 100 until all 252 complete with SLVERR,
+    then back to 0, and 300 more plain reads go to the same peer before
+    the first timed-out tag can leave quarantine (the timeouts are spread
+    over about 500 cycles, so QUARANTINE is kept above that). Once the
+    quarantined tags have returned (2 x QUARANTINE + 2,000 cycles after the
+    last timeout), exactly 252 of them must hold read tags at the peer, on
+    distinct tags. With RREADY then held low, four AtomicLoads to the other
+    peer must each return their B, because plain reads leave four read
+    tags free. After the release every read completes, OKAY for the second
+    wave."""
+    env = Env(dut, peer_latency=30, max_cycles=80000)
+    rng = random.Random(env.rng.random())
+    quarantine = rng.randint(*QUARANTINE_RANGE)
+    await env.start()
+    await env.bring_up(names=("a",), timing={D.REG_TMO_TICK: 0, D.REG_QUARANTINE: quarantine})
+    observer = Observer(env)
+    holder = env.peers[PEER_NODES[0]]
+    make_holding(holder)
+    holder.holding = True
+
+    def plain_reads(since):
+        return [(cycle, msg) for cycle, msg in observer.requests
+                if cycle >= since and msg.opcode == D.OPC_RD and msg.dst == holder.node_id]
+
+    # First wave, quarantined by timeout
+    first_start = env.cycle
+    first = [observer.read(remote_of(1, 0x100 * k), 0, 6, axi_id=k % 8, label=f"first {k}")
+             for k in range(PLAIN_READ_TAGS)]
+    for _ in range(8000):
+        if len(plain_reads(first_start)) >= PLAIN_READ_TAGS:
+            break
+        await env.cycles(1)
+    else:
+        raise BenchError(f"only {len(plain_reads(first_start))} of {PLAIN_READ_TAGS} first-wave reads reached "
+                         "the peer")
+    await env.reg_write("a", D.REG_TMO_TICK, TIMEOUT_TICK)
+    await env.wait_done(first, limit=10000)
+    await env.reg_write("a", D.REG_TMO_TICK, 0)
+    for txn in first:
+        if txn.r_resp != [SLVERR]:
+            env.errors.append(f"{txn.label}: RRESP {txn.r_resp} after its timeout, expected SLVERR")
+    first_timeout = min(txn.r_cycles[-1] for txn in first)
+    last_timeout = max(txn.r_cycles[-1] for txn in first)
+    _, all_free = quarantine_window(last_timeout, quarantine, last_timeout)
+
+    # Second wave against returning tags
+    # The second wave must wait at the reserve for the first tag to return
+    second_start = env.cycle
+    if second_start >= first_timeout + quarantine:
+        raise BenchError(f"second wave issued in cycle {second_start}, after the first timed-out tag could "
+                         f"leave quarantine ({first_timeout + quarantine})")
+    second = [observer.read(remote_of(1, 0x40000 + 0x100 * k), 0, 6, axi_id=k % 8, label=f"second {k}")
+              for k in range(SECOND_WAVE)]
+    await env.cycles(max(0, last_timeout + 2 * quarantine + QUARANTINE_SETTLE - env.cycle))
+    held = plain_reads(second_start)
+    tags = [msg.tag for _, msg in held]
+    report(dut, f"QUARANTINE {quarantine}, last timeout in cycle {last_timeout}, every tag free by {all_free}, "
+                f"{len(held)} second-wave reads held at the peer on {len(set(tags))} tags by cycle {env.cycle}")
+    if len(held) > PLAIN_READ_TAGS:
+        env.errors.append(f"{len(held)} plain read requests hold read tags at the peer at once (request "
+                          f"{PLAIN_READ_TAGS + 1} sent in cycle {held[PLAIN_READ_TAGS][0]}), at most "
+                          f"{PLAIN_READ_TAGS} may")
+    elif len(held) < PLAIN_READ_TAGS:
+        env.errors.append(f"{len(held)} plain read requests hold read tags at the peer in cycle {env.cycle}, "
+                          f"expected {PLAIN_READ_TAGS} with every quarantined tag free by {all_free + REQUEST_PATH}")
+    if len(set(tags)) != len(tags):
+        env.errors.append(f"{len(tags) - len(set(tags))} held plain reads share a read tag")
+
+    # Reserve for data-returning atomics
+    axi = env.sides["a"].axi
+    axi.rready_chance = 0.0
+    await env.cycles(4)
+    atomics = [env.atomic("a", remote_of(2, 0x800 + 0x40 * k), 3, ATOP_LOAD_ADD, bytes([k + 1] * 8),
+                          axi_id=0x40 + k, label=f"atomic {k}") for k in range(RESERVE_ATOMICS)]
+    for _ in range(ATOMIC_WAIT):
+        if all(txn.b_seen for txn in atomics):
+            break
+        await env.cycles(1)
+    answered = sum(1 for txn in atomics if txn.b_seen)
+    report(dut, f"{answered} of {RESERVE_ATOMICS} AtomicLoads returned B with RREADY low")
+    if answered != RESERVE_ATOMICS:
+        env.errors.append(f"{answered} of {RESERVE_ATOMICS} AtomicLoads returned B within {ATOMIC_WAIT} cycles "
+                          f"of RREADY low, with {len(plain_reads(second_start))} plain reads held")
+    axi.rready_chance = 1.0
+    await env.wait_done(atomics, limit=4000)
+
+    # Release, the first wave's responses arrive stale
+    holder.holding = False
+    release(holder)
+    await env.wait_done(second, limit=20000)
+    for txn in second:
+        if txn.r_resp != [OKAY]:
+            env.errors.append(f"{txn.label}: RRESP {txn.r_resp}, expected OKAY")
+    await env.quiesce()
+    await env.finish()
