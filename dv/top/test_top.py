@@ -116,6 +116,10 @@ CTRL_TAG_TESTS = [
     "read_tag_reserve",
 ]
 
+ATOMIC_TESTS = [
+    "compare_wrap_block_end",
+]
+
 
 def _params():
     modules = (
@@ -130,6 +134,7 @@ def _params():
         ("order_tests", ORDER_TESTS),
         ("corner_tests", CORNER_TESTS),
         ("ctrl_tag_tests", CTRL_TAG_TESTS),
+        ("atomic_tests", ATOMIC_TESTS),
     )
     for module, names in modules:
         for name in names:
@@ -155,12 +160,3 @@ def test_top(module, testcase):
     except BuildError as error:
         pytest.fail(f"top-level bench did not build: {error}", pytrace=False)
 
-
-ATOMIC_TESTS = [
-    "compare_wrap_block_end",
-]
-
-
-@pytest.mark.parametrize("testcase", ATOMIC_TESTS)
-def test_top_atomic(testcase):
-    test_top("atomic_tests", testcase)
