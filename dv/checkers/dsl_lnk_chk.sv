@@ -15,6 +15,9 @@ module dsl_lnk_chk (
     input logic         lnk_detach,
     input logic         lnk_resume,
     input logic [  7:0] lnk_epoch,
+    input logic [  7:0] lnk_peer_epoch,
+    input logic         chk_lnk_ctrl_valid,
+    input logic [959:0] chk_lnk_ctrl_body,
     input logic         lnk_rply_ctrl_valid,
     input logic         lnk_rply_ctrl_ready,
     input logic [959:0] lnk_rply_ctrl_body,
@@ -53,6 +56,8 @@ module dsl_lnk_chk (
   localparam logic [2:0] LST_PARAM = 3'd2;
   localparam logic [2:0] LST_UP = 3'd3;
   localparam logic [2:0] LST_RETRAIN = 3'd4;
+  localparam logic [3:0] CTRL_RESUME = 4'd3;
+  localparam logic [15:0] CTRL_MAGIC = 16'hD51C;
 
   // A waiting body is withdrawn only once the link is down
   assert property (@(posedge clk) disable iff (!checking)
@@ -129,12 +134,31 @@ module dsl_lnk_chk (
   assert property (@(posedge clk) disable iff (!checking) lnk_state == LST_UP |-> !have_resume)
   else $error("dsl_lnk: echo bit set in UP");
 
+  // RESUME of the other round, marked RETRAIN, with the session's epochs
+  logic resume_other_round;
+
+  assign resume_other_round = chk_lnk_ctrl_valid && chk_lnk_ctrl_body[63:48] == CTRL_MAGIC &&
+                              chk_lnk_ctrl_body[3:0] == CTRL_RESUME &&
+                              chk_lnk_ctrl_body[6:4] == LST_RETRAIN &&
+                              chk_lnk_ctrl_body[15:8] == lnk_peer_epoch &&
+                              chk_lnk_ctrl_body[23:16] == lnk_epoch && lnk_peer_epoch != 8'd0 &&
+                              chk_lnk_ctrl_body[74] != round;
+
+  // A lock drop enters RETRAIN only with something to resume. A peer that
+  // has already entered the next round is followed whatever this side knows.
   assert property (@(posedge clk) disable iff (!checking) lnk_state == LST_RETRAIN && $past(
       lnk_state
   ) == LST_UP |-> $past(
-      peer_up || resuming || retrain_req
+      peer_up || resuming || retrain_req || resume_other_round
   ))
   else $error("dsl_lnk: RETRAIN entered before DATA was allowed");
+
+  c_retrain_on_peer_round :
+  cover property (@(posedge clk) checking && lnk_state == LST_RETRAIN && $past(
+      lnk_state
+  ) == LST_UP && $past(
+      !peer_up && !resuming && !retrain_req
+  ));
 
   assert property (@(posedge clk) disable iff (!checking) round != $past(
       round
@@ -223,6 +247,9 @@ bind dsl_lnk dsl_lnk_chk u_dsl_lnk_chk (
     .lnk_detach         (lnk_detach),
     .lnk_resume         (lnk_resume),
     .lnk_epoch          (lnk_epoch),
+    .lnk_peer_epoch     (lnk_peer_epoch),
+    .chk_lnk_ctrl_valid (chk_lnk_ctrl_valid),
+    .chk_lnk_ctrl_body  (chk_lnk_ctrl_body),
     .lnk_rply_ctrl_valid(lnk_rply_ctrl_valid),
     .lnk_rply_ctrl_ready(lnk_rply_ctrl_ready),
     .lnk_rply_ctrl_body (lnk_rply_ctrl_body),

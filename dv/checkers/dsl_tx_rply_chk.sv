@@ -109,6 +109,17 @@ module dsl_tx_rply_chk #(
   ))
   else $error("dsl_tx_rply: flit withdrawn or changed while waiting for pcs_tx_ready");
 
+  // A RESUME flit carries the header ack in quantum 1 as well
+  assert property (@(posedge clk) disable iff (!checking)
+                   pcs_tx_valid && pcs_tx_ready && pcs_tx_flit[0] && pcs_tx_flit[35:32] == 4'd3 |->
+                   pcs_tx_flit[105:96] == pcs_tx_flit[20:11])
+  else
+    $error(
+        "dsl_tx_rply: RESUME flit with ack %0d in quantum 1 and %0d in its header",
+        pcs_tx_flit[105:96],
+        pcs_tx_flit[20:11]
+    );
+
   // --------------------------------------------------------------------------
   // Window and replay pointers
   // --------------------------------------------------------------------------

@@ -362,6 +362,10 @@ class LinkBench:
     def _check_tx_flit(self, end, flit):
         p = end.p
         peer = end.peer
+        # Quantum 1 of a RESUME flit holds the current ack, as the header does
+        if not flit.is_data and flit.ctype == CTRL_RESUME and flit.r_ack != flit.ack:
+            self.fail(f"{p}: RESUME flit with ack {flit.r_ack} in quantum 1 and {flit.ack} "
+                      f"in its header")
         # Until both ends have left the old session their numbering differs
         if end.old_flits:
             end.old_flits -= 1

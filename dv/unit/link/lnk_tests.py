@@ -5,6 +5,7 @@
 import cocotb
 
 from link_bench import (
+    CTRL_IDLE,
     CTRL_PARAM,
     CTRL_RESUME,
     LST_PARAM,
@@ -497,3 +498,229 @@ async def stale_ctrl_after_loss(dut):
     assert not stale, f"B sent CTRL flits of the old epoch {old_epoch} after its loss: {stale}"
     assert b.get("lnk_epoch") != old_epoch
     await traffic(tb, 50)
+
+
+# ----------------------------------------------------------------------------
+# CTRL flit repeats
+# ----------------------------------------------------------------------------
+async def feed_idle(tb, end, period=500):
+    """Every period cycles end receives a CRC-good IDLE flit marked PARAM with
+    no epochs. It only restarts the loss count, so the end stays in its state
+    while every flit of its peer is lost."""
+    body = ctrl_body(CTRL_IDLE, LST_PARAM, 0, 0)
+    while True:
+        tb.ch[end.peer.p].queue.append((tb.cycle + 1, make_flit(1, 0, 1023, 0, 0, 0, body), 0))
+        await tb.cycles(period)
+
+
+def ctrl_after(end, ctype, cycle):
+    return [(c, f) for c, f in end.wire if c > cycle and not f.is_data and f.ctype == ctype]
+
+
+async def check_spacing(tb, end, ctype, interval, count):
+    """The next count + 1 flits of type ctype at end's pcs_tx, with
+    pcs_tx_ready high throughout, are exactly interval cycles apart and all
+    of one epoch. Returns the cycle of the last one."""
+    start = tb.cycle
+    await tb.wait_for(lambda: len(ctrl_after(end, ctype, start)) > count,
+                      (count + 1) * interval + 200, f"{count + 1} flits of type {ctype}")
+    flits = ctrl_after(end, ctype, start)[:count + 1]
+    gaps = [flits[k + 1][0] - flits[k][0] for k in range(count)]
+    assert gaps == [interval] * count, f"{end.p}: spacing {gaps} with PARAM_INTERVAL {interval}"
+    assert len({f.epoch for _, f in flits}) == 1, f"{end.p}: epoch changed between the flits"
+    return flits[-1][0]
+
+
+async def set_interval(tb, end, ctype, value):
+    """Writes PARAM_INTERVAL in the cycle after a flit of type ctype has left
+    end, far ahead of the next one."""
+    start = tb.cycle
+    await tb.wait_for(lambda: ctrl_after(end, ctype, start), 1100, f"flit of type {ctype}")
+    end.set("cfg_param_interval", value)
+
+
+@watchdog(120000)
+async def param_repeat_spacing(dut):
+    """A stays in PARAM because every flit of B is lost, and B stays in PARAM
+    on A's flits alone. With pcs_tx_ready high, A's PARAM flits leave exactly
+    PARAM_INTERVAL cycles apart, for 64 (written before the quiet period
+    ends), 1,000 and 1,023, and B never reaches the loss limit."""
+    tb = await start(dut, "paramgap", param_interval=64)
+    a, b = tb.a, tb.b
+    tb.ch["b"].hooks.insert(0, lambda f, i: "drop")
+    cocotb.start_soon(feed_idle(tb, a))
+    await tb.wait_for(lambda: b.get("lnk_state") == LST_PARAM and b.get("lnk_peer_epoch") != 0,
+                      QUIET + 1000, "B holding A's parameters")
+    b_epoch = b.get("lnk_epoch")
+    a_epoch = a.get("lnk_epoch")
+
+    await check_spacing(tb, a, CTRL_PARAM, 64, 12)
+    for interval in (1000, 1023):
+        await set_interval(tb, a, CTRL_PARAM, interval)
+        await check_spacing(tb, a, CTRL_PARAM, interval, 3)
+
+    for end in (a, b):
+        assert end.get("lnk_state") == LST_PARAM, f"{end.p} left PARAM"
+        assert not end.lnk.get("lnk_loss"), f"loss at {end.p}"
+    assert a.get("lnk_epoch") == a_epoch and b.get("lnk_epoch") == b_epoch, "PARAM entered again"
+
+
+@watchdog(120000)
+async def resume_repeat_spacing(dut):
+    """Both ends retrain, and every flit of B to A is lost afterwards, so A
+    stays in RETRAIN and B stays in RETRAIN on A's RESUME flits alone. With
+    pcs_tx_ready high, A's RESUME flits leave exactly PARAM_INTERVAL cycles
+    apart, for 64 and 1,023, and neither end declares a loss."""
+    tb = await start(dut, "resumegap", param_interval=64)
+    a, b = tb.a, tb.b
+    await tb.wait_for(lambda: both_up(tb), QUIET + 3000, "both ends UP")
+    await traffic(tb, 50)
+    a.ready_rate = 1.0
+    b.ready_rate = 1.0
+
+    mute = {"on": False}
+    tb.ch["b"].hooks.insert(0, lambda f, i: "drop" if mute["on"] else "pass")
+    cocotb.start_soon(feed_idle(tb, a))
+    mute["on"] = True
+    await lock_cut(tb, (a, b), 40)
+    await tb.wait_for(lambda: len(ctrl_after(a, CTRL_RESUME, tb.cycle - 45)) > 0, 200,
+                      "first RESUME of A")
+
+    await check_spacing(tb, a, CTRL_RESUME, 64, 8)
+    await set_interval(tb, a, CTRL_RESUME, 1023)
+    await check_spacing(tb, a, CTRL_RESUME, 1023, 3)
+
+    for end in (a, b):
+        assert end.get("lnk_state") == LST_RETRAIN, f"{end.p} left RETRAIN"
+        assert not end.lnk.get("lnk_loss"), f"loss at {end.p}"
+    assert all(f.state == LST_RETRAIN for _, f in ctrl_after(a, CTRL_RESUME, 0))
+
+
+# ----------------------------------------------------------------------------
+# Ack in quantum 1 of RESUME flits
+# ----------------------------------------------------------------------------
+@watchdog(120000)
+async def resume_ack_current(dut):
+    """Both ends resume after a retrain, but the UP-marked CTRL flits of B are
+    corrupted, so A keeps sending RESUME flits marked UP at the interval while
+    it sends DATA, with pcs_tx_ready high in about half the cycles. B's first
+    DATA flits reach A while a RESUME body of A waits behind a full output
+    FIFO, so A's ack moves before that flit leaves. The RESUME flit carries
+    the ack current at its header in quantum 1, and every ack A sends keeps
+    its order (checked by the bench on every flit)."""
+    interval = 64
+    tb = await start(dut, "resumeack", param_interval=interval)
+    a, b = tb.a, tb.b
+    await tb.wait_for(lambda: both_up(tb), QUIET + 3000, "both ends UP")
+    await traffic(tb, 100)
+
+    # Only A has DATA to send from now on
+    tb.data_enable["b"] = False
+    a.queue_bodies(3000)
+    corrupt = {"on": True}
+    tb.ch["b"].hooks.append(
+        lambda f, i: "corrupt" if corrupt["on"] and not f.is_data and f.state == LST_UP else "pass")
+    a.ready_rate = 0.5
+
+    # A's CTRL loads, seen as rising edges of its CTRL valid
+    loads = []
+
+    async def watch():
+        last = 0
+        while True:
+            valid = a.get("lnk_ctrl_valid")
+            if valid and not last:
+                loads.append(tb.cycle)
+            last = valid
+            await tb.cycles(1)
+
+    watcher = cocotb.start_soon(watch())
+    await lock_cut(tb, (a, b), 40)
+    await tb.wait_for(lambda: a.lnk.get("lnk_resume") and b.lnk.get("lnk_resume"), 3000, "resume")
+    resumed = tb.cycle
+    await tb.wait_for(lambda: len(loads) >= 2 and loads[-1] > resumed, 3 * interval,
+                      "RESUME flit of A in UP")
+    assert a.get("lnk_state") == LST_UP, "A not UP"
+
+    # B's DATA waits on the channel until A loads its next RESUME body
+    tb.ch["b"].hold = True
+    b.queue_bodies(40)
+    tb.data_enable["b"] = True
+    held = tb.cycle
+    await tb.wait_for(lambda: len(tb.new_data_after(b, held)) >= 8, 200, "DATA of B on the channel")
+
+    # The FIFO of A is full when the body is loaded, so the body waits
+    due = loads[-1] + interval
+    await tb.wait_for(lambda: tb.cycle >= due - 20, 2 * interval, "cycle before the next load")
+    a.ready_rate = 0.0
+    count = len(loads)
+    await tb.wait_for(lambda: len(loads) > count, 60, "next RESUME load of A")
+    load_cycle = loads[-1]
+    assert a.get("dbg_occ") == 5, "output FIFO of A not full at the load"
+    ack_at_load = a.get("chk_rx_ack")
+    tb.ch["b"].hold = False
+    await tb.cycles(20)
+    assert a.get("chk_rx_ack") != ack_at_load, "ack of A did not move while the body waited"
+    a.ready_rate = 0.5
+
+    await tb.wait_for(lambda: ctrl_after(a, CTRL_RESUME, load_cycle), 200, "the waiting RESUME")
+    _, flit = ctrl_after(a, CTRL_RESUME, load_cycle)[0]
+    assert flit.ack != ack_at_load, "RESUME header ack did not move"
+    assert flit.r_ack == flit.ack, f"RESUME with ack {flit.r_ack} in quantum 1, {flit.ack} in header"
+
+    corrupt["on"] = False
+    watcher.kill()
+    await tb.drain(limit=40000)
+    assert not a.lnk.get("lnk_loss") and not b.lnk.get("lnk_loss")
+
+
+# ----------------------------------------------------------------------------
+# RETRAIN entered from UP on the peer's round
+# ----------------------------------------------------------------------------
+@watchdog(80000)
+async def retrain_on_peer_round(dut):
+    """A goes UP from PARAM first. B then goes UP on A's UP-marked PARAM and
+    knows A UP, but B's UP-marked flits are corrupted, so A never learns that
+    B is UP. The lock drops at both ends: B enters RETRAIN in round 1 and A
+    stays in UP in round 0. After relock A takes B's first RESUME of round 1,
+    enters RETRAIN, answers, and both ends resume and carry traffic without a
+    loss."""
+    tb = await start(dut, "peerround", param_interval=128)
+    a, b = tb.a, tb.b
+    hide = hide_echo(tb, a)
+    await tb.wait_for(lambda: a.get("lnk_state") == LST_UP, QUIET + 3000, "A in UP")
+
+    corrupt = {"on": True}
+    tb.ch["b"].hooks.append(
+        lambda f, i: "corrupt" if corrupt["on"] and not f.is_data and f.state == LST_UP else "pass")
+    hide["on"] = False
+    await tb.wait_for(lambda: b.get("lnk_up") == 1, 400, "B knowing A UP")
+    assert a.get("lnk_state") == LST_UP and not a.get("lnk_up"), "A knows B UP"
+
+    # A's state in every cycle
+    trace = []
+
+    async def watch():
+        while True:
+            trace.append((tb.cycle, a.get("lnk_state"), a.get("lnk_up")))
+            await tb.cycles(1)
+
+    watcher = cocotb.start_soon(watch())
+    await lock_cut(tb, (a, b), 40)
+    await tb.wait_for(lambda: a.get("lnk_state") == LST_RETRAIN, 400, "A in RETRAIN")
+    assert b.get("lnk_state") == LST_RETRAIN
+    corrupt["on"] = False
+    await tb.wait_for(lambda: a.lnk.get("lnk_resume") and b.lnk.get("lnk_resume"), 2000, "resume")
+    watcher.kill()
+
+    enter = next(k for k in range(1, len(trace))
+                 if trace[k][1] == LST_RETRAIN and trace[k - 1][1] == LST_UP)
+    assert not trace[enter - 1][2], "A knew B UP before RETRAIN"
+    first = ctrl_after(b, CTRL_RESUME, 0)[0][1]
+    assert first.state == LST_RETRAIN and first.r_round == 1
+    answers = [f for c, f in ctrl_after(a, CTRL_RESUME, trace[enter][0] - 1)]
+    assert answers and answers[0].r_round == 1 and answers[0].r_echo == 1, "A did not answer in round 1"
+    await tb.wait_for(lambda: both_up(tb), 2000, "DATA allowed at both ends")
+    assert agreed(tb)
+    await traffic(tb, 100)
+    assert not a.lnk.get("lnk_loss") and not b.lnk.get("lnk_loss")

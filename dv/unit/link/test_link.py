@@ -48,6 +48,10 @@ LNK_TESTS = [
     "stray_resume_in_up",
     "retrain_peer_restarts",
     "stale_ctrl_after_loss",
+    "param_repeat_spacing",
+    "resume_repeat_spacing",
+    "resume_ack_current",
+    "retrain_on_peer_round",
 ]
 
 
