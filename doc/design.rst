@@ -1094,8 +1094,9 @@ Edge       Stage                  Action
 =========  =====================  ==============================================================
 E0         Select                 Flit chosen, select register loaded, replay SRAM read for a
                                   replayed flit
-E0 + 1     Insertion              Header and ack inserted, flit written into the FIFO, CRC
-                                  stage 1 loaded, new DATA flit written into the replay SRAM
+E0 + 1     Insertion              Header and ack inserted (for a RESUME flit also in quantum
+                                  1), flit written into the FIFO, CRC stage 1 loaded, new DATA
+                                  flit written into the replay SRAM
 E0 + 2     CRC stage 2            CRC partials combined
 E0 + 3     Presentation           CRC written into the FIFO, entry counted, pcs_tx_valid high
 =========  =====================  ==============================================================
@@ -1151,6 +1152,27 @@ On an idle link both readies are high before a body arrives, so a DATA body is s
 first edge at which it is valid. The share of dsl_tx_rply in the AR-to-flit latency is
 therefore 4 cycles. cfg_replay_tmo is registered before the replay timer compare, which delays a
 change of the timeout by one cycle.
+
+CTRL flits of dsl_lnk
+=====================
+
+dsl_lnk holds one CTRL body in a register of its own and offers it until lnk_rply_ctrl_ready takes
+it. A new body can be loaded only once the register is free. A PARAM or RESUME body is loaded at
+once on entry to PARAM or UP, on the relock in RETRAIN and when the handshake asks for an answer,
+and otherwise when the repeat interval has passed. The interval counter ivl_q holds the cycles since
+the last load. It is set to 1 by a load and saturates at its top value. The due flag ivl_due_q is
+registered from the next count compared with cfg_param_interval, so the next body is loaded exactly
+PARAM_INTERVAL cycles after the one before. Every CTRL body takes the same number of cycles from its
+load to pcs_tx while pcs_tx_ready stays high and no NAK goes ahead of it, so PARAM and RESUME flits
+then leave exactly PARAM_INTERVAL cycles apart. A body that waits for its ready longer than the
+interval holds the next load until it is taken.
+
+The ack field of a RESUME body (bits [73:64], quantum 1) is left at zero by dsl_lnk and written
+by dsl_tx_rply at insertion, in the same cycle and from the same chk_rply_rx_ack as the header
+ack. The select register keeps one flag (s0_resume_q), set when the selected CTRL body is of
+type RESUME, and the field passes through one 2:1 select ahead of the CRC. Both acks of a RESUME
+flit are therefore equal, and neither is behind the ack of a flit inserted before it, however
+long the body waited for its ready. dsl_lnk does not read chk_rply_rx_ack.
 
 Forced ack and keepalive
 ========================
@@ -1331,6 +1353,9 @@ the ack compare of the idle flit selection into the load enable of the select re
 The forced ack term of pack_ready_q and the 8-bit keepalive counter (9 bits before) came after
 these measurements. The path from chk_rply_rx_ack through the unsent ack compare into the
 pack_rply_ready flop, which used to end at ack_force_q, has not been synthesized with them.
+The RESUME flag of the select register (one flop) and the select of the quantum-1 ack came
+later still and have not been synthesized either. The select adds one gate on ten body bits
+ahead of CRC stage 1, which chk_rply_rx_ack already reaches through the header ack.
 
 Checks
 ======
@@ -1344,7 +1369,8 @@ together and that at most one flit is selected per cycle. At a loss it checks th
 register and both CRC stages are empty after the edge, that the FIFO holds only the waiting
 flit, that all pointers are realigned and that a waiting flit keeps its read pointer. Every flit
 and every CRC is stamped in the checker with the session in which it was selected, and a flit or
-CRC of an earlier session presented at pcs_tx is an error.
+CRC of an earlier session presented at pcs_tx is an error. Every RESUME flit taken at pcs_tx
+must carry its header ack in quantum 1.
 
 For the replay SRAM the checker asserts that the SRAM is never read and written in one cycle,
 that no replay flit is selected in a write cycle, that the replay select equals the select terms
@@ -1381,6 +1407,21 @@ reset_on_write_then_replay asserts the reset in the middle of every cycle from t
 cycle after the write. In each the replayed bodies are checked against the bodies offered.
 test_rply_write.py places NAKs, timer expiries, CTRL bodies, pcs_tx_ready drops, lock drops,
 losses, resets and retrains next to the write of the newest flit (see the Design Review).
+
+Four cases of test_link.py cover the CTRL flits of dsl_lnk. param_repeat_spacing and
+resume_repeat_spacing keep one end in PARAM or in RETRAIN while every flit of its peer is lost
+and a CRC-good IDLE flit without epochs, sent every 500 cycles, keeps its loss count from
+expiring. They measure the spacing of its PARAM or RESUME flits at pcs_tx, with pcs_tx_ready
+high, against PARAM_INTERVAL (64, 1,000 and 1,023 for PARAM, 64 and 1,023 for RESUME). The peer,
+which hears only those flits, must never reach the loss limit. resume_ack_current keeps an end sending RESUME
+flits marked UP after a resume, holds one of its RESUME bodies behind a full output FIFO while
+the first DATA flits of the peer move its ack, and checks quantum 1 of that flit against its
+header. The link bench applies the same check to every RESUME flit of every case.
+retrain_on_peer_round brings one end into UP without knowing its peer UP, drops the lock at both
+ends and checks that the end enters RETRAIN on the peer's RESUME of round 1, answers it and
+resumes. The dsl_lnk checker accepts an entry to RETRAIN from UP on such a RESUME (the other
+round, marked RETRAIN, with the session's epochs) as well as on a lock drop with the peer known
+UP or a resume in progress, or on a retrain request.
 
 test_rply_order.py checks the keepalive and the forced ack against the specification. On an
 idle link in UP and in RETRAIN with pcs_tx_ready high, every gap between taken flits must be

@@ -541,10 +541,11 @@ async def set_interval(tb, end, ctype, value):
 
 @watchdog(120000)
 async def param_repeat_spacing(dut):
-    """A stays in PARAM because every flit of B is lost, and B stays in PARAM
-    on A's flits alone. With pcs_tx_ready high, A's PARAM flits leave exactly
-    PARAM_INTERVAL cycles apart, for 64 (written before the quiet period
-    ends), 1,000 and 1,023, and B never reaches the loss limit."""
+    """Every flit of B is lost, so A stays in PARAM, kept from its loss limit
+    by the IDLE flits of feed_idle, and B stays in PARAM on A's flits alone.
+    With pcs_tx_ready high, A's PARAM flits leave exactly PARAM_INTERVAL
+    cycles apart, for 64 (written before the quiet period ends), 1,000 and
+    1,023, and B never reaches the loss limit."""
     tb = await start(dut, "paramgap", param_interval=64)
     a, b = tb.a, tb.b
     tb.ch["b"].hooks.insert(0, lambda f, i: "drop")
@@ -568,7 +569,8 @@ async def param_repeat_spacing(dut):
 @watchdog(120000)
 async def resume_repeat_spacing(dut):
     """Both ends retrain, and every flit of B to A is lost afterwards, so A
-    stays in RETRAIN and B stays in RETRAIN on A's RESUME flits alone. With
+    stays in RETRAIN, kept from its loss limit by the IDLE flits of
+    feed_idle, and B stays in RETRAIN on A's RESUME flits alone. With
     pcs_tx_ready high, A's RESUME flits leave exactly PARAM_INTERVAL cycles
     apart, for 64 and 1,023, and neither end declares a loss."""
     tb = await start(dut, "resumegap", param_interval=64)
