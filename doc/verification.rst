@@ -1227,7 +1227,11 @@ The link folder holds the test files of the following table.
 File                   Cases
 =====================  ========================================================================
 test_link.py           dsl_tx_rply with dsl_rx_chk back to back under the link rules and
-                       replay, and two dsl_lnk ends with their transmitters and receivers
+                       replay, and two dsl_lnk ends with their transmitters and receivers.
+                       Also the PARAM and RESUME repeat spacing at pcs_tx against
+                       PARAM_INTERVAL, the ack in quantum 1 of a RESUME flit, and an entry
+                       to RETRAIN on the peer's RESUME of the next round before the peer is
+                       known UP
 test_rply_review.py    Output FIFO of dsl_tx_rply under backpressure, NAK and reset
 test_rply_flush.py     Loss flush and registered readies of dsl_tx_rply
 test_rply_sram.py      Replay SRAM port (6 cases). The SRAM pins change only at a rising edge,
