@@ -2183,14 +2183,45 @@ corners, with its late value on the capture side of a hold check. With the virtu
 after the tree was built, hold repair of dsl_rx_chk saw more than 140 ps of hold violation on
 every flit output and ran out of buffers.
 
-The routed layouts of dsl_crd and dsl_mgt were taken with these budgets. Every other routed
-layout was taken with the earlier ones, which had no allowances, a reference flop taken in
-database order, and budgets of 833 ps and 1,250 ps between partitions with minimum delays of
-20 ps and -20 ps. Those layouts have to be run again. The clock tree step of dsl_tx_rply with
-the earlier budgets inserted 2,242 hold buffers, 592 of them driving the write data pins of the
-replay SRAMs directly, because the macro model asks 50 ps of hold at every input and the repair
-aims 30 ps past it. The SRAM is written from the select register one cycle after the select
-(see Replay SRAM port).
+The routed layouts of dsl_crd and dsl_mgt, whose RTL is unchanged, were run again with these
+budgets (make pnr). They are given in the following table, with the layouts of the same RTL
+under the earlier budgets, which had no allowances, a reference flop taken in database order,
+833 ps and 1,250 ps between partitions and minimum delays of 20 ps and -20 ps. Both pass
+scripts/pnr_check.py with no router DRC violation.
+
+=========  ========  =======  ========  ========  ========  ========
+Partition  Budgets   Cells    Setup WC  Hold BC   Setup BC  Hold WC
+                              (ps)      (ps)      (ps)      (ps)
+=========  ========  =======  ========  ========  ========  ========
+dsl_crd    Present    1,956   342.1     26.9      602.7     55.6
+dsl_crd    Earlier    1,919   417.4     29.5      667.6     50.8
+dsl_mgt    Present   12,960   140.4     24.8      608.6     54.7
+dsl_mgt    Earlier   12,597   230.2     28.6      679.3     56.3
+=========  ========  =======  ========  ========  ========  ========
+
+The worst setup path of dsl_crd runs from exe_crd_free into crd_pack_ret_cnt, and that of
+dsl_mgt from cfg_ntf_registrant into the output message register (mgt_pack_msg). Both start at
+an input, which now has 50 ps less, the slew of its driver and the median flop as its
+reference. The clock arrival at the flops and at the reference flop is given in the following
+table.
+
+=========  ======  ======  =========  ========  ==========  =========================
+Partition  Corner  Flops   Min (ps)   Median    Max (ps)    Reference (ps)
+                                      (ps)
+=========  ======  ======  =========  ========  ==========  =========================
+dsl_crd    WC        127   132.3      134.5     135.7       134.5
+dsl_crd    BC        127    65.6       68.0      69.2        68.0
+dsl_mgt    WC      1,770   188.7      209.5     220.2       208.9
+dsl_mgt    BC      1,770   116.9      131.0     140.4       131.7
+=========  ======  ======  =========  ========  ==========  =========================
+
+Every other routed layout was taken with the earlier budgets and has to be run again. The
+assembled controller has not been timed, so the alignment of the reference flops within the
+tolerance is a requirement on the chip-level tree that no run has checked yet. The clock tree
+step of dsl_tx_rply with the earlier budgets inserted 2,242 hold buffers, 592 of them driving
+the write data pins of the replay SRAMs directly, because the macro model asks 50 ps of hold at
+every input and the repair aims 30 ps past it. The SRAM is written from the select register one
+cycle after the select (see Replay SRAM port).
 
 Units laid out whole
 ====================
@@ -2199,7 +2230,7 @@ dsl_ob_axi, dsl_tx_rply, dsl_rx_chk, dsl_mgt, dsl_lnk and dsl_crd are each laid 
 partition, and dsl_lnk and dsl_crd are separate partitions with partition ports between them.
 dsl_tx_rply and dsl_rx_chk are described in their own sections, and the other four below. The ports of dsl_ob_axi
 towards the host are chip ports, and its ports towards dsl_ob_trk and dsl_tx_pack are partition
-ports. The following table gives each unit synthesized alone with the budgets above (make
+ports. The following table gives each unit synthesized alone with the earlier budgets (make
 synth-units), with the worst setup slack at the slow corner before placement. Flops and cells
 are counted after the changes described below.
 

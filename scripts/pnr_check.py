@@ -79,6 +79,7 @@ def check_ports(sdc, design, reference, problems):
     delays = {"input": {}, "output": {}}
     transitions = {}
     loads = set()
+    elsewhere = []
     for line in sdc.read_text().splitlines():
         match = PORT_DELAY.match(line)
         if match:
@@ -86,8 +87,7 @@ def check_ports(sdc, design, reference, problems):
             delays[direction].setdefault(port, set()).add(bound)
             pin = REFERENCE_PIN.search(line)
             if pin is None or pin.group(1) != reference:
-                problems.append(f"{sdc.name}: {direction} delay of {port} is not taken "
-                                f"from the reference pin")
+                elsewhere.append(port)
             continue
         match = TRANSITION.match(line)
         if match:
@@ -97,19 +97,21 @@ def check_ports(sdc, design, reference, problems):
         if match:
             loads.add(match.group(1))
     both = {"min", "max"}
-    for direction, ports in delays.items():
-        for port, bounds in ports.items():
-            if bounds != both:
-                problems.append(f"{sdc.name}: {direction} {port} lacks a min or max delay")
     inputs, outputs = delays["input"], delays["output"]
-    lacking = [port for port in inputs if transitions.get(port) != both]
-    lacking += [port for port in outputs if port not in loads]
-    for port in lacking[:10]:
-        problems.append(f"{sdc.name}: {port} has no input transition or load")
+    unbounded = [port for ports in delays.values() for port, bounds in ports.items()
+                 if bounds != both]
+    unslewed = [port for port in inputs if transitions.get(port) != both]
+    unloaded = [port for port in outputs if port not in loads]
+    print(f"pnr {design}: {'ports with delays':34} {len(inputs)} in, {len(outputs)} out")
+    for ports, label in ((elsewhere, "delays off the reference pin"),
+                         (unbounded, "ports lacking a min or max delay"),
+                         (unslewed, "inputs lacking a min or max slew"),
+                         (unloaded, "outputs without a load")):
+        print(f"pnr {design}: {label:34} {len(ports)}")
+        if ports:
+            problems.append(f"{sdc.name}: {len(ports)} {label}, first {ports[0]}")
     if not inputs and not outputs:
         problems.append(f"{sdc.name} has no port delay")
-    print(f"pnr {design}: {'ports with delays, load, slew':34} "
-          f"{len(inputs)} in, {len(outputs)} out, {len(lacking)} lacking")
 
 
 def main():
