@@ -3,8 +3,11 @@
 # pnr_check.py : judge one OpenROAD flow run
 # ============================================================================
 """Fail unless every net is routed, the router left no DRC violation, and
-neither setup nor hold slack is negative at the slow or the fast corner. A
-missing report or metric is a failure."""
+neither setup nor hold slack is negative at the slow or the fast corner.
+Every port delay of the final constraints must be taken from the reference
+flop that the clock tree step logged with the clock arrival spread, and every
+port must have its load or input transition. A missing report, metric or log
+line is a failure."""
 
 import json
 import re
