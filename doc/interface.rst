@@ -831,9 +831,9 @@ handshake has three steps, built like the parameter handshake.
    unacknowledged flit in the same cycle.
 
 A side that went UP in step 3 has a resume in progress until it receives a RESUME of its round
-with state UP, or a CTRL flit with the session's epochs and state UP. During that time it keeps
-sending RESUME flits (state UP, echo = 0) at the interval, and answers a RESUME of its round
-with state RETRAIN at once. Acks are applied from RESUME flits only when both epoch fields
+with state UP, a CTRL flit with the session's epochs and state UP, or a CRC-good DATA flit.
+During that time it keeps sending RESUME flits (state UP, echo = 0) at the interval, and answers
+a RESUME of its round with state RETRAIN at once. Acks are applied from RESUME flits only when both epoch fields
 match the session. The receiver accepts DATA flits in RETRAIN as in UP.
 
 Two rules bring together sides that are in different rounds. The rounds of the two sides never

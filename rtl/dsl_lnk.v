@@ -460,7 +460,9 @@ module dsl_lnk (
       ivl_due_q   <= ~load & (ivl_inc >= cfg_param_interval);
       resume_ok_q <= resume_ok;
 
-      if (enter_param | enter_up | send_now | (resume_ok & ~resume_ok_q)) begin
+      // A relock with the interval already due loads its RESUME in that
+      // cycle, so the relock does not ask for a second one.
+      if (enter_param | enter_up | send_now | (resume_ok & ~resume_ok_q & ~load)) begin
         now_q <= 1'b1;
       end else if (load | ~want_any) begin
         now_q <= 1'b0;

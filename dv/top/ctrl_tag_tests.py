@@ -136,6 +136,10 @@ def spacing_errors(name, flits, interval, what, start):
     for earlier, later in zip(flits, flits[1:]):
         if earlier.cycle < start or (earlier.epoch, earlier.round) != (later.epoch, later.round):
             continue
+        # A PARAM flit goes out at once when a new peer epoch is recorded,
+        # and the interval then counts from it
+        if what == "PARAM" and later.peer_epoch != earlier.peer_epoch:
+            continue
         gap = later.cycle - earlier.cycle
         gaps.append(gap)
         if gap != interval:
