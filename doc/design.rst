@@ -103,10 +103,11 @@ Window     5     Lowest matching window, whose translation is read for each piec
 The compare and the select tree lie between the AXI port inputs and the slice registers. A chip
 input arrives 417 ps into the cycle, which leaves about 1,100 ps of logic under the rule of
 520 ps setup slack before placement. The window registers come from dsl_csr flops with the
-833 ps budget of an internal port.
+883 ps input budget of an internal port.
 
 The setup slack of the compare paths is given in the following table. It was taken at the slow
-corner before placement from the netlist of make synth-units for the unit alone. The unit's
+corner before placement from the netlist of make synth-units for the unit alone, with the earlier
+input budget of 833 ps between partitions. The unit's
 worst path (586.2 ps) runs from axi_trk_rd_ready through the decoder's ready to the AR slice
 enables.
 
@@ -1138,9 +1139,9 @@ presented stays presented when pcs_locked falls, but no new flit is started with
 Registered readies
 ==================
 
-pack_rply_ready and lnk_rply_ctrl_ready are driven by flops. Between two partitions the sender is
-given two fifths of the cycle and the receiver three fifths, so no time is left for a path from
-an input port to an output port. Each ready is computed at the end of the cycle before from the
+pack_rply_ready and lnk_rply_ctrl_ready are driven by flops. Between two partitions the sender
+keeps 783 ps of the cycle and the receiver 1,200 ps, so no time is left for a path from an input
+port to an output port. Each ready is computed at the end of the cycle before from the
 next state of the select stage: the credit count, the pending NAK, the CTRL flit waiting, the
 replay and retrain flags, the link state, the lock, the window and the forced ack. A ready that
 is high is therefore a grant, and a body offered with it is selected in that cycle. NAK, replay,
@@ -1950,7 +1951,7 @@ still take their address and enables from the arrival and issue choice through a
 multiplexer, and their write data straight from the rx_unpk output register.
 
 The list append is registered inside the contexts partition. The fill and tail word arrive from
-the issue partition at 3/5 of the cycle, and the bucket of the fill used to run through the
+the issue partition late in the cycle, and the bucket of the fill used to run through the
 same-cycle append bypass of the AW list into the stage-1 lookup of B and the push into the done
 queue. The lists take the append from the append register, so that path starts from a flop.
 The firewall read data leave the read data register instead of running from the SRAM through the
