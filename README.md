@@ -111,15 +111,15 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Idle latency, inbound flit to local AR | at most 14 cycles | 12 cycles | `make coverage` (`target_idle_latency`) |
 | Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make coverage` (`target_write_stream`) |
 | 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.4% | `make coverage` (`target_read_stream`) |
-| Flip-flops outside SRAM macros, whole design | at most 85,000 | 70,803 (629,695 cells) on the present RTL | `make synth` |
+| Flip-flops outside SRAM macros, whole design | at most 85,000 | 70,803 (629,695 cells) on commit 7752c9d. Not run again after the repairs of dsl_lnk, dsl_tx_rply and dsl_ob_trk, which add one flop to dsl_tx_rply and remove two from dsl_ob_trk in the RTL | `make synth` |
 | Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 634.1 ps, from the dsl_rx_unpk parse remainder (`rem_q`) to its malformed-message flags. The credit loop leaves 1,218.7 ps | `make synth` |
 | Worst setup slack before placement, every unit and partition alone with its port budgets | at least 520 ps | not met in 5 of the 28 units and partitions timed alone (tables below) | `make synth-units` |
 | RTL lines and branches covered, whole design and every unit | at least 90% | 99.7% of lines and 99.1% of branches, and every unit at least 95.8% of lines and 91.8% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
 | Cover points of the test plan | every one hit | 181 of 181 hit, and 25 of 25 unnamed checker covers | `make coverage` (in `make ci`) |
 | Formal proofs | every one passes, bounded ones state their depth | 13 jobs pass: 8 unbounded (among them, per tag class, the completion of every tag marked at a loss within max(ABORT_BOUND, 528) cycles plus the refused sweep cycles S, which no proof bounds), 4 bounded (link 21 cycles, link between two ends 24, tags 10 from reset, dsl_ib_exe as a unit 11 from reset), 1 reachability job | `make formal` (in `make ci`) |
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
-| Control outputs after reset from X, synthesized netlist in Icarus | all known | All 16 known for 2,600 cycles on the 629,695-cell netlist of the present RTL (the whole-design `make synth` above). The run without reset fails at cycle 0, as it must. Build 4.7 min at 6.9 GB, reset run 11.4 min at 2.5 GB, beside `.ci/run` | `make netlist-xreset` |
-| rw_directed with the synthesized netlist as instance a | passes | Passes in Icarus with the 629,695-cell netlist of the present RTL as instance a and the RTL as instance b, 8,800 cycles in 42.9 min at 6.8 GB peak, beside `.ci/run` and the netlist reset check. It also passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
+| Control outputs after reset from X, synthesized netlist in Icarus | all known | All 16 known for 2,600 cycles on the 629,695-cell netlist of commit 7752c9d (the whole-design `make synth` above, before the repairs of dsl_lnk, dsl_tx_rply and dsl_ob_trk). The run without reset fails at cycle 0, as it must. Build 4.7 min at 6.9 GB, reset run 11.4 min at 2.5 GB, beside `.ci/run` | `make netlist-xreset` |
+| rw_directed with the synthesized netlist as instance a | passes | Passes in Icarus with the 629,695-cell netlist of commit 7752c9d as instance a and the RTL as instance b, 8,800 cycles in 42.9 min at 6.8 GB peak, beside `.ci/run` and the netlist reset check. It also passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
 | Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | Proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). dsl_tx_rply on the present RTL, from the synthesis of its fifth layout run, was proved in 25.6 min at 1.4 GB with `EQUIV_TIMEOUT=3600` on a machine loaded with three layouts, after a first try that stopped undecided at the default limit of 900 s. The netlist of its sixth layout run was proved in 17.0 min at 1.4 GB with the same limit. The seventh run, which routed it, resumed from the placement of the sixth and uses that netlist. The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body and dsl_tx_pack_part_cont_rest are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (6 min or less and 2.8 GB or less each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | Pass, variants fail as expected. `model/tx_rply.m` with the pending replay SRAM write: 2,210,771 states in 191 s, run alone on a loaded machine. The other models were not run again (slowest 130 s) | `make model` |
 | Mutants (deliberate one-line faults) | at least 30 one-line faults across the units, every one killed or proved equivalent, at most two waived | 42 rows, 40 killed and 2 waived as equivalent (M001, M049). Twelve drawn rows (M003, M005 to M008, M013, M024, M027, M028, M033, M046, M052) left the table with their lines. A row's line is matched with white space normalized | `make mutants` (in `make ci`) |
@@ -129,26 +129,30 @@ The read stream is measured with QUARANTINE at 400 cycles, so that the reset qua
 before the measurement window opens.
 
 The flops, cells and worst setup slack before placement of each unit alone are given below,
-with the unit budgets of the architecture. The slack was taken at the slow corner with the port
-budgets of `syn/constraints.sdc` (section Timing closure and layout of the Design Description).
-Rows marked with an asterisk were not synthesized again after the last change of the unit.
+with the unit budgets of the architecture. The slack was taken at the slow corner with the
+earlier port budgets of `syn/constraints.sdc` (833 ps and 1,250 ps between partitions, with no
+port load, input transition or allowances). `make synth-units` has not been run with the present
+budgets (section Timing closure and layout of the Design Description), which leave each side of
+a path between partitions 50 ps less. Rows marked with an asterisk were not synthesized again
+after the last change of the unit.
 
 | Unit | Budget | Flops | Cells | Slack (ps) | Target |
 |---|---|---|---|---|---|
 | dsl_ob_axi | 9,000 | 8,856 | 50,386 | 586.2 | `make synth-units` |
-| dsl_ob_trk | 12,000 | 11,982* | 86,400* | 574.5* (before the stale request drop, with 11,993 flops in the whole-design synthesis) | `make synth-units` |
+| dsl_ob_trk | 12,000 | 11,982* | 86,400* | 574.5* (before the stale request drop and the read-tag reserve repair, with 11,993 flops in the whole-design synthesis) | `make synth-units` |
 | dsl_tx_pack | 11,000 | 10,101 | 168,524 | 515.8 (shadow read pointer to `pack_axi_rd_valid`) | `make synth-units` |
-| dsl_tx_rply | 8,000 | 6,535* | 41,636* | 583.2* (before the keepalive and forced ack change, with 6,534 flops in the whole-design synthesis) | `make synth-units` |
+| dsl_tx_rply | 8,000 | 6,535* | 41,636* | 583.2* (before the keepalive and forced ack change and the RESUME ack repair, with 6,534 flops in the whole-design synthesis) | `make synth-units` |
 | dsl_rx_chk | 4,500 | 4,388 | 23,280 | 684.0 | `make synth-units` |
 | dsl_rx_unpk | 7,000 | 6,986 | 109,884 | 690.5 | `make synth-units` |
 | dsl_ib_exe | 12,000 | 11,961 | 69,911 | 575.0 | `make synth-units` |
 | dsl_mgt | 2,500 | 1,838 | 10,765 | 511.8 (`NTF_REG` through the slot pick into the message register) | `make synth-units` |
 | dsl_csr | 8,000 | 7,830 | 75,422 | 638.8 | `make synth-units` |
-| dsl_lnk and dsl_crd | 1,000 | 317 | 3,668 | 529.6 (dsl_crd), 626.4 (dsl_lnk) | `make synth-units` |
+| dsl_lnk and dsl_crd | 1,000 | 317* | 3,668* | 529.6 (dsl_crd), 626.4* (dsl_lnk, before the CTRL repeat repair) | `make synth-units` |
 | Sum of the units | 75,000 | 70,794 | | | |
 
-The layout partitions of the five larger units, each timed alone with its budgets, are given
-below (`make synth-units UNITS=<partition>`, slow corner, before placement).
+The layout partitions of the five larger units, each timed alone with the earlier budgets, are
+given below (`make synth-units UNITS=<partition>`, slow corner, before placement). The two
+dsl_ob_trk rows precede the read-tag reserve repair.
 
 | Partition | Cells | Flops | Slack (ps) | Worst path |
 |---|---|---|---|---|
@@ -173,7 +177,7 @@ below (`make synth-units UNITS=<partition>`, slow corner, before placement).
 
 The area of each unit in the whole-design synthesis is given below, split into standard cells
 and SRAM or register-file macros, in square micrometres rounded to 100. `make synth` ran on the
-present RTL (commit 7752c9d, whose RTL is unchanged since)
+RTL of commit 7752c9d, before the repairs of dsl_lnk, dsl_tx_rply and dsl_ob_trk,
 in 26 minutes with a peak of 3.0 GB, with no layout beside it.
 
 | Unit | Logic | Macros | Total | Target |
