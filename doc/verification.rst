@@ -301,8 +301,9 @@ Top-level tests
 
 The top-level tests are in dv/top/top_tests.py, dv/top/abort_tests.py, dv/top/mgmt_tests.py,
 dv/top/recovery_tests.py, dv/top/cover_tests.py, dv/top/release_tests.py,
-dv/top/stress_tests.py, dv/top/gap_tests.py, dv/top/order_tests.py, dv/top/corner_tests.py and
-dv/top/ctrl_tag_tests.py, with one pytest entry each in dv/top/test_top.py.
+dv/top/stress_tests.py, dv/top/gap_tests.py, dv/top/order_tests.py, dv/top/corner_tests.py,
+dv/top/ctrl_tag_tests.py and dv/top/atomic_tests.py, with one pytest entry each in
+dv/top/test_top.py.
 They are listed in the following table.
 
 ========================  =====================================================================
@@ -671,6 +672,11 @@ read_tag_reserve          252 single-beat reads of a to a peer that withholds it
                           return. Once every tag is back, exactly 252 of them may be held at
                           the peer, on distinct tags. Four AtomicLoads must then return their
                           B with RREADY low, and every read completes after the release
+compare_wrap_block_end    AtomicCompare with AWBURST WRAP and AWLEN 0, AWSIZE 1 to 5, whose
+                          container ends at a 256-byte boundary, addressed at either half
+                          with a matching and a differing compare value, to the other
+                          instance and to a peer. R data, B and memory are checked against
+                          the reference model
 ========================  =====================================================================
 
 dv/top/test_regmap.py compares the register chapter of the specification with
@@ -1347,6 +1353,18 @@ test_ib_exe.py)                holds it
 list_three_stage_appends       dsl_ib_exe_list alone with four pending slots, appends three
 (dv/unit/ib_exe,               cycles after the pend_busy check and bursts from the append
 test_ib_exe_store.py)          cycle. Every pending slot is taken in some cycle
+atm_atop_zero                  ATMs with atop 0 of every size leave as one AW beat with an ID
+(dv/unit/ib_exe,               of the atomic range, AWATOP 0 and container strobes, and are
+test_ib_exe.py)                answered by WR_RSP after their B. A mixed stream of writes,
+                               reads and atomics of two sources of one bucket follows, then a
+                               read-back of every container against the model
+quarantine_reserve             252 single-beat reads time out and are quarantined, and 300 more
+(dv/unit/ob_trk,               are held at the peer. In every cycle until the quarantine has
+test_ob_trk.py)                ended, plain reads hold at most 252 read tags, and four data
+                               atomics then still get a read tag
+quarantine_reserve_every_tag   The same with four lost data atomics taking the other read tags
+(dv/unit/ob_trk,               first, so every read tag is quarantined. Plain reads must resume
+test_ob_trk.py)                as the tags return, still at most 252
 dsl_ib_exe_chk                 The list append of a read or plain write lands no later than the
                                cycle after its AR or AW is taken, and a software access is
                                answered within four cycles
