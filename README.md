@@ -123,7 +123,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | Proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). dsl_tx_rply on the present RTL, from the synthesis of its fifth layout run, was proved in 25.6 min at 1.4 GB with `EQUIV_TIMEOUT=3600` on a machine loaded with three layouts, after a first try that stopped undecided at the default limit of 900 s. The netlist of its sixth layout run was proved in 17.0 min at 1.4 GB with the same limit. The seventh run, which routed it, resumed from the placement of the sixth and uses that netlist. The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body and dsl_tx_pack_part_cont_rest are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (6 min or less and 2.8 GB or less each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | Pass, variants fail as expected. `model/tx_rply.m` with the pending replay SRAM write: 2,210,771 states in 191 s, run alone on a loaded machine. The other models were not run again (slowest 130 s) | `make model` |
 | Mutants (deliberate one-line faults) | at least 30 one-line faults across the units, every one killed or proved equivalent, at most two waived | 42 rows, 40 killed and 2 waived as equivalent (M001, M049). Twelve drawn rows (M003, M005 to M008, M013, M024, M027, M028, M033, M046, M052) left the table with their lines. A row's line is matched with white space normalized | `make mutants` (in `make ci`) |
-| Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. 15 of 24 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_tx_rply, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body, dsl_tx_pack_part_cont_rest). dsl_ob_axi was globally routed without overflow and has no detailed route, dsl_ob_trk_part_core stopped in its clock tree step and dsl_ib_exe_part_wdata in global placement (tables below), and six were not run | `make pnr` |
+| Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. With the present port budgets, 3 of 24 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt), and the detailed route of dsl_tx_rply was stopped for time. With the earlier budgets, 12 more were routed clean (dsl_rx_chk, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_tx_rply, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body, dsl_tx_pack_part_cont_rest), dsl_tx_rply and dsl_ob_trk_tags on RTL older than the present. dsl_ob_axi was globally routed without overflow and has no detailed route, dsl_ob_trk_part_core stopped in its clock tree step and dsl_ib_exe_part_wdata in global placement (tables below), and six were not run | `make pnr` |
 
 The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
 before the measurement window opens.
@@ -197,34 +197,40 @@ in 26 minutes with a peak of 3.0 GB, with no layout beside it.
 The layout results are given in the following table. The controller is far past 40,000 cells,
 so `make pnr` lays it out unit by unit: the six smaller units whole and the five larger ones as
 partitions of their RTL hierarchy, all from the one `syn/common.mk`
-and the one `syn/constraints.sdc`, with the port delays taken from a flop of the partition once
-the clock tree is built (`syn/cts_latency.tcl`). `scripts/pnr_check.py` judges setup and hold
+and the one `syn/constraints.sdc`. Once the clock tree is built, the port delays are taken from
+the flop at the median clock arrival (`syn/cts_latency.tcl`), and the budgets hold a port load,
+an input transition, a 60 ps wire allowance and a 40 ps reference tolerance (design description,
+Port budgets). `scripts/pnr_check.py` judges setup and hold
 slack at both the slow corner (WC) and the fast corner (BC). Run times are wall times, or the sum of the flow steps where a partition was placed beside another layout, on a
 machine of 8 cores, shared with other layouts and simulation up to dsl_tx_pack_part_rsp and
 given to one detailed route at a time with at most two simulation workers beside it from
 dsl_ib_exe_part_issue on. From dsl_tx_rply on, the placement and global routing of the next
-partitions ran on 3 threads beside the detailed route. Peak memory is that of the largest flow step. The last column gives
-the last commit that changed the RTL of the partition (its modules, the unit module where the
-partition is cut out of it, the shared primitives and the include files). Every route was run
-on that RTL, and none of it has changed since.
+partitions ran on 3 threads beside the detailed route. Peak memory is that of the largest flow step. The column of budgets tells
+whether a route was run with the present port budgets or the earlier ones (a reference flop
+taken in database order, 833 ps and 1,250 ps between partitions, minimum delays of 20 ps and
+-20 ps, no port load, transition or allowances). The RTL column gives the last commit that
+changed the RTL of the partition (its modules, the unit module where the partition is cut out of
+it, the shared primitives and the include files) before its route. dsl_tx_rply and
+dsl_ob_trk_tags have changed since their routes (RESUME ack repair in 0b5b178, read-tag reserve
+repair in 35f4016), so those two rows are of earlier RTL.
 
-| Partition | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | DRC | Run time | Peak memory | RTL last changed | Target |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| dsl_lnk | 2,978 | 244 | 0 | 547.4 | 28.4 | 694.0 | 47.2 | 0 | 19 min | 2.1 GB | dd0a810 | `make pnr` |
-| dsl_crd | 1,919 | 214 | 0 | 417.4 | 29.5 | 667.6 | 50.8 | 0 | 16 min | 1.4 GB | 7d49fb6 | `make pnr` |
-| dsl_mgt | 12,597 | 1,611 | 0 | 230.2 | 28.6 | 679.3 | 56.3 | 0 | 25 min | 4.7 GB | a4eb695 | `make pnr` |
-| dsl_rx_chk | 26,894 | 4,120 | 0 | 588.0 | 28.0 | 706.5 | 48.4 | 0 | 67 min | 9.9 GB | 0fa9ef5 | `make pnr` |
-| dsl_tx_pack_part_ctl | 10,192 | 1,543 | 3 | 305.9 | 19.6 | 616.2 | 50.6 | 0 | 31 min | 3.9 GB | 6c214d2 | `make pnr` |
-| dsl_csr_part_ib | 16,994 | 2,042 | 0 | 458.0 | 28.8 | 708.8 | 75.7 | 0 | 47 min | 6.0 GB | a4eb695 | `make pnr` |
-| dsl_csr_part_ob | 28,400 | 3,249 | 0 | 424.4 | 30.0 | 711.9 | 62.8 | 0 | 51 min | 8.9 GB | 618426c | `make pnr` |
-| dsl_tx_pack_part_rsp | 30,720 | 3,504 | 0 | 196.3 | 31.2 | 637.4 | 71.9 | 0 | 163 min | 11.5 GB | a32e0b0 | `make pnr` |
-| dsl_ib_exe_part_issue | 21,488 | 7,236 | 12 | 111.1 | 26.3 | 627.2 | 49.1 | 0 | 38 min | 10.7 GB | f100fcb | `make pnr` |
-| dsl_rx_unpk_part_parse | 19,267 | 2,353 | 0 | 208.4 | 23.0 | 703.6 | 48.7 | 0 | 30 min | 8.0 GB | fd0fc53 | `make pnr` |
-| dsl_ob_trk_tags | 36,091 | 8,096 | 16 | 173.4 | 32.0 | 546.8 | 59.6 | 0 | 79 min | 17.5 GB | 3d2eba4 | `make pnr` |
-| dsl_tx_rply | 53,410 | 18,016 | 4 | 196.9 | 12.4 | 689.8 | 43.9 | 0 | 100 min | 22.5 GB | 14bd025 | `make pnr` |
-| dsl_ib_exe_part_ctx | 40,113 | 7,294 | 8 | 260.7 | 24.2 | 556.0 | 36.2 | 0 | 38 min | 14.8 GB | f100fcb | `make pnr` |
-| dsl_tx_pack_part_body | 30,450 | 3,307 | 0 | 77.7 | 35.1 | 620.6 | 70.9 | 0 | 59 min | 21.2 GB | 6c214d2 | `make pnr` |
-| dsl_tx_pack_part_cont_rest | 26,278 | 2,732 | 0 | 68.8 | 32.2 | 614.0 | 42.5 | 0 | 56 min | 16.5 GB | 6c214d2 | `make pnr` |
+| Partition | Budgets | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | DRC | Run time | Peak memory | RTL | Target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| dsl_lnk | present | 3,050 | 246 | 0 | 444.6 | 27.2 | 619.2 | 56.0 | 0 | 8 min | 3.5 GB | c962ea9 | `make pnr` |
+| dsl_crd | present | 1,956 | 217 | 0 | 342.1 | 26.9 | 602.7 | 55.6 | 0 | 11 min | 1.9 GB | 7d49fb6 | `make pnr` |
+| dsl_mgt | present | 12,960 | 1,638 | 0 | 140.4 | 24.8 | 608.6 | 54.7 | 0 | 44 min | 5.0 GB | a4eb695 | `make pnr` |
+| dsl_rx_chk | earlier | 26,894 | 4,120 | 0 | 588.0 | 28.0 | 706.5 | 48.4 | 0 | 67 min | 9.9 GB | 0fa9ef5 | `make pnr` |
+| dsl_tx_pack_part_ctl | earlier | 10,192 | 1,543 | 3 | 305.9 | 19.6 | 616.2 | 50.6 | 0 | 31 min | 3.9 GB | 6c214d2 | `make pnr` |
+| dsl_csr_part_ib | earlier | 16,994 | 2,042 | 0 | 458.0 | 28.8 | 708.8 | 75.7 | 0 | 47 min | 6.0 GB | a4eb695 | `make pnr` |
+| dsl_csr_part_ob | earlier | 28,400 | 3,249 | 0 | 424.4 | 30.0 | 711.9 | 62.8 | 0 | 51 min | 8.9 GB | 618426c | `make pnr` |
+| dsl_tx_pack_part_rsp | earlier | 30,720 | 3,504 | 0 | 196.3 | 31.2 | 637.4 | 71.9 | 0 | 163 min | 11.5 GB | a32e0b0 | `make pnr` |
+| dsl_ib_exe_part_issue | earlier | 21,488 | 7,236 | 12 | 111.1 | 26.3 | 627.2 | 49.1 | 0 | 38 min | 10.7 GB | f100fcb | `make pnr` |
+| dsl_rx_unpk_part_parse | earlier | 19,267 | 2,353 | 0 | 208.4 | 23.0 | 703.6 | 48.7 | 0 | 30 min | 8.0 GB | fd0fc53 | `make pnr` |
+| dsl_ob_trk_tags | earlier | 36,091 | 8,096 | 16 | 173.4 | 32.0 | 546.8 | 59.6 | 0 | 79 min | 17.5 GB | 3d2eba4 | `make pnr` |
+| dsl_tx_rply | earlier | 53,410 | 18,016 | 4 | 196.9 | 12.4 | 689.8 | 43.9 | 0 | 100 min | 22.5 GB | 14bd025 | `make pnr` |
+| dsl_ib_exe_part_ctx | earlier | 40,113 | 7,294 | 8 | 260.7 | 24.2 | 556.0 | 36.2 | 0 | 38 min | 14.8 GB | f100fcb | `make pnr` |
+| dsl_tx_pack_part_body | earlier | 30,450 | 3,307 | 0 | 77.7 | 35.1 | 620.6 | 70.9 | 0 | 59 min | 21.2 GB | 6c214d2 | `make pnr` |
+| dsl_tx_pack_part_cont_rest | earlier | 26,278 | 2,732 | 0 | 68.8 | 32.2 | 614.0 | 42.5 | 0 | 56 min | 16.5 GB | 6c214d2 | `make pnr` |
 
 The BC setup and WC hold figures of dsl_lnk, dsl_crd, dsl_rx_chk and dsl_tx_pack_part_ctl were taken by running the
 final report step of their routed runs again with the four-way check (`do-6_report`), because
@@ -294,7 +300,8 @@ found by review, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout not complete | 15 of the 24 partitions are routed clean at both corners (tables above). dsl_ob_axi (four runs) was globally routed without overflow and has no detailed route, because the runs were stopped for time or for memory. dsl_ob_trk_part_core stopped in its clock tree step, where the hold repair reached its buffer limit, and its configuration was then fixed through global routing. dsl_ib_exe_part_wdata stopped in global placement. Six partitions were not run. `make pnr` therefore does not pass, and no release is stated. |
+| Layout not complete | 3 of the 24 partitions (dsl_lnk, dsl_crd, dsl_mgt) are routed clean at both corners with the present port budgets and RTL. 12 more were routed clean with the earlier budgets, two of them (dsl_tx_rply, dsl_ob_trk_tags) on RTL older than the present, and all 12 must be run again. The first run of dsl_tx_rply with the present budgets and RTL was globally routed with 70.7 ps of setup slack at WC and 18.9 ps of hold slack (55,368 instances, 3,909 hold buffers after clock tree synthesis and 1,109 after global routing). Its first detailed routing iteration took 38.8 min on 4 threads at a peak of 21.8 GB and left 11,172 violations, and the run was stopped in the second iteration for time. dsl_ob_axi (four runs) was globally routed without overflow and has no detailed route, because the runs were stopped for time or for memory. dsl_ob_trk_part_core stopped in its clock tree step, where the hold repair reached its buffer limit, and its configuration was then fixed through global routing. dsl_ib_exe_part_wdata stopped in global placement. Six partitions were not run. `make pnr` therefore does not pass, and no release is stated. |
+| Port budgets not yet met everywhere, assembled controller not timed | Only dsl_lnk, dsl_crd and dsl_mgt are routed with the present port budgets. dsl_mgt lost 90 ps of setup slack at WC with them (230.2 to 140.4 ps), more than dsl_tx_pack_part_cont_rest (68.8 ps) and dsl_tx_pack_part_body (77.7 ps) had with the earlier budgets, so those two may miss when run again. `make synth-units` has not been run with the present budgets. The assembled controller has not been timed, and the alignment of every partition's reference flop within 40 ps per corner is a requirement on the chip-level clock tree that no run has checked. |
 | Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each unit and partition alone with its port budgets (`make synth-units`). Missed after three rounds of pipeline work: dsl_ob_trk_tags 434.0 ps (`alloc_id` through the per-ID list valid to `last_q`), dsl_ob_trk_part_core 515.3 ps (`s2_err_q` through the local failure test to `alloc_want`), dsl_tx_pack alone 515.8 ps (shadow read pointer to `pack_axi_rd_valid`, while every packer partition alone meets the rule), dsl_mgt 511.8 ps (`NTF_REG` through the slot pick), and dsl_csr_part_regs 494.1 ps (`lnk_state` through the management read multiplexer and the compare to the registered write enable). dsl_ob_trk_tags and dsl_mgt are routed and close at both corners (173.4 ps and 230.2 ps of setup slack at WC). |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
 | Formal proofs are partial | The link proofs are bounded at 21 cycles (one end) and 24 cycles (two ends), use a stand-in that flags every corrupted flit instead of the CRC, and have no link state machine. The tag proof is bounded at 10 cycles from reset, so tag reuse from the rings is not reached. Completion of every tag marked at a loss is proved per tag class, with the refused sweep cycles S added to the bound, the other class, responses and drops as free inputs, and nothing bounding S. dsl_ib_exe is proved as a unit only to 11 cycles from reset, with its contexts and memories cut free, so slot reuse and the eventual release of every slot are not reached. |
@@ -307,6 +314,6 @@ found by review, with its reason.
 | Window mask read per piece | The destination, remote base and mask of the window decided at the handshake are read again for each piece, so a mask rewritten while a burst is split can change its translation. The specification asks software to change a window only while no burst that hits it is being split. |
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message, so conservation holds only for conforming peers. |
-| Tests at other seeds | CI runs seed 1. Every unit bench and every top-level test outside `dv/top/corner_tests.py` passes at seeds 2 to 5 with assertions on: the unit benches on 7752c9d (csr on a12169b, the ib_exe storage tests at seeds 1 to 10 on 101ebad), the dsl_ob_trk bench at seeds 1 to 30 on 116d776, and the 73 top-level tests at seeds 1 to 5 on 56fb27b. The four tests of `dv/top/corner_tests.py` pass at seeds 1 and 2 on 6c9752a. The link bench (all six files) also passes at seeds 6 and 7, and the ob_axi and tx_pack benches at seed 6, on edba6dc. The model tests take the run seed and pass at seeds 1 to 5 on edba6dc. The runs found faults in tests only, fixed without lowering a check or a floor, as the seed table of the verification document gives: the csr, ib_exe storage and model test stimulus ignored the seed, list_random freed a context before its pop (seeds 2 and 4), three ib_exe list floors were missed, abort_commit_race (seed 4), quarantine_stall_write (seed 8), sweep_inspection_race (seeds 9 and 15) and ntf_timeout_under_faults (seed 5). Not run: seeds above 5 for the other unit benches, the model tests and the top-level tests, above 2 for `dv/top/corner_tests.py`, above 6 for ob_axi and tx_pack, above 7 for the link bench, above 10 for the ib_exe storage tests and above 30 for dsl_ob_trk. |
+| Tests at other seeds | CI runs seed 1. Every unit bench and every top-level test outside `dv/top/corner_tests.py` passes at seeds 2 to 5 with assertions on: the unit benches on 7752c9d (csr on a12169b, the ib_exe storage tests at seeds 1 to 10 on 101ebad), the dsl_ob_trk bench at seeds 1 to 30 on 116d776, and the 73 top-level tests at seeds 1 to 5 on 56fb27b. The four tests of `dv/top/corner_tests.py` pass at seeds 1 and 2 on 6c9752a. The link bench (all six files) also passes at seeds 6 and 7, and the ob_axi and tx_pack benches at seed 6, on edba6dc. The model tests take the run seed and pass at seeds 1 to 5 on edba6dc. The runs found faults in tests only, fixed without lowering a check or a floor, as the seed table of the verification document gives: the csr, ib_exe storage and model test stimulus ignored the seed, list_random freed a context before its pop (seeds 2 and 4), three ib_exe list floors were missed, abort_commit_race (seed 4), quarantine_stall_write (seed 8), sweep_inspection_race (seeds 9 and 15) and ntf_timeout_under_faults (seed 5). Not run: seeds above 5 for the other unit benches, the model tests and the top-level tests, above 2 for `dv/top/corner_tests.py`, above 6 for ob_axi and tx_pack, above 7 for the link bench, above 10 for the ib_exe storage tests and above 30 for dsl_ob_trk. The tests added with the repairs of dsl_lnk, dsl_tx_rply, dsl_ob_trk and the bound checkers ran at seed 1 in CI. Beyond it, the link bench passed at seed 2, the dsl_ob_trk bench at seeds 2 and 3, and compare_wrap_block_end and the ib_exe bench at seed 2, each on its own branch before the merge. The three tests of `dv/top/ctrl_tag_tests.py` were run at seed 1 only on the repaired RTL. |
 | Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 191 s on a loaded machine (`make model`), and `model/tx_rply.m` once reached the five-minute limit in its liveness phase on a machine loaded about twice over. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
 | cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream. With its default depth of 2, target_write_stream measured 66.7% (`make test`). |
