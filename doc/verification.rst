@@ -842,6 +842,7 @@ c_irq_{attach,detach,retrain,fw_done,timeout,denied,nowin,dstmis}   csr         
 c_irq_{malformed,mgt_bad,axi_err,crc,ntf_tmo,abort,stale}           csr               The interrupt status bit of the class is set
 c_apb_first_cycle                                                   csr               An APB access is presented in the first cycle after reset
 c_ctrl_withdrawn                                                    lnk               A waiting CTRL body is withdrawn at a loss
+c_retrain_on_peer_round                                             lnk               RETRAIN entered from UP on a RESUME of the peer's next round
 c_{req,rsp}_start_meets_cont                                        rx_unpk           A message start and a continuation meet in one line shift
 ==================================================================  ================  ==============================================================
 
