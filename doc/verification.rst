@@ -1128,7 +1128,7 @@ Results
 
 The results below are those of the instrumented run of make coverage in make ci from a fresh
 clone, which runs the unit tests, the model tests and the top-level suite with coverage on. The
-run passed 499 tests, and dv/top/status.py lists no expected failure. The
+run passed 510 tests, and dv/top/status.py lists no expected failure. The
 top-level results are listed in the following table.
 
 ==========================  ====================================================================
@@ -1420,8 +1420,10 @@ covered all four cases, the final report step was run again on their routed resu
 The firewall software access took 4 cycles, idle and under the read stream.
 
 make coverage ran inside make ci from a fresh clone with eight test workers and four compile jobs
-on 8 cores, and 499 tests passed, the model tests included, in 7.4 minutes. The check passed with
-181 of 181 cover points hit.
+on 8 cores, beside a one-core equivalence proof, and 510 tests passed, the model tests included,
+in 20.6 minutes. The check first failed because the cover point c_retrain_on_peer_round was
+missing from the plan. With the row added, it passed on the same coverage data with 182 of 182
+cover points hit.
 The line and branch coverage per group is given in the following table.
 
 =========  ====================  ====================  ======
@@ -1431,19 +1433,19 @@ common     127 of 127, 100.0%    60 of 60, 100.0%      Pass
 crd        100 of 100, 100.0%    37 of 37, 100.0%      Pass
 csr        453 of 454, 99.8%     197 of 198, 99.5%     Pass
 ib_exe     558 of 558, 100.0%    282 of 284, 99.3%     Pass
-lnk        226 of 236, 95.8%     90 of 98, 91.8%       Pass
+lnk        228 of 233, 97.9%     94 of 99, 94.9%       Pass
 mgt        158 of 158, 100.0%    64 of 64, 100.0%      Pass
 ob_axi     255 of 255, 100.0%    111 of 111, 100.0%    Pass
-ob_trk     617 of 617, 100.0%    316 of 316, 100.0%    Pass
+ob_trk     615 of 615, 100.0%    316 of 316, 100.0%    Pass
 rx_chk     55 of 55, 100.0%      12 of 12, 100.0%      Pass
 rx_unpk    188 of 188, 100.0%    150 of 151, 99.3%     Pass
 tx_pack    431 of 431, 100.0%    207 of 207, 100.0%    Pass
-tx_rply    180 of 180, 100.0%    94 of 96, 97.9%       Pass
-Design     3348 of 3359, 99.7%   1620 of 1634, 99.1%   Pass
+tx_rply    182 of 182, 100.0%    96 of 98, 98.0%       Pass
+Design     3350 of 3356, 99.8%   1626 of 1637, 99.3%   Pass
 =========  ====================  ====================  ======
 
 dsl_top.v and dsl_rx_unpk.v hold only instances and wiring, so they have no coverage point. No
-code is excluded. All 181 cover points of the plan were hit, and all 25 unlabelled cover
+code is excluded. All 182 cover points of the plan were hit, and all 25 unlabelled cover
 properties of the checkers. make xreset passed with 400 cycles checked.
 
 The following are not yet tested at the top level:

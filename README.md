@@ -114,8 +114,8 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Flip-flops outside SRAM macros, whole design | at most 85,000 | 70,803 (629,695 cells) on commit 7752c9d. Not run again after the repairs of dsl_lnk, dsl_tx_rply and dsl_ob_trk, which add one flop to dsl_tx_rply and remove two from dsl_ob_trk in the RTL | `make synth` |
 | Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 634.1 ps, from the dsl_rx_unpk parse remainder (`rem_q`) to its malformed-message flags. The credit loop leaves 1,218.7 ps | `make synth` |
 | Worst setup slack before placement, every unit and partition alone with its port budgets | at least 520 ps | not met in 5 of the 28 units and partitions timed alone (tables below) | `make synth-units` |
-| RTL lines and branches covered, whole design and every unit | at least 90% | 99.7% of lines and 99.1% of branches, and every unit at least 95.8% of lines and 91.8% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
-| Cover points of the test plan | every one hit | 181 of 181 hit, and 25 of 25 unnamed checker covers | `make coverage` (in `make ci`) |
+| RTL lines and branches covered, whole design and every unit | at least 90% | 99.8% of lines and 99.3% of branches, and every unit at least 97.9% of lines and 94.9% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
+| Cover points of the test plan | every one hit | 182 of 182 hit, and 25 of 25 unnamed checker covers | `make coverage` (in `make ci`) |
 | Formal proofs | every one passes, bounded ones state their depth | 13 jobs pass: 8 unbounded (among them, per tag class, the completion of every tag marked at a loss within max(ABORT_BOUND, 528) cycles plus the refused sweep cycles S, which no proof bounds), 4 bounded (link 21 cycles, link between two ends 24, tags 10 from reset, dsl_ib_exe as a unit 11 from reset), 1 reachability job | `make formal` (in `make ci`) |
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
 | Control outputs after reset from X, synthesized netlist in Icarus | all known | All 16 known for 2,600 cycles on the 629,695-cell netlist of commit 7752c9d (the whole-design `make synth` above, before the repairs of dsl_lnk, dsl_tx_rply and dsl_ob_trk). The run without reset fails at cycle 0, as it must. Build 4.7 min at 6.9 GB, reset run 11.4 min at 2.5 GB, beside `.ci/run` | `make netlist-xreset` |
