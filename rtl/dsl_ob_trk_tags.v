@@ -525,11 +525,11 @@ module dsl_ob_trk_tags #(
   assign avail_free = rel_valid_q & ~rel_quar_q;
   assign avail_quar = avail_quar_q;
 
-  // quar_return is raised while plain reads wait at the tags kept for data
-  // atomics. They cannot take the ready head, and no quarantined tag behind
-  // it would be credited, so the head moves to the free ring with the credit
-  // it already gave. The move waits for a cycle in which no piece waits for
-  // a tag and the release stage does not push into the free ring.
+  // quar_return is raised while plain reads are held at the tags kept for
+  // data atomics. They cannot take the ready head, and no quarantined tag
+  // behind it would be credited, so the head moves to the free ring with the
+  // credit it already gave. The move waits for a cycle in which no piece
+  // waits for a tag and the release stage does not push into the free ring.
   assign quar_move = quar_return & quar_ready_q & ~alloc_wait & ~avail_free;
 
   assign quar_ready_next = quar_ready_q ? ~((alloc_fire & take_quar) | quar_move) : quar_arm;

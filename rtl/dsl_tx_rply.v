@@ -147,8 +147,8 @@ module dsl_tx_rply (
   // packer offers from a flop, so a body offered in the loss cycle is refused
   // here with lnk_up, and the packer counts it as taken only under the same
   // term.
-  // The replay grant holds every replay term of the next state except lnk_up,
-  // so a replay is selected as before, except never in a write cycle.
+  // The replay grant holds every replay term of the next state but lnk_up,
+  // which is checked again here, and is never given in a write cycle.
   wire sel_new = pack_ready_q & pack_rply_valid & lnk_up;
   wire sel_ctrl = ctrl_ready_q & lnk_rply_ctrl_valid;
   wire sel_nak = credit_ok & nak_first & ~ctrl_ready_q;

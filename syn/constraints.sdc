@@ -45,9 +45,9 @@ set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 # source latency stands for the tree of the flops beyond every port, and the
 # ideal clock gets the same latency. After clock tree synthesis,
 # syn/cts_latency.tcl reads this file again with dsl_port_reference set to
-# the clock pin of the partition's reference flop, the flop at the median
-# clock arrival, and every port delay is then taken from the clock as it
-# arrives at that pin, at each corner.
+# the clock pin of the partition's reference flop, the flop nearest the
+# median clock arrival, and every port delay is then taken from the clock as
+# it arrives at that pin, at each corner.
 if {[info exists ::dsl_port_reference]} {
   set_propagated_clock [get_clocks clk]
   set port_clock [list -clock clk -reference_pin $::dsl_port_reference]
