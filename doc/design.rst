@@ -42,12 +42,15 @@ dsl_ib_exe     18 x fakeram7_64x256 (inbound lines), 2 x fakeram7_128x64 (slot h
 
 The flops, cells and worst setup slack of each unit are given in the following table with the
 budget of each unit. They come from the flow's synthesis of the unit alone (make synth-units).
-The slack is taken at the slow corner before placement, with the port budgets of
-syn/constraints.sdc. The design total is measured by make synth, which counts 70,803 flops in
-629,695 cells for the whole design. The dsl_ob_trk figures predate its stale request drop, which
-adds about 11 flops by estimate, and the dsl_tx_rply figures predate its keepalive and forced
-ack change. make synth includes both changes and counts 11,993 flops in dsl_ob_trk and 6,534 in
-dsl_tx_rply, but neither unit has been synthesized alone with them.
+The slack is taken at the slow corner before placement, with the earlier port budgets (section
+Port budgets), as is every make synth-units figure of this document. The design total is
+measured by make synth, which counts 70,803 flops in 629,695 cells for the whole design. The
+dsl_ob_trk figures predate its stale request drop, which adds about 11 flops by estimate, and
+the dsl_tx_rply figures predate its keepalive and forced ack change. make synth includes both
+changes and counts 11,993 flops in dsl_ob_trk and 6,534 in dsl_tx_rply, but neither unit has
+been synthesized alone with them. Neither the table nor make synth includes the present repeat
+interval count of dsl_lnk, the quantum-1 ack select of dsl_tx_rply or the quarantine return of
+dsl_ob_trk, which add one flop to dsl_tx_rply and remove two from dsl_ob_trk.
 
 ===================  ========  ========  ========  ============
 Unit                 Budget    Flops     Cells     Slack (ps)
@@ -451,7 +454,7 @@ or a quarantined tag at the head of the quarantine ring has served its time. An 
 therefore always finds its tag within the ring latency, and a piece waiting for a tag waits in its
 own slice, never in the shared stage. Plain reads are admitted only while more than four read
 credits are left, so data atomics, which take a read and a write tag, never wait behind plain
-reads. Each quarantined tag that returns gives exactly one credit, so plain reads never hold more
+reads. With each credit backed by exactly one tag (see Quarantine), plain reads never hold more
 than 252 read tags, and the checker counts them from admission to free. A quarantined tag's credit
 reaches the counter one cycle after the tag is ready. The free ring's credit leaves the release
 stage register, because the ring is chosen by the tag's age in the free cycle. The credit tests
@@ -514,14 +517,14 @@ its step, and the free ring head after its pop. Each ring gives the value of its
 entry after the edge (next_valid, next_data) for this purpose. The register therefore holds in
 every cycle the value that the source multiplexer forms inside the partition, and the checker
 asserts that the two agree. The multiplexer still drives the tag decoders, the record,
-generation, tail and order files and the promotion forward, so no cycle is added. The allocation
-behaves as before, including the reset quarantine, the order of fresh tags, the quarantine
+generation, tail and order files and the promotion forward, so no cycle is added. The register
+changes no allocation, including the reset quarantine, the order of fresh tags, the quarantine
 credits and the refusal rule of the quarantine head.
 
 The delivery register holds dlv_valid, dlv_tag and dlv_status. It is loaded in the same way from
 the heads of the done and promoted rings after the edge and from the alternation flag after the
-edge, so the delivery port leaves flops and a tag is offered to the R or B generator in the same
-cycle as before. The pop of the rings and the read of the order-next file still use the pick
+edge, so the delivery port leaves flops without delaying the offer of a tag to the R or B
+generator. The pop of the rings and the read of the order-next file still use the pick
 inside the partition.
 
 The promotion stage keeps no copy of its own of the tag allocated in the pop cycle. That tag is
@@ -660,8 +663,7 @@ ID forwarded, would remove the lookup from the path. The second needs the local 
 into a register with the stage-2 fields. None of these figures includes the stale request drop,
 which has not been synthesized alone. It adds pack_trk_drop to the load term of the request
 register, one more OR level towards s1_ready. Nor do they include the move of a ready quarantined
-read tag to the free ring, which puts a two-way choice ahead of the free ring's push data and
-removes alloc_quar_q.
+read tag to the free ring, which puts a two-way choice ahead of the free ring's push data.
 
 ===========================================================================
 Transmit packer storage
@@ -836,9 +838,8 @@ pack_rply_valid, idle
 The AR-to-flit path keeps its three packer cycles. The top-level idle latency is 13 cycles
 against the limit of 14 (target_idle_latency), the one cycle over the earlier 12 coming from the
 request register of dsl_ob_trk. The write idle latency is not a stated figure. A
-response presented to an idle packer is claimed from the slot one cycle after it is taken, so
-the response path is one cycle longer than before the port budget measures. It is on neither
-stated idle latency path.
+response presented to an idle packer is claimed from the slot one cycle after it is taken, which
+is on neither stated idle latency path.
 
 Link loss
 =========
@@ -1057,9 +1058,8 @@ The configurations are syn/parts/dsl_tx_pack_part_ctl.mk, _line.mk, _rsp.mk, _bo
 _cont_next.mk and _cont_rest.mk, each of which keeps its one instance (DSL_PART_KEEP).
 dsl_tx_pack has no logic of its own, so every cell is in exactly one partition.
 
-Each partition was synthesized alone with the port budgets of syn/constraints.sdc (make
-synth-units UNITS=<partition>). The cells, flops and worst setup slack at the slow corner before
-placement are given in the following table.
+Each partition was synthesized alone (make synth-units UNITS=<partition>). The cells, flops and
+worst setup slack at the slow corner before placement are given in the following table.
 
 ==========================  ========  ======  ==========  ===============================================
 Partition                   Cells     Flops   Slack (ps)  Worst path
@@ -1139,15 +1139,15 @@ presented stays presented when pcs_locked falls, but no new flit is started with
 Registered readies
 ==================
 
-pack_rply_ready and lnk_rply_ctrl_ready are driven by flops. Between two partitions the sender
-keeps 783 ps of the cycle and the receiver 1,200 ps, so no time is left for a path from an input
-port to an output port. Each ready is computed at the end of the cycle before from the
-next state of the select stage: the credit count, the pending NAK, the CTRL flit waiting, the
-replay and retrain flags, the link state, the lock, the window and the forced ack. A ready that
-is high is therefore a grant, and a body offered with it is selected in that cycle. NAK, replay,
-forced ack and idle flits take the slot when no granted body is offered, in the previous order.
-pack_rply_ready is low in every cycle in which a forced ack is due, so a new DATA body offered
-then waits for the next cycle and never takes the slot of the ack-only flit.
+pack_rply_ready and lnk_rply_ctrl_ready are driven by flops, because the port budgets between two
+partitions (section Port budgets) leave no time for a path from an input port to an output port.
+Each ready is computed at the end of the cycle before from the next state of the select stage: the
+credit count, the pending NAK, the CTRL flit waiting, the replay and retrain flags, the link state,
+the lock, the window and the forced ack. A ready that is high is therefore a grant, and a body
+offered with it is selected in that cycle. NAK, replay, forced ack and idle flits take the slot
+when no granted body is offered, in the previous order. pack_rply_ready is low in every cycle in
+which a forced ack is due, so a new DATA body offered then waits for the next cycle and never takes
+the slot of the ack-only flit.
 
 Only lnk_up is taken from the current cycle instead of the next. It falls only together with
 lnk_loss, and a new DATA body is selected only while pack_rply_valid, the ready and lnk_up are all
@@ -1185,7 +1185,7 @@ by dsl_tx_rply at insertion, in the same cycle and from the same chk_rply_rx_ack
 ack. The select register keeps one flag (s0_resume_q), set when the selected CTRL body is of
 type RESUME, and the field passes through one 2:1 select ahead of the CRC. Both acks of a RESUME
 flit are therefore equal, and neither is behind the ack of a flit inserted before it, however
-long the body waited for its ready. dsl_lnk does not read chk_rply_rx_ack.
+long the body waited for its ready.
 
 Forced ack and keepalive
 ========================
@@ -1236,8 +1236,9 @@ addr       s0_seq_q (write) or read_seq_q (read), low 8 bits     2:1 select on r
 A new DATA flit is written one cycle after its select, from the select register, which already
 holds the body, the credit field and the sequence number of the flit. ram_write_q is set by the
 select of a new DATA flit, and no wide register is needed for the write. The write data pins are
-kept off the partition inputs because the macro hold time (50 ps) exceeds the minimum input
-delay of a port (20 ps), so a direct path would need hold buffers on the write data bits.
+kept off the partition inputs because the macro asks 50 ps of hold, while a partition input may
+change at its reference edge (section Port budgets), so a direct path would need hold buffers on
+the write data bits.
 
 A replay read is granted one cycle ahead, in the same way as the readies. rply_grant_q is formed
 at the end of the cycle before from the next state of the select stage: the credit, the pending
@@ -1337,9 +1338,8 @@ make synth-units UNITS=dsl_tx_rply counts 6,535 flops in 41,636 cells. The flop 
 the two CRC live flags and the registered replay timeout (16 bits). The FIFO flit array (4,960
 bits) and the FIFO CRC array (160 bits) are counted as memories in the elaboration netlist.
 
-The setup slack of dsl_tx_rply synthesized alone, at the slow corner before placement and with
-the partition port budgets of syn/constraints.sdc (make synth-units), is given in the following
-table. Every path must leave 520 ps.
+The setup slack of dsl_tx_rply synthesized alone, at the slow corner before placement (make
+synth-units), is given in the following table. Every path must leave 520 ps.
 
 =============================================  ==========
 Path                                           Slack (ps)
@@ -1357,18 +1357,17 @@ No path runs from an input port to an output port, because both readies leave fl
 path runs from chk_rply_rx_ack through the ack compare of the idle flit selection and the credit
 into the pack_rply_ready flop.
 
-The table above was taken from a synthesis before the replay SRAM port of this section, so its
-row for the SRAM pins still includes paths from pack_rply_body, pack_rply_valid and lnk_up into
-the macro pins, which the RTL no longer has. The synthesis of the unit with the replay SRAM port
+The table above was taken on RTL without the replay SRAM port of this section, so its row for
+the SRAM pins includes paths from pack_rply_body, pack_rply_valid and lnk_up into the macro pins,
+which the present RTL does not have. The synthesis of the unit with the replay SRAM port
 (make synth-units UNITS=dsl_tx_rply) leaves 583.2 ps, on a path from chk_rply_rx_ack through
 the ack compare of the idle flit selection into the load enable of the select register.
 
-The forced ack term of pack_ready_q and the 8-bit keepalive counter (9 bits before) came after
-these measurements. The path from chk_rply_rx_ack through the unsent ack compare into the
-pack_rply_ready flop, which used to end at ack_force_q, has not been synthesized with them.
-The RESUME flag of the select register (one flop) and the select of the quantum-1 ack came
-later still and have not been synthesized either. The select adds one gate on ten body bits
-ahead of CRC stage 1, which chk_rply_rx_ack already reaches through the header ack.
+Neither synthesis includes the forced ack term of pack_ready_q, the 8-bit keepalive counter, the
+RESUME flag of the select register (one flop) or the select of the quantum-1 ack. The path from
+chk_rply_rx_ack through the unsent ack compare into the pack_rply_ready flop has therefore not been
+timed in the unit alone. The quantum-1 select adds one gate on ten body bits ahead of CRC stage 1,
+which chk_rply_rx_ack already reaches through the header ack.
 
 Checks
 ======
@@ -1449,10 +1448,7 @@ new DATA carrying the ack when neither is (forced_ack_by_count with 4 of 4, 3 of
 for the end's own flits received during the hold, the replay round must follow the flits held,
 carrying the ack, and new DATA the round, with no ack-only IDLE in between
 (forced_ack_behind_replay). With a CRC error at the receiver during the hold, the NAK flit with
-the ack must come first and new DATA right after it (forced_ack_behind_nak). The keepalive,
-count and timer cases were seen to fail with the keepalive selected at a count of 256 (gaps of
-260 cycles) and with new DATA allowed into the slot of a forced ack, and the checker assertions
-of the ack policy and the keepalive fired in both.
+the ack must come first and new DATA right after it (forced_ack_behind_nak).
 
 ===========================================================================
 Receive check timing
@@ -1461,8 +1457,7 @@ Receive check timing
 dsl_rx_chk is laid out whole and needs no change for the partition port budgets. Every output
 leaves a flop directly, and every input reaches a flop through the CRC, the sequence check or the
 input register. The flow's synthesis of the unit alone (make synth-units, slow corner, before
-placement, with the port budgets of syn/constraints.sdc) gives the figures in the following
-table.
+placement) gives the figures in the following table.
 
 ====================================================  ==========
 Measure                                               Value
@@ -1644,9 +1639,9 @@ continuation rotator, or a lnk_loss that crossed it through the continuation gat
 mask, line and message registers, would not meet the port budgets of a partition.
 
 Each partition was timed by synthesizing its modules alone (make synth-units with a copy of the
-unit configuration naming the module), at the slow corner before placement, with the partition
-port budgets of syn/constraints.sdc. The results are given in the following table. The request
-line module stands for both lines, because the response line differs only in its 64-bit header.
+unit configuration naming the module), at the slow corner before placement. The results are given
+in the following table. The request line module stands for both lines, because the response line
+differs only in its 64-bit header.
 
 ================================  ============================================  ==========  ==========
 Partition                         Worst path                                    Step 1      Step 2
@@ -2142,7 +2137,7 @@ The unit test test_apb_mgt_window_race sends a management WRITE or RESET and an 
 one window register of each set, with the APB write completing from two cycles before the
 commit cycle to several after it, and checks that the register ends with the later write.
 
-Before the storage changes, make synth-units with the port budgets of syn/constraints.sdc left
+Before the storage changes, make synth-units left
 406.2 ps in dsl_ib_exe, from unpk_exe_valid through the shared address
 multiplexer of both data SRAM rows, and 468.2 ps from the response line select to
 exe_pack_rsp_data. dsl_csr left 646.0 ps, from dev_id_q to cfg_node_id, but the read
