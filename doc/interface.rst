@@ -815,13 +815,12 @@ pcs_retrain, or when pcs_locked falls in UP, because a retrain of the other end 
 local lock. Sequence numbers, replay contents and credit counters are kept. Flits in flight on
 the channel are lost.
 
-The round bit is 0 at every entry to PARAM, and every entry to RETRAIN from UP toggles it, so
-the first retrain of a session is round 1. After pcs_locked rises again, each side sends a
-RESUME flit at once and then every PARAM_INTERVAL cycles, counted from its previous RESUME
-flit. A RESUME flit carries the session's epochs and the sender's state in quantum 0, and its
-current ack, its round bit and an echo bit in quantum 1. The echo bit is set once the sender
-holds a RESUME of its round from the peer, and it is cleared when the sender goes UP. The resume
-handshake has three steps, built like the parameter handshake.
+The round bit is 0 at every entry to PARAM, and every entry to RETRAIN from UP toggles it, so the
+first retrain of a session is round 1. After pcs_locked rises again, each side sends a RESUME flit
+at once and then every PARAM_INTERVAL cycles, counted from its previous RESUME flit. Its fields are
+given in section 3.4. The echo bit is set once the sender holds a RESUME of its round from the
+peer, and it is cleared when the sender goes UP. The resume handshake has three steps, built like
+the parameter handshake.
 
 1. Side A sends RESUME flits with state RETRAIN, its round and echo = 0.
 2. Side B, in RETRAIN of the same round, receives one with the session's epochs, applies its
@@ -1064,11 +1063,10 @@ needs both the read and the write permission of its window, and it is executed b
 network-on-chip with AWATOP as received. Atomics executed by the controller itself are later work.
 
 If a read with the ID of a data-returning atomic is outstanding, which AXI5 does not allow, the
-order of the atomic's R beat against that read's beats is not specified. Plain reads leave
-four read tags free, and two more are freed as the R beats of data-returning atomics fill the R
-output stage (section 5.4). While RREADY is held low, up to six data-returning atomics can
-therefore complete and return their B. The next one waits for an R beat to be accepted, and the
-write pieces behind it wait with it.
+order of the atomic's R beat against that read's beats is not specified. While RREADY is held low,
+the four read tags kept for data-returning atomics (section 5.4) and the two freed as their R beats
+fill the R output stage let up to six data-returning atomics complete and return their B. The next
+one waits for an R beat to be accepted, and the write pieces behind it wait with it.
 
 Tag timeout
 ===========
