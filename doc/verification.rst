@@ -1547,8 +1547,8 @@ cells, 70,620 flops, 97 macros). Its run simulated about 3.3 cycles a second, pa
 up to cycle 5,499 and was stopped there without a verdict. A copy of that netlist with one
 cell of dsl_ob_trk_rgen changed (an OA22x2 at the D input of an R data flop made an AO22x2)
 fails at cycle 3,971 with unknown read data on an R beat, where the clean run had passed. The
-netlist of make synth at 7752c9d, whose RTL is the present one (629,695 cells), passed the
-whole test (section Netlist results).
+netlist of make synth at 7752c9d (629,695 cells), whose RTL precedes the repairs of dsl_lnk,
+dsl_tx_rply and dsl_ob_trk, passed the whole test (section Netlist results).
 
 GATE_UNIT=<unit> puts the netlist of one unit from make synth-units in place
 of that unit's RTL in instance a, so that a run takes about a minute. A
@@ -1668,7 +1668,7 @@ The times are those of the yosys-abc runs. Building the miters took most of the 
 3.5 minutes for each of dsl_ob_axi and dsl_tx_rply. The whole target took 1,901 s (31.7
 minutes, 18 minutes of it on dsl_tx_rply), and no run needed more than 0.2 GB.
 
-The dsl_tx_rply row predates the keepalive and forced ack change. On the present RTL, the
+The dsl_tx_rply row predates the keepalive and forced ack change. On the RTL of 14bd025, the
 netlist from the synthesis of its fifth layout run was proved in 25.6 minutes at 1.4 GB with
 EQUIV_TIMEOUT=3600, on a machine loaded with three layouts, after a first try that stopped
 undecided at the default limit of 900 s. The netlist of its sixth layout run was proved in 17.0
@@ -1764,7 +1764,7 @@ Liberty cell models                                   Verilog, not used further
 ========================================  ==========  ========================================  =========  ========
 
 make netlist-xreset thus passed on the second netlist in 42 minutes, with every control
-output known after reset. On the 629,695-cell netlist of the present release it passed again:
+output known after reset. On the 629,695-cell netlist of 7752c9d it passed again:
 netlist-gate took 1.9 minutes at 5.6 GB, the Icarus build 4.7 minutes at 6.9 GB and the reset
 run 11.4 minutes at 2.5 GB (no unknown control output in 2,600 cycles, 7 changes), and the run
 with +no_reset failed at the first cycle, as required. make netlist-test passed on the same
