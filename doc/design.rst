@@ -449,8 +449,8 @@ Separate read and write intake
 
 Reads and writes get their own input slice. One allocation stage follows both, and a piece enters
 it only against a tag credit of each kind it needs. A credit counter per class (9 bits) starts at
-256, is decremented when a piece is admitted, and is incremented when a tag reaches the free ring
-or a quarantined tag at the head of the quarantine ring has served its time. An admitted piece
+256, is decremented when a piece is admitted, and is incremented when a released tag reaches the
+free ring or a quarantined tag at the head of the quarantine ring has served its time. An admitted piece
 therefore always finds its tag within the ring latency, and a piece waiting for a tag waits in its
 own slice, never in the shared stage. Plain reads are admitted only while more than four read
 credits are left, so data atomics, which take a read and a write tag, never wait behind plain
@@ -1172,13 +1172,14 @@ CTRL flits of dsl_lnk
 dsl_lnk holds one CTRL body in a register of its own and offers it until lnk_rply_ctrl_ready takes
 it. A new body can be loaded only once the register is free. A PARAM or RESUME body is loaded at
 once on entry to PARAM or UP, on the relock in RETRAIN and when the handshake asks for an answer,
-and otherwise when the repeat interval has passed. The interval counter ivl_q holds the cycles since
-the last load. It is set to 1 by a load and saturates at its top value. The due flag ivl_due_q is
-registered from the next count compared with cfg_param_interval, so the next body is loaded exactly
-PARAM_INTERVAL cycles after the one before. Every CTRL body takes the same number of cycles from its
-load to pcs_tx while pcs_tx_ready stays high and no NAK goes ahead of it, so PARAM and RESUME flits
-then leave exactly PARAM_INTERVAL cycles apart. A body that waits for its ready longer than the
-interval holds the next load until it is taken.
+and otherwise when the repeat interval has passed. The interval counter ivl_q holds the cycles
+since the last load. It is set to 1 by a load and saturates at its top value. The due flag
+ivl_due_q is registered from the next count compared with cfg_param_interval, so the next body is
+loaded exactly PARAM_INTERVAL cycles after the one before. A relock in RETRAIN at which the
+interval is already due loads one RESUME body for both. Every CTRL body takes the same number of
+cycles from its load to pcs_tx while pcs_tx_ready stays high and no NAK goes ahead of it, so PARAM
+and RESUME flits then leave exactly PARAM_INTERVAL cycles apart. A body that waits for its ready
+longer than the interval holds the next load until it is taken.
 
 The ack field of a RESUME body (bits [73:64], quantum 1) is left at zero by dsl_lnk and written
 by dsl_tx_rply at insertion, in the same cycle and from the same chk_rply_rx_ack as the header
