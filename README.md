@@ -124,7 +124,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
 | Control outputs after reset from X, synthesized netlist in Icarus | all known | All 16 known for 2,600 cycles on the 629,695-cell netlist of commit 7752c9d (the whole-design `make synth` above, before the repairs of dsl_lnk, dsl_tx_rply and dsl_ob_trk). The run without reset fails at cycle 0, as it must. Build 4.7 min at 6.9 GB, reset run 11.4 min at 2.5 GB, beside `.ci/run` | `make netlist-xreset` |
 | rw_directed with the synthesized netlist as instance a | passes | Passes in Icarus with the 629,695-cell netlist of commit 7752c9d as instance a and the RTL as instance b, 8,800 cycles in 42.9 min at 6.8 GB peak, beside `.ci/run` and the netlist reset check. It also passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
-| Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | With the present RTL and port budgets, the netlists of the routed dsl_crd and dsl_mgt are proved equal to their RTL, each with a changed netlist found different (18 s and 78 s). The netlist of the routed dsl_lnk of commit c962ea9 is proved equal to its RTL in 2 s, but no changed netlist (one AND2 made an OR2) was found different: the search ended undecided after 345 s in a first run, and for the three gates of a second run with `EQUIV_TIMEOUT=1200` after 429 s, 642 s and 394 s, so `make equiv` fails for it. The dsl_lnk netlist of the commit before the relock fix (8e20d5b) passed, its changed netlist found different in frame 2,055 (466 s). Earlier, proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). dsl_tx_rply on the present RTL, from the synthesis of its fifth layout run, was proved in 25.6 min at 1.4 GB with `EQUIV_TIMEOUT=3600` on a machine loaded with three layouts, after a first try that stopped undecided at the default limit of 900 s. The netlist of its sixth layout run was proved in 17.0 min at 1.4 GB with the same limit. The seventh run, which routed it, resumed from the placement of the sixth and uses that netlist. The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body and dsl_tx_pack_part_cont_rest are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (6 min or less and 2.8 GB or less each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine) | `make equiv` |
+| Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | With the present RTL and port budgets, the netlists of the routed dsl_crd and dsl_mgt are proved equal to their RTL, each with a changed netlist found different (18 s and 78 s). The netlist of the routed dsl_lnk of commit c962ea9 is proved equal to its RTL in 2 s, but no changed netlist (one AND2 made an OR2) was found different: the search ended undecided after 345 s in a first run, and for the three gates of a second run with `EQUIV_TIMEOUT=1200` after 429 s, 642 s and 394 s, so `make equiv` fails for it. The dsl_lnk netlist of the commit before the relock fix (8e20d5b) passed, its changed netlist found different in frame 2,055 (466 s). Earlier, proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). dsl_tx_rply on the RTL of 14bd025, from the synthesis of its fifth layout run, was proved in 25.6 min at 1.4 GB with `EQUIV_TIMEOUT=3600` on a machine loaded with three layouts, after a first try that stopped undecided at the default limit of 900 s. The netlist of its sixth layout run was proved in 17.0 min at 1.4 GB with the same limit. The seventh run, which routed it, resumed from the placement of the sixth and uses that netlist. The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body and dsl_tx_pack_part_cont_rest are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (6 min or less and 2.8 GB or less each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | Pass, variants fail as expected. `model/tx_rply.m` with the pending replay SRAM write: 2,210,771 states in 191 s, run alone on a loaded machine. The other models were not run again (slowest 130 s) | `make model` |
 | Mutants (deliberate one-line faults) | at least 30 one-line faults across the units, every one killed or proved equivalent, at most two waived | 42 rows, 40 killed and 2 waived as equivalent (M001, M049). Twelve drawn rows (M003, M005 to M008, M013, M024, M027, M028, M033, M046, M052) left the table with their lines. A row's line is matched with white space normalized | `make mutants` (in `make ci`) |
 | Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. With the present port budgets, 3 of 24 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt), and the detailed route of dsl_tx_rply was stopped for time. With the earlier budgets, 12 more were routed clean (dsl_rx_chk, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_tx_rply, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body, dsl_tx_pack_part_cont_rest), dsl_tx_rply and dsl_ob_trk_tags on RTL older than the present. dsl_ob_axi was globally routed without overflow and has no detailed route, dsl_ob_trk_part_core stopped in its clock tree step and dsl_ib_exe_part_wdata in global placement (tables below), and six were not run | `make pnr` |
@@ -202,7 +202,7 @@ The layout results are given in the following table. The controller is far past 
 so `make pnr` lays it out unit by unit: the six smaller units whole and the five larger ones as
 partitions of their RTL hierarchy, all from the one `syn/common.mk`
 and the one `syn/constraints.sdc`. Once the clock tree is built, the port delays are taken from
-the flop at the median clock arrival (`syn/cts_latency.tcl`), and the budgets hold a port load,
+the flop nearest the median clock arrival (`syn/cts_latency.tcl`), and the budgets hold a port load,
 an input transition, a 60 ps wire allowance and a 40 ps reference tolerance (design description,
 Port budgets). `scripts/pnr_check.py` judges setup and hold
 slack at both the slow corner (WC) and the fast corner (BC). Run times are wall times, or the sum of the flow steps where a partition was placed beside another layout, on a
@@ -269,7 +269,7 @@ of their runs.
 
 | Partition | Runs | Best result | Target |
 |---|---|---|---|
-| dsl_ob_axi | 4 | The first two runs failed global routing with congestion (63 overflows at 35% utilization and 0.55 density, 662 at 30% and 0.45) at the read pins of the write-buffer SRAMs, where the response data from `trk_axi_r_data` to `s_axi_rdata` crossed them. The third places the nine SRAMs by hand as a spine across a 440 x 300 um die with the pins of each column facing its own logic, puts the wide port groups on the edges that face their logic (`syn/units/dsl_ob_axi_pins.tcl`), and splits the SRAM clock wires over 60 um after clock tree synthesis. The SRAM clock tree had reached the far SRAM column up to 126 ps after the write assembly flops at BC through unbuffered wires, which caused the hold violations at the SRAM write data pins, not the port budget. It was globally routed without overflow (13% of the tracks), with 3.6 ps setup slack at WC, 9,045 hold buffers after clock tree synthesis and 1,001 after global routing, and was stopped at the start of detailed routing for time (92 min from placement at 3.2 GB, resumed from the placement of a run that had stopped in clock tree synthesis with the SRAM clock unchanged). The setup slack is thin on `axi_trk_rd_ready` into the stage 2 enables of the AR decoder over long wires, which registering that ready would remove. Most of the hold buffers are on ports, because `syn/cts_latency.tcl` takes every port latency from one early flop while the clock tree of this die has 227 ps of skew. The fourth run, from synthesis on 3 threads with the same configuration, again inserted 9,045 hold buffers in clock tree synthesis and was stopped by hand in global routing, to leave the memory to the detailed route of dsl_tx_rply. With about 60,000 instances after its hold repair, its detailed route would need more than the 24 GB of this machine by the measure above | `make pnr` |
+| dsl_ob_axi | 4 | The first two runs failed global routing with congestion (63 overflows at 35% utilization and 0.55 density, 662 at 30% and 0.45) at the read pins of the write-buffer SRAMs, where the response data from `trk_axi_r_data` to `s_axi_rdata` crossed them. The third places the nine SRAMs by hand as a spine across a 440 x 300 um die with the pins of each column facing its own logic, puts the wide port groups on the edges that face their logic (`syn/units/dsl_ob_axi_pins.tcl`), and splits the SRAM clock wires over 60 um after clock tree synthesis. The SRAM clock tree had reached the far SRAM column up to 126 ps after the write assembly flops at BC through unbuffered wires, which caused the hold violations at the SRAM write data pins, not the port budget. It was globally routed without overflow (13% of the tracks), with 3.6 ps setup slack at WC, 9,045 hold buffers after clock tree synthesis and 1,001 after global routing, and was stopped at the start of detailed routing for time (92 min from placement at 3.2 GB, resumed from the placement of a run that had stopped in clock tree synthesis with the SRAM clock unchanged). The setup slack is thin on `axi_trk_rd_ready` into the stage 2 enables of the AR decoder over long wires, which registering that ready would remove. Most of the hold buffers are on ports, because the `syn/cts_latency.tcl` of those runs took every port latency from the first flop in database order, an early one, while the clock tree of this die has 227 ps of skew. The fourth run, from synthesis on 3 threads with the same configuration, again inserted 9,045 hold buffers in clock tree synthesis and was stopped by hand in global routing, to leave the memory to the detailed route of dsl_tx_rply. With about 60,000 instances after its hold repair, its detailed route would need more than the 24 GB of this machine by the measure above | `make pnr` |
 | dsl_ob_trk_part_core | 1 | Placed, then stopped in the clock tree step. The hold repair after clock tree synthesis found 3,288 endpoints in violation, and the worst, -156.6 ps at the response line write data register `u_rgen.lw_data_q`, did not improve while 9,174 hold buffers went in, until the buffer limit of the repair (RSZ-0060) ended the run, 9 min from synthesis on 3 threads at 1.0 GB. The clock tree had reached the flops over a spread of 221 ps at BC, because the default leaf clusters of 50 um and macro clusters of four SRAMs left unbuffered clock wires of up to 170 um to the line write data register and the far SRAMs. Its configuration now takes leaf clusters of 25 um and macro clusters of two SRAMs and splits clock wires over 60 um after the tree is built (`syn/parts/dsl_ob_trk_part_core_cts.tcl`). From the same placement, the clock tree step and global routing were run again with that configuration: skew 154.0 ps at BC, 7,740 hold buffers, worst hold slack 28.2 ps at BC, no overflow, 112.7 ps setup slack at WC after global routing. With 53,260 instances it is routed on 4 threads, as dsl_tx_rply is, and its detailed route was not run | `make pnr` |
 | dsl_ib_exe_part_wdata | 1 | Stopped in global placement. After 6,400 iterations the placer diverged (GPL-0305, invalid step length), with its routability inflation at 117% of the cell area (4,557 um2 of cells placed as 10,617 um2), at 35% utilization and 0.55 density. It ran on 3 threads beside other layouts, 29 min in that step at 1.2 GB. A lower density or a die sized by hand around its data SRAMs is the next step | `make pnr` |
 
