@@ -335,9 +335,9 @@ netlist-xreset: netlist-gate
 # Each unit's netlist against its RTL, sequentially from reset, with yosys-abc
 # on a Yosys miter whose XOR trees are rebuilt in one order. A proof that does
 # not finish within EQUIV_TIMEOUT seconds is a failure. Netlists with one AND
-# gate made an OR, outside the CRC and inside it, must then be found
-# different, or the proof means nothing. Every unit is tried, and the target
-# fails if one is not proved.
+# gate made an OR, outside the CRC and inside it, are then searched, and one
+# of each kind must be found different, or the proof means nothing. Every
+# unit is tried, and the target fails if one is not proved.
 #
 # EQUIV_UNITS may also name layout partitions (syn/parts, syn/units). The RTL
 # of a partition is cut by syn/partition_cut.tcl with the DESIGN_NAME,

@@ -1639,14 +1639,31 @@ reports it as satisfiable or unsatisfiable. An unsatisfiable miter is equal, and
 the dsl_csr_part_ib netlist was proved.
 
 dv/netlist/equiv_mutant.py then writes netlists with one AND gate made an OR gate of the same
-inputs, each of which must be found different. One change is made outside the CRC, and one
-inside every dsl_crc32 instance of the unit. The changed cell drives a flop or an output port,
-directly or through one more cell, so that the change is seen within a cycle. An AND2 is taken
-where one qualifies, and an AND3, AND4 or AND5 otherwise, because the netlist of
-dsl_csr_part_ib has no AND2 near its flops. When a changed netlist is proved equal or left
-undecided, the next such cell is tried, up to three, and the unit fails if none is found
-different. In a netlist without kept submodules the CRC cells are found by the
-instance path in the names of the flops they drive.
+inputs, in groups, and in every group one of them must be found different. One group changes a
+cell outside the CRC, and one group each a cell inside every dsl_crc32 instance of the unit. The
+changed cell drives a flop or an output port, directly or through one more cell. An AND2 is
+taken where one qualifies, and an AND3, AND4 or AND5 otherwise, because the netlist of
+dsl_csr_part_ib has no AND2 near its flops. In a netlist without kept submodules the CRC cells
+are found by the instance path in the names of the flops they drive.
+
+The changed netlists of a group are searched in turn with a bounded check of 64 frames from
+reset (&scorr and bmc3, at most 60 s each), and the first one found different ends the search.
+A difference that a bounded check finds is a real one, while a check that finds none shows
+nothing. At most 24 changed netlists are checked in this way, for at most EQUIV_TIMEOUT seconds
+in all. The miter of the first is built with that of the netlist, and the others eight at a
+time. Only when none is found different do the first three get the full search (bmc3 of 8
+frames, then dprove), and the unit fails when that finds none either. The bounded check is
+needed for dsl_lnk, most of whose state first changes after the reset quiet period and its
+timers, about 2,000 cycles. For a change seen only there, dprove gives up after 4 to 11
+minutes and bmc3 reaches about 800 frames in 600 s.
+
+With the routed netlists of the present RTL, the first changed netlist of dsl_crd and of
+dsl_mgt was found different in frame 2 (17 s and 67 s for the whole unit). For dsl_lnk the
+first twelve were not found different in 64 frames, and the thirteenth, whose changed AND2
+drives the enter_up signal, was found different in frame 1. The whole unit took 68 s at 0.1 GB.
+A copy of that dsl_lnk netlist with one OR3 made an AND3, three cells before the D pin of the
+pcs_enable flop and so never a candidate, was reported different in frame 2,050 by the netlist
+proof (644 s, 0.4 GB), and the target failed.
 
 The results are given in the following table. The netlists came from make synth-units of the
 RTL in the tree on this run, dsl_mgt again after a change of dsl_mgt.v, and dsl_tx_rply with

@@ -7,7 +7,9 @@ or through one more cell, is changed, so that the change reaches state or an
 output within a cycle. An AND2 is taken where one qualifies, and an AND3 to
 AND5 otherwise, because a netlist mapped without ABC can have no AND2 near its
 flops. In a flattened netlist the cells of an inner block are told by the
-instance path in the name of the flop they drive.
+instance path in the name of the flop they drive. The candidates are
+numbered from 1 in that order, and one netlist is written for each number
+asked for.
 """
 
 import argparse
@@ -70,23 +72,26 @@ def candidates(text, inside, inside_paths, outside):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist")
-    parser.add_argument("target")
+    parser.add_argument("target", help="path of each changed netlist, {} standing for its number")
     parser.add_argument("--inside", action="append", default=[])
     parser.add_argument("--inside-path", action="append", default=[])
     parser.add_argument("--outside", action="store_true")
-    parser.add_argument("--skip", type=int, default=0)
+    parser.add_argument("--first", type=int, default=1)
+    parser.add_argument("--count", type=int, default=1)
     args = parser.parse_args()
 
     text = open(args.netlist).read()
     found = list(candidates(text, args.inside, args.inside_path, args.outside))
     found.sort(key=lambda candidate: AND.fullmatch(candidate[2]).group(1))
-    if len(found) <= args.skip:
-        sys.exit(f"equiv_mutant: no AND candidate number {args.skip + 1} ({len(found)} found)")
+    if len(found) < args.first:
+        sys.exit(f"equiv_mutant: no AND candidate number {args.first} ({len(found)} found)")
 
-    module, start, cell_type, instance, net = found[args.skip]
-    new_type = AND.sub(r"OR\1x\2_ASAP7_75t_R", cell_type)
-    open(args.target, "w").write(text[:start] + new_type + text[start + len(cell_type) :])
-    print(f"{instance} in {module} driving {net} from {cell_type} to {new_type}")
+    for number in range(args.first, min(args.first + args.count, len(found) + 1)):
+        module, start, cell_type, instance, net = found[number - 1]
+        new_type = AND.sub(r"OR\1x\2_ASAP7_75t_R", cell_type)
+        target = args.target.replace("{}", str(number))
+        open(target, "w").write(text[:start] + new_type + text[start + len(cell_type) :])
+        print(f"{number} {instance} in {module} driving {net} from {cell_type} to {new_type}")
 
 
 if __name__ == "__main__":
