@@ -124,7 +124,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
 | Control outputs after reset from X, synthesized netlist in Icarus | all known | All 16 known for 2,600 cycles on the 629,695-cell netlist of commit 7752c9d (the whole-design `make synth` above, before the repairs of dsl_lnk, dsl_tx_rply and dsl_ob_trk). The run without reset fails at cycle 0, as it must. Build 4.7 min at 6.9 GB, reset run 11.4 min at 2.5 GB, beside `.ci/run` | `make netlist-xreset` |
 | rw_directed with the synthesized netlist as instance a | passes | Passes in Icarus with the 629,695-cell netlist of commit 7752c9d as instance a and the RTL as instance b, 8,800 cycles in 42.9 min at 6.8 GB peak, beside `.ci/run` and the netlist reset check. It also passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
-| Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | With the present RTL and port budgets, the netlists of the routed dsl_crd and dsl_mgt are proved equal to their RTL, each with a changed netlist found different (18 s and 78 s). The netlist of the routed dsl_lnk of commit c962ea9 is proved equal to its RTL in 2 s, but no changed netlist (one AND2 made an OR2) was found different: the search ended undecided after 345 s in a first run, and for the three gates of a second run with `EQUIV_TIMEOUT=1200` after 429 s, 642 s and 394 s, so `make equiv` fails for it. The dsl_lnk netlist of the commit before the relock fix (8e20d5b) passed, its changed netlist found different in frame 2,055 (466 s). Earlier, proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). dsl_tx_rply on the RTL of 14bd025, from the synthesis of its fifth layout run, was proved in 25.6 min at 1.4 GB with `EQUIV_TIMEOUT=3600` on a machine loaded with three layouts, after a first try that stopped undecided at the default limit of 900 s. The netlist of its sixth layout run was proved in 17.0 min at 1.4 GB with the same limit. The seventh run, which routed it, resumed from the placement of the sixth and uses that netlist. The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body and dsl_tx_pack_part_cont_rest are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (6 min or less and 2.8 GB or less each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine) | `make equiv` |
+| Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | With the present RTL and port budgets, the netlists of the routed dsl_lnk, dsl_crd and dsl_mgt are proved equal to their RTL, each with a changed netlist found different (68 s, 17 s and 67 s, at most 0.4 GB). Every changed netlist first gets a bounded search of 64 cycles from reset, and the first one found different counts. For dsl_lnk the first twelve candidates act only after the reset quiet period and showed no difference in 64 cycles, and the thirteenth (one AND2 made an OR2, driving `enter_up`) was found different in cycle 1. A copy of the dsl_lnk netlist with one OR3 made an AND3, three cells before a flop where no candidate lies, was found different in cycle 2,050 and fails the target. Earlier, proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). dsl_tx_rply on the RTL of 14bd025, from the synthesis of its fifth layout run, was proved in 25.6 min at 1.4 GB with `EQUIV_TIMEOUT=3600` on a machine loaded with three layouts, after a first try that stopped undecided at the default limit of 900 s. The netlist of its sixth layout run was proved in 17.0 min at 1.4 GB with the same limit. The seventh run, which routed it, resumed from the placement of the sixth and uses that netlist. The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body and dsl_tx_pack_part_cont_rest are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (6 min or less and 2.8 GB or less each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | Pass, variants fail as expected. `model/tx_rply.m` with the pending replay SRAM write: 2,210,771 states in 191 s, run alone on a loaded machine. The other models were not run again (slowest 130 s) | `make model` |
 | Mutants (deliberate one-line faults) | at least 30 one-line faults across the units, every one killed or proved equivalent, at most two waived | 42 rows, 40 killed and 2 waived as equivalent (M001, M049). Twelve drawn rows (M003, M005 to M008, M013, M024, M027, M028, M033, M046, M052) left the table with their lines. A row's line is matched with white space normalized | `make mutants` (in `make ci`) |
 | Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. With the present port budgets, 3 of 24 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt), and the detailed route of dsl_tx_rply was stopped for time. With the earlier budgets, 12 more were routed clean (dsl_rx_chk, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_tx_rply, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body, dsl_tx_pack_part_cont_rest), dsl_tx_rply and dsl_ob_trk_tags on RTL older than the present. dsl_ob_axi was globally routed without overflow and has no detailed route, dsl_ob_trk_part_core stopped in its clock tree step and dsl_ib_exe_part_wdata in global placement (tables below), and six were not run | `make pnr` |
@@ -305,7 +305,6 @@ found by review, with its reason.
 | Item | Status and reason |
 |---|---|
 | Layout not complete | 3 of the 24 partitions (dsl_lnk, dsl_crd, dsl_mgt) are routed clean at both corners with the present port budgets and RTL. 12 more were routed clean with the earlier budgets, two of them (dsl_tx_rply, dsl_ob_trk_tags) on RTL older than the present, and all 12 must be run again. The first run of dsl_tx_rply with the present budgets and RTL was globally routed with 70.7 ps of setup slack at WC and 18.9 ps of hold slack (55,368 instances, 3,909 hold buffers after clock tree synthesis and 1,109 after global routing). Its first detailed routing iteration took 38.8 min on 4 threads at a peak of 21.8 GB and left 11,172 violations, and the run was stopped in the second iteration for time. dsl_ob_axi (four runs) was globally routed without overflow and has no detailed route, because the runs were stopped for time or for memory. dsl_ob_trk_part_core stopped in its clock tree step, where the hold repair reached its buffer limit, and its configuration was then fixed through global routing. dsl_ib_exe_part_wdata stopped in global placement. Six partitions were not run. `make pnr` therefore does not pass, and no release is stated. |
-| Equivalence check of dsl_lnk undecided | The routed dsl_lnk netlist of the present RTL is proved equal to its RTL, but `make equiv` also asks that a netlist with one gate changed be found different, and for every change tried the search ended undecided (the earlier dsl_lnk netlist needed 2,055 frames). A longer limit or another gate choice in `dv/netlist/equiv_unit.sh` is the next step. |
 | Port budgets not yet met everywhere, assembled controller not timed | Only dsl_lnk, dsl_crd and dsl_mgt are routed with the present port budgets. dsl_mgt lost 90 ps of setup slack at WC with them (230.2 to 140.4 ps), more than dsl_tx_pack_part_cont_rest (68.8 ps) and dsl_tx_pack_part_body (77.7 ps) had with the earlier budgets, so those two may miss when run again. `make synth-units` has not been run with the present budgets. The assembled controller has not been timed, and the alignment of every partition's reference flop within 40 ps per corner is a requirement on the chip-level clock tree that no run has checked. |
 | Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each unit and partition alone with its port budgets (`make synth-units`). Missed after three rounds of pipeline work: dsl_ob_trk_tags 434.0 ps (`alloc_id` through the per-ID list valid to `last_q`), dsl_ob_trk_part_core 515.3 ps (`s2_err_q` through the local failure test to `alloc_want`), dsl_tx_pack alone 515.8 ps (shadow read pointer to `pack_axi_rd_valid`, while every packer partition alone meets the rule), dsl_mgt 511.8 ps (`NTF_REG` through the slot pick), and dsl_csr_part_regs 494.1 ps (`lnk_state` through the management read multiplexer and the compare to the registered write enable). dsl_ob_trk_tags and dsl_mgt are routed and close at both corners (173.4 ps and 230.2 ps of setup slack at WC). |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
