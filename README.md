@@ -127,7 +127,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | With the present RTL and port budgets, the netlists of the routed dsl_lnk, dsl_crd and dsl_mgt are proved equal to their RTL, each with a changed netlist found different (68 s, 17 s and 67 s, at most 0.4 GB). Every changed netlist first gets a bounded search of 64 cycles from reset, and the first one found different counts. For dsl_lnk the first twelve candidates act only after the reset quiet period and showed no difference in 64 cycles, and the thirteenth (one AND2 made an OR2, driving `enter_up`) was found different in cycle 1. A copy of the dsl_lnk netlist with one OR3 made an AND3, three cells before a flop where no candidate lies, was found different in cycle 2,050 and fails the target. Earlier, proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). dsl_tx_rply on the RTL of 14bd025, from the synthesis of its fifth layout run, was proved in 25.6 min at 1.4 GB with `EQUIV_TIMEOUT=3600` on a machine loaded with three layouts, after a first try that stopped undecided at the default limit of 900 s. The netlist of its sixth layout run was proved in 17.0 min at 1.4 GB with the same limit. The seventh run, which routed it, resumed from the placement of the sixth and uses that netlist. The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body and dsl_tx_pack_part_cont_rest are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (6 min or less and 2.8 GB or less each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | Pass, variants fail as expected. `model/tx_rply.m` with the pending replay SRAM write: 2,210,771 states in 191 s, run alone on a loaded machine. The other models were not run again (slowest 130 s) | `make model` |
 | Mutants (deliberate one-line faults) | at least 30 one-line faults across the units, every one killed or proved equivalent, at most two waived | 42 rows, 40 killed and 2 waived as equivalent (M001, M049). Twelve drawn rows (M003, M005 to M008, M013, M024, M027, M028, M033, M046, M052) left the table with their lines. A row's line is matched with white space normalized | `make mutants` (in `make ci`) |
-| Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. With the present port budgets, 3 of 24 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt), and the detailed route of dsl_tx_rply was stopped for time. With the earlier budgets, 12 more were routed clean (dsl_rx_chk, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_tx_rply, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body, dsl_tx_pack_part_cont_rest), dsl_tx_rply and dsl_ob_trk_tags on RTL older than the present. dsl_ob_axi was globally routed without overflow and has no detailed route, dsl_ob_trk_part_core stopped in its clock tree step and dsl_ib_exe_part_wdata in global placement (tables below), and six were not run | `make pnr` |
+| Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. With the present port budgets, 4 of 24 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt, dsl_tx_rply). With the earlier budgets, 11 more were routed clean (dsl_rx_chk, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body, dsl_tx_pack_part_cont_rest), dsl_ob_trk_tags on RTL older than the present. dsl_ob_axi was globally routed without overflow and has no detailed route, dsl_ob_trk_part_core stopped in its clock tree step and dsl_ib_exe_part_wdata in global placement (tables below), and six were not run | `make pnr` |
 
 The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
 before the measurement window opens.
@@ -214,9 +214,9 @@ whether a route was run with the present port budgets or the earlier ones (a ref
 taken in database order, 833 ps and 1,250 ps between partitions, minimum delays of 20 ps and
 -20 ps, no port load, transition or allowances). The RTL column gives the last commit that
 changed the RTL of the partition (its modules, the unit module where the partition is cut out of
-it, the shared primitives and the include files) before its route. dsl_tx_rply and
-dsl_ob_trk_tags have changed since their routes (RESUME ack repair in 0b5b178, read-tag reserve
-repair in 35f4016), so those two rows are of earlier RTL.
+it, the shared primitives and the include files) before its route, leaving out commits that
+changed comments only. dsl_ob_trk_tags has changed since its route (read-tag reserve repair in
+35f4016), so its row is of earlier RTL.
 
 | Partition | Budgets | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | DRC | Run time | Peak memory | RTL | Target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -231,7 +231,7 @@ repair in 35f4016), so those two rows are of earlier RTL.
 | dsl_ib_exe_part_issue | earlier | 21,488 | 7,236 | 12 | 111.1 | 26.3 | 627.2 | 49.1 | 0 | 38 min | 10.7 GB | f100fcb | `make pnr` |
 | dsl_rx_unpk_part_parse | earlier | 19,267 | 2,353 | 0 | 208.4 | 23.0 | 703.6 | 48.7 | 0 | 30 min | 8.0 GB | fd0fc53 | `make pnr` |
 | dsl_ob_trk_tags | earlier | 36,091 | 8,096 | 16 | 173.4 | 32.0 | 546.8 | 59.6 | 0 | 79 min | 17.5 GB | 3d2eba4 | `make pnr` |
-| dsl_tx_rply | earlier | 53,410 | 18,016 | 4 | 196.9 | 12.4 | 689.8 | 43.9 | 0 | 100 min | 22.5 GB | 14bd025 | `make pnr` |
+| dsl_tx_rply | present | 55,364 | 18,162 | 4 | 120.1 | 17.3 | 545.3 | 48.2 | 0 | 164 min | 23.1 GB | 0b5b178 | `make pnr` |
 | dsl_ib_exe_part_ctx | earlier | 40,113 | 7,294 | 8 | 260.7 | 24.2 | 556.0 | 36.2 | 0 | 38 min | 14.8 GB | f100fcb | `make pnr` |
 | dsl_tx_pack_part_body | earlier | 30,450 | 3,307 | 0 | 77.7 | 35.1 | 620.6 | 70.9 | 0 | 59 min | 21.2 GB | 6c214d2 | `make pnr` |
 | dsl_tx_pack_part_cont_rest | earlier | 26,278 | 2,732 | 0 | 68.8 | 32.2 | 614.0 | 42.5 | 0 | 56 min | 16.5 GB | 6c214d2 | `make pnr` |
@@ -254,15 +254,17 @@ router threads, and more where wide port buses cross a large die. The routed par
 to 40,000 instances took 8 to 18 GB (dsl_ob_trk_tags 17.5 GB, dsl_ib_exe_part_ctx 14.8 GB), so
 one such run at a time fits on a machine of 24 GB, with no more than a placement and two
 simulation workers beside it. dsl_tx_pack_part_body, with 30,450 instances and 7,279 ports on
-its 180 um die, took 21.2 GB on 8 threads. dsl_tx_rply, with 53,410 instances, is the limit of such a
-machine. On 8 threads its detailed route passed 23 GB in the second iteration and was killed by
-the kernel. Its configuration (`syn/units/dsl_tx_rply.mk`) therefore routes it on 4 threads, and
-that run, from the placement and global route of the earlier run, ended with no violation after
-seven iterations in 43.8 minutes at a peak of 22.5 GB, with the machine to itself. The earlier
-steps had run on 2 threads beside another layout. Of the 2,242 hold buffers of its clock
-tree step, 592 drive the write data pins of the replay SRAMs directly, because the macro model
-asks 50 ps of hold at every input and the repair aims 30 ps past it. Global routing added 811
-more.
+its 180 um die, took 21.2 GB on 8 threads. dsl_tx_rply, with 55,364 cells, is the limit of such a
+machine. On 8 threads an earlier detailed route of it passed 23 GB in the second iteration and
+was killed by the kernel, so its configuration (`syn/units/dsl_tx_rply.mk`) routes it on 4
+threads. With the present budgets, its clock tree step inserted 3,909 hold buffers and global
+routing 1,109 more, most of them at the write data pins of the replay SRAMs, because the macro
+model asks 50 ps of hold at every input and the repair aims 30 ps past it. The steps up to
+global routing ran on 4 threads beside other work (54 minutes in all). The detailed route then
+ran with the machine to itself for 101.7 minutes at a peak of 23.1 GB, of the 24.1 GB of the
+machine, and its violations fell from 11,172 after the first iteration to 1,662, 1,230, 38 and
+none in the fifth. The first try of that route was stopped by hand in its second iteration, and
+the run went on from its global route.
 
 The partitions without a routed result are given in the following table with the best figures
 of their runs.
@@ -304,7 +306,7 @@ found by review, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout not complete | 3 of the 24 partitions (dsl_lnk, dsl_crd, dsl_mgt) are routed clean at both corners with the present port budgets and RTL. 12 more were routed clean with the earlier budgets, two of them (dsl_tx_rply, dsl_ob_trk_tags) on RTL older than the present, and all 12 must be run again. The first run of dsl_tx_rply with the present budgets and RTL was globally routed with 70.7 ps of setup slack at WC and 18.9 ps of hold slack (55,368 instances, 3,909 hold buffers after clock tree synthesis and 1,109 after global routing). Its first detailed routing iteration took 38.8 min on 4 threads at a peak of 21.8 GB and left 11,172 violations, and the run was stopped in the second iteration for time. dsl_ob_axi (four runs) was globally routed without overflow and has no detailed route, because the runs were stopped for time or for memory. dsl_ob_trk_part_core stopped in its clock tree step, where the hold repair reached its buffer limit, and its configuration was then fixed through global routing. dsl_ib_exe_part_wdata stopped in global placement. Six partitions were not run. `make pnr` therefore does not pass, and no release is stated. |
+| Layout not complete | 4 of the 24 partitions (dsl_lnk, dsl_crd, dsl_mgt, dsl_tx_rply) are routed clean at both corners with the present port budgets and RTL. 11 more were routed clean with the earlier budgets, one of them (dsl_ob_trk_tags) on RTL older than the present, and all 11 must be run again. The detailed route of dsl_tx_rply peaked at 23.1 GB of the machine's 24.1 GB, so it has no margin for a larger netlist. dsl_ob_axi (four runs) was globally routed without overflow and has no detailed route, because the runs were stopped for time or for memory. dsl_ob_trk_part_core stopped in its clock tree step, where the hold repair reached its buffer limit, and its configuration was then fixed through global routing. dsl_ib_exe_part_wdata stopped in global placement. Six partitions were not run. `make pnr` therefore does not pass, and no release is stated. |
 | Port budgets not yet met everywhere, assembled controller not timed | Only dsl_lnk, dsl_crd and dsl_mgt are routed with the present port budgets. dsl_mgt lost 90 ps of setup slack at WC with them (230.2 to 140.4 ps), more than dsl_tx_pack_part_cont_rest (68.8 ps) and dsl_tx_pack_part_body (77.7 ps) had with the earlier budgets, so those two may miss when run again. `make synth-units` has not been run with the present budgets. The assembled controller has not been timed, and the alignment of every partition's reference flop within 40 ps per corner is a requirement on the chip-level clock tree that no run has checked. |
 | Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each unit and partition alone with its port budgets (`make synth-units`). Missed after three rounds of pipeline work: dsl_ob_trk_tags 434.0 ps (`alloc_id` through the per-ID list valid to `last_q`), dsl_ob_trk_part_core 515.3 ps (`s2_err_q` through the local failure test to `alloc_want`), dsl_tx_pack alone 515.8 ps (shadow read pointer to `pack_axi_rd_valid`, while every packer partition alone meets the rule), dsl_mgt 511.8 ps (`NTF_REG` through the slot pick), and dsl_csr_part_regs 494.1 ps (`lnk_state` through the management read multiplexer and the compare to the registered write enable). dsl_ob_trk_tags and dsl_mgt are routed and close at both corners (173.4 ps and 230.2 ps of setup slack at WC). |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
