@@ -20,6 +20,7 @@ TIMEOUT_US = 3000
 # Field positions of the Interface Specification, sections Flit header
 # and CTRL flits (body bits count from bit 0 of quantum 0)
 HEADER_KIND = 0
+HEADER_SEQ_LSB = 1
 HEADER_ACK_LSB = 11
 ACK_BITS = 10
 CTRL_TYPE_BITS = 4
@@ -58,6 +59,7 @@ class Flit:
         header = value & 0xFFFFFFFF
         body = value >> 32
         self.kind = header >> HEADER_KIND & 1
+        self.seq = header >> HEADER_SEQ_LSB & (SEQ_SPACE - 1)
         self.ack = header >> HEADER_ACK_LSB & (SEQ_SPACE - 1)
         self.ctrl = self.kind == 1 and body >> CTRL_MAGIC_LSB & 0xFFFF == CTRL_MAGIC
         self.type = body & ((1 << CTRL_TYPE_BITS) - 1) if self.ctrl else None
@@ -105,6 +107,25 @@ class PcsTxLog:
                 if f.is_type(ctrl_type) and f.cycle >= start and (end is None or f.cycle <= end)]
 
 
+class PcsRxLog:
+    """Every CRC-good flit presented at one instance's pcs_rx."""
+
+    def __init__(self, env, name):
+        self.flits = []
+        side = env.sides[name]
+        pre = side.pre
+
+        def wrapped_pre(cycle):
+            rx = side.rx_next if side.locked else None
+            pre(cycle)
+            if rx is not None:
+                raw, uncorr = rx
+                if not uncorr and F.crc_ok(raw):
+                    self.flits.append(Flit(cycle, raw))
+
+        side.pre = wrapped_pre
+
+
 def behind(ack, reference):
     """ack lies before reference in the sequence space."""
     return 0 < (reference - ack) % SEQ_SPACE < SEQ_SPACE // 2
@@ -123,6 +144,16 @@ PARAM_LIMIT = 1023
 RESUME_SHORT = 200
 RESUME_LONG = 1000
 
+# Smallest intervals, each run for one epoch of a
+PARAM_TINY = (1, 2, 3)
+TINY_CYCLES = 1100
+TINY_GAPS = 900
+
+# "At once" leaves room for the receive and transmit pipelines only, far
+# below every interval it is told apart from
+AT_ONCE = 32
+AT_ONCE_MINIMUM = 3
+
 # The port's RESUME repeats are lost in the RESUME phase. Repeated every
 # 256 cycles they would pre-empt its keepalive, and no flit would reach a.
 PORT_RESUME_INTERVAL = 600
@@ -136,11 +167,15 @@ def spacing_errors(name, flits, interval, what, start):
     for earlier, later in zip(flits, flits[1:]):
         if earlier.cycle < start or (earlier.epoch, earlier.round) != (later.epoch, later.round):
             continue
+        gap = later.cycle - earlier.cycle
+
         # A PARAM flit goes out at once when a new peer epoch is recorded,
         # and the interval then counts from it
         if what == "PARAM" and later.peer_epoch != earlier.peer_epoch:
+            if gap > interval:
+                errors.append(f"{name}: PARAM flit with new peer epoch {later.peer_epoch} in cycle {later.cycle}, "
+                              f"{gap} cycles after the one before, PARAM_INTERVAL is {interval}")
             continue
-        gap = later.cycle - earlier.cycle
         gaps.append(gap)
         if gap != interval:
             errors.append(f"{name}: {what} flits in cycles {earlier.cycle} ({earlier.describe()}) and "
@@ -148,7 +183,29 @@ def spacing_errors(name, flits, interval, what, start):
     return gaps, errors
 
 
-async def param_phase(env, log, interval, cycles, minimum, label):
+def at_once_errors(name, rx_flits, flits):
+    """Each PARAM flit that carries a new peer epoch must follow the first
+    arrival of that epoch's PARAM flit at pcs_rx within AT_ONCE cycles.
+    Returns the delays."""
+    delays = []
+    errors = []
+    for earlier, later in zip(flits, flits[1:]):
+        if earlier.epoch != later.epoch or later.peer_epoch in (0, earlier.peer_epoch):
+            continue
+        arrival = next((f.cycle for f in rx_flits
+                        if f.is_type(TYPE_PARAM) and f.epoch == later.peer_epoch and f.cycle <= later.cycle), None)
+        if arrival is None:
+            errors.append(f"{name}: PARAM flit in cycle {later.cycle} names peer epoch {later.peer_epoch}, "
+                          "which never arrived")
+            continue
+        delays.append(later.cycle - arrival)
+        if later.cycle - arrival > AT_ONCE:
+            errors.append(f"{name}: peer epoch {later.peer_epoch} arrived in cycle {arrival}, the PARAM flit "
+                          f"naming it left in cycle {later.cycle}, expected at once")
+    return delays, errors
+
+
+async def param_phase(env, log, interval, cycles, minimum, label, rx_log=None, at_once_minimum=0):
     start = env.cycle
     await env.cycles(cycles)
     end = env.cycle
@@ -165,6 +222,13 @@ async def param_phase(env, log, interval, cycles, minimum, label):
     report(env.dut, f"{label}: {len(params)} PARAM flits in epochs {epochs}, gaps {sorted(set(gaps))}")
     if len(gaps) < minimum:
         raise BenchError(f"{label}: only {len(gaps)} gaps between PARAM flits of one epoch, {minimum} needed")
+    if rx_log is not None:
+        delays, errors = at_once_errors("a", rx_log.flits, params)
+        env.errors.extend(errors[:4])
+        report(env.dut, f"{label}: new peer epochs answered after {delays} cycles")
+        if len(delays) < at_once_minimum:
+            raise BenchError(f"{label}: only {len(delays)} PARAM flits with a new peer epoch, "
+                             f"{at_once_minimum} needed")
 
 
 @ctrl_test()
@@ -172,16 +236,20 @@ async def param_interval_spacing(dut):
     """a is enabled alone with PARAM_INTERVAL written to 64 before the
     quiet period ends, pcs_tx_ready high throughout and every flit toward
     it lost, so it stays in PARAM (re-entered with a new epoch at each loss
-    limit). Consecutive PARAM flits of one epoch must be exactly 64 cycles
-    apart at pcs_tx, and then 1,000 cycles apart with PARAM_INTERVAL at
+    limit). Consecutive PARAM flits of one epoch must be exactly
+    PARAM_INTERVAL apart at pcs_tx, at 64, then at 1, 2 and 3, and at
     1,000. With PARAM_INTERVAL at 1,023 the port's PARAM flits reach a
     without its epoch (a's flits are lost toward the port), so a stays in
-    one epoch, and its PARAM flits must be 1,023 cycles apart. After a
-    bring-up and a lock drop, a is held in RETRAIN because the port's
-    RESUME flits are lost, and its RESUME flits must be PARAM_INTERVAL
-    apart, at 200 and at 1,000."""
-    env = Env(dut, max_cycles=60000)
+    one epoch, and its PARAM flits must be 1,023 cycles apart. Each new
+    epoch of the port must be named by a PARAM flit within 32 cycles of its
+    arrival at pcs_rx, and the interval then counts from that flit. After
+    a bring-up and a lock drop, a is held in RETRAIN because the port's
+    RESUME flits are lost. Its first RESUME flit must follow the relock
+    within 32 cycles and the others must be PARAM_INTERVAL apart, at 200,
+    1,000 and 1,023."""
+    env = Env(dut, max_cycles=80000)
     log = PcsTxLog(env, "a")
+    rx_log = PcsRxLog(env, "a")
     lock = LockLog(env, "a")
     to_a, from_a = env.channels("a")
     await env.start()
@@ -201,6 +269,12 @@ async def param_interval_spacing(dut):
         raise BenchError(f"first PARAM flit in cycle {log.flits[0].cycle}, before PARAM_INTERVAL was written")
     await param_phase(env, log, PARAM_SHORT, 3000, 20, "PARAM_INTERVAL 64")
 
+    for interval in PARAM_TINY:
+        await env.link_enable("a", False)
+        await env.reg_write("a", D.REG_PARAM_INTERVAL, interval)
+        await env.link_enable("a")
+        await param_phase(env, log, interval, TINY_CYCLES, TINY_GAPS // interval, f"PARAM_INTERVAL {interval}")
+
     await env.link_enable("a", False)
     await env.reg_write("a", D.REG_PARAM_INTERVAL, PARAM_LONG)
     await env.link_enable("a")
@@ -212,7 +286,7 @@ async def param_interval_spacing(dut):
     from_a.drop_filter = drop_all
     await env.reg_write("a", D.REG_PARAM_INTERVAL, PARAM_LIMIT)
     await env.link_enable("a")
-    await param_phase(env, log, PARAM_LIMIT, 5400, 4, "PARAM_INTERVAL 1023")
+    await param_phase(env, log, PARAM_LIMIT, 5400, 4, "PARAM_INTERVAL 1023", rx_log, AT_ONCE_MINIMUM)
     state = (await env.reg_read("a", D.REG_LINK_STATUS, check=False)) & 7
     if state != D.LST_PARAM:
         env.errors.append(f"a in {D.LST_NAMES.get(state, state)} with the port's epoch unechoed, expected PARAM")
@@ -237,9 +311,11 @@ async def param_interval_spacing(dut):
     else:
         raise BenchError("pcs_locked of a did not return after the cut")
     await env.cycles(12 * RESUME_SHORT)
-    await env.reg_write("a", D.REG_PARAM_INTERVAL, RESUME_LONG)
-    changed = env.cycle
-    await env.cycles(6 * RESUME_LONG + 200)
+    changes = []
+    for interval in (RESUME_LONG, PARAM_LIMIT):
+        await env.reg_write("a", D.REG_PARAM_INTERVAL, interval)
+        changes.append(env.cycle)
+        await env.cycles(6 * interval + 200)
     end = env.cycle
     state = (await env.reg_read("a", D.REG_LINK_STATUS, check=False)) & 7
     if state != D.LST_RETRAIN:
@@ -247,10 +323,14 @@ async def param_interval_spacing(dut):
                          "expected RETRAIN")
 
     resumes = log.of_type(TYPE_RESUME, relock, end)
-    # The gap across the register write mixes both values, so it is left out
-    before = [f for f in resumes if f.cycle <= changed]
-    after = [f for f in resumes if f.cycle > changed]
-    for flits, interval, minimum in ((before, RESUME_SHORT, 8), (after, RESUME_LONG, 4)):
+    if not resumes or resumes[0].cycle - relock > AT_ONCE:
+        env.errors.append(f"pcs_locked of a rose in cycle {relock}, its first RESUME flit followed in cycle "
+                          f"{resumes[0].cycle if resumes else None}, expected at once")
+    # The gap across a register write mixes both values, so it is left out
+    bounds = [relock - 1] + changes + [end]
+    for (interval, minimum), low, high in zip(((RESUME_SHORT, 8), (RESUME_LONG, 4), (PARAM_LIMIT, 4)),
+                                              bounds, bounds[1:]):
+        flits = [f for f in resumes if low < f.cycle <= high]
         gaps, errors = spacing_errors("a", flits, interval, "RESUME", relock)
         env.errors.extend(errors[:4])
         report(dut, f"RESUME at PARAM_INTERVAL {interval}: {len(flits)} flits, gaps {sorted(set(gaps))}")
@@ -282,6 +362,14 @@ MOVING_MINIMUM = 10
 INBOUND_WRITES = 24
 INBOUND_REGION = 0xF0000
 ARRIVAL_WINDOW = 16
+MOVED_MINIMUM = 3
+
+# A DATA flit is accepted 4 cycles after it reaches pcs_rx (Budgets, Replay
+# loop), taken here with 2 cycles of margin. A header is written when its
+# flit enters the five-flit output queue, so not before the flit five
+# places ahead of it was taken.
+ACCEPT_LATENCY = 6
+OUTPUT_QUEUE = 5
 
 
 class ResumeFaults:
@@ -384,20 +472,66 @@ class InboundWrites:
                                        f"{response.opcode:#x} status {response.status}")
 
 
-def resume_ack_errors(name, flits, arrivals):
+class ReceiveAck:
+    """The ack of one instance as its pcs_rx shows it: the seq of the last
+    CRC-good DATA flit that arrived in order, restarting at 1023 with each
+    new epoch of the instance's PARAM flits."""
+
+    def __init__(self, tx_flits, rx_flits):
+        self.cycles = []
+        self.acks = []
+        self.sessions = []  # (cycle, epoch)
+        events = sorted([(f.cycle, 0, f) for f in tx_flits if f.is_type(TYPE_PARAM)]
+                        + [(f.cycle, 1, f) for f in rx_flits if f.is_data], key=lambda item: item[:2])
+        epoch = None
+        expected = None
+        for cycle, _, flit in events:
+            if not flit.is_data:
+                if flit.epoch != epoch:
+                    epoch = flit.epoch
+                    expected = 0
+                    self.sessions.append((cycle, epoch))
+                    self.cycles.append(cycle)
+                    self.acks.append(SEQ_SPACE - 1)
+            elif expected is not None and flit.seq == expected:
+                expected = (expected + 1) % SEQ_SPACE
+                self.cycles.append(cycle)
+                self.acks.append(flit.seq)
+
+    def at(self, cycle):
+        """Ack of the DATA flits that reached pcs_rx by cycle."""
+        index = bisect.bisect_right(self.cycles, cycle) - 1
+        return self.acks[index] if index >= 0 else SEQ_SPACE - 1
+
+
+def resume_ack_errors(name, flits, rx_flits, arrivals):
     """Every RESUME flit's quantum-1 ack equals its header ack and lies
-    behind no ack sent earlier in the session. Also counts the RESUME
-    flits that left within ARRIVAL_WINDOW cycles of a DATA flit at the
-    instance's pcs_rx, whose ack was likely to move while they waited."""
+    behind no ack sent earlier in the session. No ack lies ahead of the
+    DATA flits that reached pcs_rx in order, and no RESUME flit's ack lies
+    behind the DATA flits accepted before it could enter the output queue.
+    Also counts the RESUME flits that left within ARRIVAL_WINDOW cycles of
+    a DATA flit at the instance's pcs_rx, whose ack was likely to move
+    while they waited, and those, by state, whose ack differs from the
+    previous RESUME flit of their round."""
     errors = []
     latest = None  # (ack, cycle) of the newest ack sent in the session
     epoch = None
+    session_start = 0
+    previous = None  # previous RESUME flit of the session
     moving = 0
+    moved = {STATE_RETRAIN: 0, STATE_UP: 0}
+    receive = ReceiveAck(flits, rx_flits)
     data_cycles = sorted(cycle for cycle, is_data in arrivals if is_data)
-    for flit in flits:
+    for index, flit in enumerate(flits):
         if flit.is_type(TYPE_PARAM) and flit.epoch != epoch:
             epoch = flit.epoch
             latest = None
+            previous = None
+            session_start = index
+        received = receive.at(flit.cycle)
+        if behind(received, flit.ack):
+            errors.append(f"{name} cycle {flit.cycle}: {flit.describe()} with header ack {flit.ack}, ahead of "
+                          f"the DATA flits received in order ({received})")
         if flit.is_type(TYPE_RESUME):
             text = f"{name} cycle {flit.cycle}: {flit.describe()}"
             if flit.resume_ack != flit.ack:
@@ -406,15 +540,25 @@ def resume_ack_errors(name, flits, arrivals):
             if latest is not None and behind(flit.resume_ack, latest[0]):
                 errors.append(f"{text} with quantum-1 ack {flit.resume_ack}, behind ack {latest[0]} "
                               f"already sent in cycle {latest[1]}")
-            index = bisect.bisect_left(data_cycles, flit.cycle - ARRIVAL_WINDOW)
-            if index < len(data_cycles) and data_cycles[index] < flit.cycle:
+            if index - OUTPUT_QUEUE >= session_start:
+                queued = flits[index - OUTPUT_QUEUE].cycle
+                floor = receive.at(queued - ACCEPT_LATENCY)
+                if behind(flit.resume_ack, floor):
+                    errors.append(f"{text} with quantum-1 ack {flit.resume_ack}, behind ack {floor} of the DATA "
+                                  f"flits that reached pcs_rx by cycle {queued - ACCEPT_LATENCY}")
+            index_data = bisect.bisect_left(data_cycles, flit.cycle - ARRIVAL_WINDOW)
+            if index_data < len(data_cycles) and data_cycles[index_data] < flit.cycle:
                 moving += 1
+            if (previous is not None and previous.round == flit.round and flit.state in moved
+                    and previous.resume_ack != flit.resume_ack):
+                moved[flit.state] += 1
+            previous = flit
         if latest is not None and behind(flit.ack, latest[0]):
             errors.append(f"{name} cycle {flit.cycle}: {flit.describe()} with header ack {flit.ack}, behind ack "
                           f"{latest[0]} already sent in cycle {latest[1]}")
         elif latest is None or flit.ack != latest[0]:
             latest = (flit.ack, flit.cycle)
-    return errors, moving
+    return errors, moving, moved
 
 
 async def wait_state(env, names, state, limit):
@@ -442,13 +586,19 @@ async def resume_ack_current(dut):
     "retrain", every RESUME flit of the ports marked UP or with echo 1 is
     lost for 300 to 500 cycles, so the instances stay in RETRAIN and send
     RESUME flits while the ports replay and send new DATA, which they
-    accept, among them 24 writes of 256 bytes from the peers to each. The quantum-1 ack of every RESUME flit at pcs_tx must equal the
-    header ack of that flit, and no ack may lie behind an ack already sent
-    in the session. Every request completes as the reference model
+    accept, among them 24 writes of 256 bytes from the peers to each. The
+    quantum-1 ack of every RESUME flit at pcs_tx must equal the header ack
+    of that flit, and no ack may lie behind an ack already sent in the
+    session. No ack may lie ahead of the DATA flits that reached pcs_rx in
+    order, and no RESUME flit may carry an ack behind the DATA flits
+    accepted before it could enter the output queue. The ack must move
+    between RESUME flits of a round at least three times in each state, on
+    each instance. Every request completes as the reference model
     predicts."""
     env = Env(dut, peer_latency=40, max_cycles=120000)
     rng = random.Random(env.rng.random())
     logs = {name: PcsTxLog(env, name) for name in ("a", "b")}
+    rx_logs = {name: PcsRxLog(env, name) for name in ("a", "b")}
     faults = {name: ResumeFaults(env.channels(name)[0], random.Random(rng.random())) for name in ("a", "b")}
     await env.start()
     await env.bring_up(timing={D.REG_QUARANTINE: 400, D.REG_RETRAIN_TMO: 20000})
@@ -497,15 +647,22 @@ async def resume_ack_current(dut):
             env.errors.append(f"switch port {name} declared a loss")
 
     for name in ("a", "b"):
-        errors, moving = resume_ack_errors(name, logs[name].flits, env.sides[name].rx_log)
+        errors, moving, moved = resume_ack_errors(name, logs[name].flits, rx_logs[name].flits,
+                                                  env.sides[name].rx_log)
         resumes = logs[name].of_type(TYPE_RESUME)
         up = sum(1 for f in resumes if f.state == STATE_UP)
         report(dut, f"{name}: {len(resumes)} RESUME flits ({up} marked UP), {moving} within {ARRIVAL_WINDOW} "
-                    f"cycles of a DATA flit at pcs_rx, {len(errors)} ack errors, {len(traffic.txns[name])} requests")
+                    f"cycles of a DATA flit at pcs_rx, ack moved since the previous RESUME in "
+                    f"{moved[STATE_RETRAIN]} marked RETRAIN and {moved[STATE_UP]} marked UP, {len(errors)} ack "
+                    f"errors, {len(traffic.txns[name])} requests")
         env.errors.extend(errors[:6])
         if moving < MOVING_MINIMUM:
             env.errors.append(f"{name}: stimulus too weak, only {moving} RESUME flits within {ARRIVAL_WINDOW} "
                               f"cycles of a DATA flit at pcs_rx, {MOVING_MINIMUM} needed")
+        for state, count in moved.items():
+            if count < MOVED_MINIMUM:
+                env.errors.append(f"{name}: stimulus too weak, the ack moved between RESUME flits marked "
+                                  f"{D.LST_NAMES[state]} only {count} times, {MOVED_MINIMUM} needed")
     await env.quiesce()
     await env.finish()
 
@@ -514,28 +671,21 @@ async def resume_ack_current(dut):
 # 3 Read tags kept for data-returning atomics
 # ----------------------------------------------------------------------------
 SECOND_WAVE = 300
-QUARANTINE_RANGE = (600, 700)
+QUARANTINE_RANGE = (1200, 1400)
 RESERVE_ATOMICS = 4
 TIMEOUT_TICK = 100
 QUARANTINE_SETTLE = 2000
+QUARANTINE_WINDOW = 300
 ATOMIC_WAIT = 2000
 ATOP_LOAD_ADD = 0x20
 
 
-@ctrl_test()
-async def read_tag_reserve(dut):
-    """With QUARANTINE drawn from 600 to 700 and TMO_TICK 0, a sends 252
-    single-beat 64-byte plain reads to a peer that withholds every
-    response. TMO_TICK is set to 100 until all 252 complete with SLVERR,
-    then back to 0, and 300 more plain reads go to the same peer before
-    the first timed-out tag can leave quarantine (the timeouts are spread
-    over about 500 cycles, so QUARANTINE is kept above that). Once the
-    quarantined tags have returned (2 x QUARANTINE + 2,000 cycles after the
-    last timeout), exactly 252 of them must hold read tags at the peer, on
-    distinct tags. With RREADY then held low, four AtomicLoads to the other
-    peer must each return their B, because plain reads leave four read
-    tags free. After the release every read completes, OKAY for the second
-    wave."""
+def load_adds(env, window, offset, first_id, label):
+    return [env.atomic("a", remote_of(window, offset + 0x40 * k), 3, ATOP_LOAD_ADD, bytes([k + 1] * 8),
+                       axi_id=first_id + k, label=f"{label} {k}") for k in range(RESERVE_ATOMICS)]
+
+
+async def tag_reserve(dut, every_tag):
     env = Env(dut, peer_latency=30, max_cycles=80000)
     rng = random.Random(env.rng.random())
     quarantine = rng.randint(*QUARANTINE_RANGE)
@@ -550,40 +700,79 @@ async def read_tag_reserve(dut):
         return [(cycle, msg) for cycle, msg in observer.requests
                 if cycle >= since and msg.opcode == D.OPC_RD and msg.dst == holder.node_id]
 
+    def atomics_at(node, since):
+        return [(cycle, msg) for cycle, msg in observer.requests
+                if cycle >= since and msg.opcode == D.OPC_ATM and msg.dst == node]
+
     # First wave, quarantined by timeout
     first_start = env.cycle
     first = [observer.read(remote_of(1, 0x100 * k), 0, 6, axi_id=k % 8, label=f"first {k}")
              for k in range(PLAIN_READ_TAGS)]
+    held_atomics = []
+    if every_tag:
+        held_atomics = load_adds(env, 1, 0x30000, 0x40, "held atomic")
+        for txn in held_atomics:
+            txn.uncertain = True
     for _ in range(8000):
-        if len(plain_reads(first_start)) >= PLAIN_READ_TAGS:
+        if (len(plain_reads(first_start)) >= PLAIN_READ_TAGS
+                and len(atomics_at(holder.node_id, first_start)) >= len(held_atomics)):
             break
         await env.cycles(1)
     else:
-        raise BenchError(f"only {len(plain_reads(first_start))} of {PLAIN_READ_TAGS} first-wave reads reached "
+        raise BenchError(f"only {len(plain_reads(first_start))} of {PLAIN_READ_TAGS} first-wave reads and "
+                         f"{len(atomics_at(holder.node_id, first_start))} of {len(held_atomics)} atomics reached "
                          "the peer")
+    # No tag times out before TMO_TICK leaves 0, so none leaves quarantine
+    # before enabled + QUARANTINE
+    enabled = env.cycle
     await env.reg_write("a", D.REG_TMO_TICK, TIMEOUT_TICK)
-    await env.wait_done(first, limit=10000)
+    await env.wait_done(first + held_atomics, limit=10000)
     await env.reg_write("a", D.REG_TMO_TICK, 0)
     for txn in first:
         if txn.r_resp != [SLVERR]:
             env.errors.append(f"{txn.label}: RRESP {txn.r_resp} after its timeout, expected SLVERR")
+    for txn in held_atomics:
+        if txn.r_resp != [SLVERR] or txn.b_resp != SLVERR:
+            env.errors.append(f"{txn.label}: RRESP {txn.r_resp} BRESP {txn.b_resp} after its timeout, "
+                              "expected SLVERR on both")
     first_timeout = min(txn.r_cycles[-1] for txn in first)
     last_timeout = max(txn.r_cycles[-1] for txn in first)
+    for txn in held_atomics:
+        last_timeout = max(last_timeout, txn.done_cycle)
     _, all_free = quarantine_window(last_timeout, quarantine, last_timeout)
+    first_return = enabled + quarantine
 
     # Second wave against returning tags
-    # The second wave must wait at the reserve for the first tag to return
+    # Every plain read waits at the reserve until a quarantined tag returns
     second_start = env.cycle
-    if second_start >= first_timeout + quarantine:
-        raise BenchError(f"second wave issued in cycle {second_start}, after the first timed-out tag could "
-                         f"leave quarantine ({first_timeout + quarantine})")
+    if first_return - second_start < QUARANTINE_WINDOW:
+        raise BenchError(f"second wave issued in cycle {second_start}, less than {QUARANTINE_WINDOW} cycles "
+                         f"before a timed-out tag can leave quarantine ({first_return})")
     second = [observer.read(remote_of(1, 0x40000 + 0x100 * k), 0, 6, axi_id=k % 8, label=f"second {k}")
               for k in range(SECOND_WAVE)]
+    early = []
+    if not every_tag:
+        early = load_adds(env, 2, 0xC00, 0x48, "quarantine atomic")
+    await env.cycles(max(0, first_return - env.cycle))
+    overtaken = [cycle for cycle, _ in plain_reads(second_start) if cycle < first_return]
+    if overtaken:
+        env.errors.append(f"{len(overtaken)} second-wave reads reached the peer from cycle {overtaken[0]} on, "
+                          f"with {PLAIN_READ_TAGS} read tags quarantined until {first_return} at the earliest")
+    if early:
+        sent = atomics_at(PEER_NODES[1], second_start)
+        if len(sent) != RESERVE_ATOMICS:
+            env.errors.append(f"{len(sent)} of {RESERVE_ATOMICS} AtomicLoads reached their peer before cycle "
+                              f"{first_return}, with {PLAIN_READ_TAGS} read tags quarantined and plain reads "
+                              "waiting")
+    report(dut, f"QUARANTINE {quarantine}, timeouts in cycles {first_timeout} to {last_timeout} (TMO_TICK set "
+                f"in {enabled}), second wave in {second_start}, {len(overtaken)} second-wave reads and "
+                f"{len(atomics_at(PEER_NODES[1], second_start))} AtomicLoads at the peers before {first_return}")
+
     await env.cycles(max(0, last_timeout + 2 * quarantine + QUARANTINE_SETTLE - env.cycle))
     held = plain_reads(second_start)
     tags = [msg.tag for _, msg in held]
-    report(dut, f"QUARANTINE {quarantine}, last timeout in cycle {last_timeout}, every tag free by {all_free}, "
-                f"{len(held)} second-wave reads held at the peer on {len(set(tags))} tags by cycle {env.cycle}")
+    report(dut, f"every tag free by {all_free}, {len(held)} second-wave reads held at the peer on "
+                f"{len(set(tags))} tags by cycle {env.cycle}")
     if len(held) > PLAIN_READ_TAGS:
         env.errors.append(f"{len(held)} plain read requests hold read tags at the peer at once (request "
                           f"{PLAIN_READ_TAGS + 1} sent in cycle {held[PLAIN_READ_TAGS][0]}), at most "
@@ -598,8 +787,7 @@ async def read_tag_reserve(dut):
     axi = env.sides["a"].axi
     axi.rready_chance = 0.0
     await env.cycles(4)
-    atomics = [env.atomic("a", remote_of(2, 0x800 + 0x40 * k), 3, ATOP_LOAD_ADD, bytes([k + 1] * 8),
-                          axi_id=0x40 + k, label=f"atomic {k}") for k in range(RESERVE_ATOMICS)]
+    atomics = load_adds(env, 2, 0x800, 0x40, "atomic")
     for _ in range(ATOMIC_WAIT):
         if all(txn.b_seen for txn in atomics):
             break
@@ -610,9 +798,12 @@ async def read_tag_reserve(dut):
         env.errors.append(f"{answered} of {RESERVE_ATOMICS} AtomicLoads returned B within {ATOMIC_WAIT} cycles "
                           f"of RREADY low, with {len(plain_reads(second_start))} plain reads held")
     axi.rready_chance = 1.0
-    await env.wait_done(atomics, limit=4000)
+    await env.wait_done(early + atomics, limit=4000)
 
     # Release, the first wave's responses arrive stale
+    if len(plain_reads(second_start)) != len(held):
+        env.errors.append(f"{len(plain_reads(second_start)) - len(held)} more second-wave reads reached the "
+                          f"peer while the AtomicLoads ran, {len(held)} held before")
     holder.holding = False
     release(holder)
     await env.wait_done(second, limit=20000)
@@ -621,3 +812,33 @@ async def read_tag_reserve(dut):
             env.errors.append(f"{txn.label}: RRESP {txn.r_resp}, expected OKAY")
     await env.quiesce()
     await env.finish()
+
+
+@ctrl_test()
+async def read_tag_reserve(dut):
+    """With QUARANTINE drawn from 1,200 to 1,400 and TMO_TICK 0, a sends
+    252 single-beat 64-byte plain reads to a peer that withholds every
+    response. TMO_TICK is set to 100 until all 252 complete with SLVERR,
+    then back to 0, and 300 more plain reads go to the same peer at least
+    300 cycles before the first timed-out tag can leave quarantine. None of
+    them may reach the peer before then, because the four free read tags
+    are kept for data-returning atomics, and four AtomicLoads to the other
+    peer issued with them must reach it before then. Once the quarantined
+    tags have returned (2 x QUARANTINE + 2,000 cycles after the last
+    timeout), exactly 252 second-wave reads must hold read tags at the
+    peer, on distinct tags. With RREADY then held low, four AtomicLoads to
+    the other peer must each return their B, and no further plain read
+    may leave. After the release every read completes, OKAY for the
+    second wave."""
+    await tag_reserve(dut, every_tag=False)
+
+
+@ctrl_test()
+async def read_tag_reserve_all(dut):
+    """As read_tag_reserve, but four AtomicLoads to the withholding peer
+    join the first wave and time out with it, so every read tag is
+    quarantined. No second-wave read may reach the peer before the first
+    tag can leave quarantine, exactly 252 must hold read tags once every
+    tag has returned, and the four AtomicLoads with RREADY low must still
+    return their B."""
+    await tag_reserve(dut, every_tag=True)

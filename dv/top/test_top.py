@@ -114,6 +114,7 @@ CTRL_TAG_TESTS = [
     "param_interval_spacing",
     "resume_ack_current",
     "read_tag_reserve",
+    "read_tag_reserve_all",
 ]
 
 ATOMIC_TESTS = [
