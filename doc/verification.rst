@@ -651,18 +651,21 @@ inbound_window_overlap    Inbound windows of a nested both ways (the smaller one
 param_interval_spacing    a alone with pcs_tx_ready high. With every flit toward it lost, a
                           stays in PARAM (a new epoch at each loss limit), and consecutive
                           PARAM flits of one epoch must be PARAM_INTERVAL apart at pcs_tx, at
-                          64 (written before the quiet period ends), at 1, 2 and 3, and at
-                          1,000. At 1,023 the port's PARAM flits reach a but a's are lost, so
-                          a stays in one epoch with the same spacing, and each new port epoch
-                          must be named within 32 cycles of its arrival, the interval counting
-                          from that flit. Held in RETRAIN by lost port RESUME flits, a must
-                          send its first RESUME flit within 32 cycles of the relock and the
-                          others PARAM_INTERVAL apart, at 200, 1,000 and 1,023
+                          64 (written before the quiet period ends) and at 1,000. At 1,023 the
+                          port's PARAM flits reach a but a's are lost, so a stays in one epoch
+                          with the same spacing, and a new port epoch must be named within 32
+                          cycles of its arrival, the interval counting from that flit. Held in
+                          RETRAIN by lost port RESUME flits, a must send its first RESUME flit
+                          within 32 cycles of the relock and the others PARAM_INTERVAL apart,
+                          at 200, 1,000 and 1,023
+param_interval_smallest   As the first phase of param_interval_spacing, for about one epoch
+                          each at PARAM_INTERVAL 1 to 5. Consecutive PARAM flits of one epoch
+                          must be PARAM_INTERVAL apart
 resume_ack_current        Both instances carry mostly writes to each other and to the peers,
                           with pcs_tx_ready high in half the cycles and PARAM_INTERVAL at 40.
-                          Both links are cut six times. After three of the resumes every CTRL
+                          Both links are cut eight times. After four of the resumes every CTRL
                           flit marked UP from the ports is corrupted for 300 to 500 cycles.
-                          In the other three every port RESUME flit marked UP or with echo 1
+                          In the other four every port RESUME flit marked UP or with echo 1
                           is lost for as long, so the instances stay in RETRAIN and send
                           RESUME flits while they accept the ports' replays, new DATA and 24
                           peer writes of 256 bytes each. The quantum-1 ack of every RESUME
@@ -670,20 +673,20 @@ resume_ack_current        Both instances carry mostly writes to each other and t
                           sent earlier in the session or ahead of the DATA flits received in
                           order at pcs_rx. No RESUME flit may carry an ack behind the DATA
                           flits accepted before it could enter the output queue, and the ack
-                          must move between RESUME flits of a round at least three times in
-                          each state on each instance
+                          must move between RESUME flits marked RETRAIN at least three times
+                          on each instance
 read_tag_reserve          252 single-beat reads of a to a peer that withholds its responses
-                          time out with TMO_TICK at 100 and are quarantined (QUARANTINE 1,200
-                          to 1,400). 300 more plain reads are issued at least 300 cycles
+                          time out with TMO_TICK at 100 and are quarantined (QUARANTINE 2,000
+                          to 2,200). 300 more plain reads are issued at least 300 cycles
                           before the first tag can return, and none may reach the peer before
                           then, while four AtomicLoads to the other peer must. Once every tag
                           is back, exactly 252 reads may be held at the peer, on distinct
                           tags. Four AtomicLoads must then return their B with RREADY low, no
                           further read may leave, and every read completes after the release
 read_tag_reserve_all      As read_tag_reserve, with four AtomicLoads to the withholding peer
-                          in the first wave, so every read tag is quarantined. No second-wave
-                          read may reach the peer before a tag can return, and exactly 252
-                          are held once every tag is back
+                          after the first wave, so every read tag is quarantined. No
+                          second-wave read may reach the peer before a tag can return, and
+                          exactly 252 are held once every tag is back
 compare_wrap_block_end    AtomicCompare with AWBURST WRAP and AWLEN 0, AWSIZE 1 to 5, whose
                           container ends at a 256-byte boundary, addressed at either half
                           with a matching and a differing compare value, to the other

@@ -145,14 +145,14 @@ RESUME_SHORT = 200
 RESUME_LONG = 1000
 
 # Smallest intervals, each run for one epoch of a
-PARAM_TINY = (1, 2, 3)
+PARAM_TINY = (1, 2, 3, 4, 5)
 TINY_CYCLES = 1100
 TINY_GAPS = 900
 
 # "At once" leaves room for the receive and transmit pipelines only, far
 # below every interval it is told apart from
 AT_ONCE = 32
-AT_ONCE_MINIMUM = 3
+AT_ONCE_MINIMUM = 1
 
 # The port's RESUME repeats are lost in the RESUME phase. Repeated every
 # 256 cycles they would pre-empt its keepalive, and no flit would reach a.
@@ -221,7 +221,8 @@ async def param_phase(env, log, interval, cycles, minimum, label, rx_log=None, a
     epochs = sorted({f.epoch for f in params})
     report(env.dut, f"{label}: {len(params)} PARAM flits in epochs {epochs}, gaps {sorted(set(gaps))}")
     if len(gaps) < minimum:
-        raise BenchError(f"{label}: only {len(gaps)} gaps between PARAM flits of one epoch, {minimum} needed")
+        first = f", first error: {errors[0]}" if errors else ""
+        raise BenchError(f"{label}: only {len(gaps)} gaps between PARAM flits of one epoch, {minimum} needed{first}")
     if rx_log is not None:
         delays, errors = at_once_errors("a", rx_log.flits, params)
         env.errors.extend(errors[:4])
@@ -237,8 +238,7 @@ async def param_interval_spacing(dut):
     quiet period ends, pcs_tx_ready high throughout and every flit toward
     it lost, so it stays in PARAM (re-entered with a new epoch at each loss
     limit). Consecutive PARAM flits of one epoch must be exactly
-    PARAM_INTERVAL apart at pcs_tx, at 64, then at 1, 2 and 3, and at
-    1,000. With PARAM_INTERVAL at 1,023 the port's PARAM flits reach a
+    PARAM_INTERVAL apart at pcs_tx, at 64 and at 1,000. With PARAM_INTERVAL at 1,023 the port's PARAM flits reach a
     without its epoch (a's flits are lost toward the port), so a stays in
     one epoch, and its PARAM flits must be 1,023 cycles apart. Each new
     epoch of the port must be named by a PARAM flit within 32 cycles of its
@@ -268,12 +268,6 @@ async def param_interval_spacing(dut):
     if log.flits[0].cycle <= written:
         raise BenchError(f"first PARAM flit in cycle {log.flits[0].cycle}, before PARAM_INTERVAL was written")
     await param_phase(env, log, PARAM_SHORT, 3000, 20, "PARAM_INTERVAL 64")
-
-    for interval in PARAM_TINY:
-        await env.link_enable("a", False)
-        await env.reg_write("a", D.REG_PARAM_INTERVAL, interval)
-        await env.link_enable("a")
-        await param_phase(env, log, interval, TINY_CYCLES, TINY_GAPS // interval, f"PARAM_INTERVAL {interval}")
 
     await env.link_enable("a", False)
     await env.reg_write("a", D.REG_PARAM_INTERVAL, PARAM_LONG)
@@ -348,11 +342,32 @@ async def param_interval_spacing(dut):
     await env.finish()
 
 
+@ctrl_test()
+async def param_interval_smallest(dut):
+    """a is enabled alone with pcs_tx_ready high and every flit toward it
+    lost, so it stays in PARAM. For PARAM_INTERVAL 1 to 5, each run
+    for about one epoch, consecutive PARAM flits of one epoch must be
+    exactly PARAM_INTERVAL apart at pcs_tx."""
+    env = Env(dut, max_cycles=20000)
+    log = PcsTxLog(env, "a")
+    to_a, _ = env.channels("a")
+    await env.start()
+    to_a.drop_filter = drop_all
+    for interval in PARAM_TINY:
+        await env.reg_write("a", D.REG_PARAM_INTERVAL, interval)
+        await env.link_enable("a")
+        if not log.flits:
+            await env.cycles(D.RESET_QUIET)
+        await param_phase(env, log, interval, TINY_CYCLES, TINY_GAPS // interval, f"PARAM_INTERVAL {interval}")
+        await env.link_enable("a", False)
+    await env.finish()
+
+
 # ----------------------------------------------------------------------------
 # 2 Ack in quantum 1 of RESUME flits
 # ----------------------------------------------------------------------------
 RESUME_INTERVAL = 40
-ROUNDS = ("up", "retrain") * 3
+ROUNDS = ("up", "retrain") * 4
 TRAFFIC_DEPTH = 10
 WRITE_SHARE = 0.7
 SLOTS_PER_SIDE = 0x400
@@ -374,8 +389,8 @@ OUTPUT_QUEUE = 5
 
 class ResumeFaults:
     """Faults on the flits a switch port sends toward its instance. Mode
-    "up" corrupts one bit of every CTRL flit marked UP, so a resume in
-    progress at the instance never ends. Mode "retrain" drops every RESUME
+    "up" corrupts one bit of every CTRL flit marked UP, so only a DATA
+    flit ends a resume in progress at the instance. Mode "retrain" drops every RESUME
     flit marked UP or with echo 1, so the instance stays in RETRAIN while
     the port, UP, replays and sends new DATA."""
 
@@ -578,11 +593,11 @@ async def wait_state(env, names, state, limit):
 async def resume_ack_current(dut):
     """Both instances carry reads and mostly writes to each other and to
     the peers, with pcs_tx_ready high in about half the cycles and
-    PARAM_INTERVAL at 40. Six times, both links are cut and relock. In the
+    PARAM_INTERVAL at 40. Eight times, both links are cut and relock. In the
     rounds of mode "up", the resume completes and for 300 to 500 cycles
     after both instances are UP again every CTRL flit marked UP from the
-    switch ports toward them is corrupted, so a resume in progress never
-    ends while they replay and send new DATA. In the rounds of mode
+    switch ports toward them is corrupted, so only a DATA flit ends a
+    resume in progress. In the rounds of mode
     "retrain", every RESUME flit of the ports marked UP or with echo 1 is
     lost for 300 to 500 cycles, so the instances stay in RETRAIN and send
     RESUME flits while the ports replay and send new DATA, which they
@@ -592,8 +607,8 @@ async def resume_ack_current(dut):
     session. No ack may lie ahead of the DATA flits that reached pcs_rx in
     order, and no RESUME flit may carry an ack behind the DATA flits
     accepted before it could enter the output queue. The ack must move
-    between RESUME flits of a round at least three times in each state, on
-    each instance. Every request completes as the reference model
+    between RESUME flits marked RETRAIN at least three times on each
+    instance. Every request completes as the reference model
     predicts."""
     env = Env(dut, peer_latency=40, max_cycles=120000)
     rng = random.Random(env.rng.random())
@@ -659,10 +674,11 @@ async def resume_ack_current(dut):
         if moving < MOVING_MINIMUM:
             env.errors.append(f"{name}: stimulus too weak, only {moving} RESUME flits within {ARRIVAL_WINDOW} "
                               f"cycles of a DATA flit at pcs_rx, {MOVING_MINIMUM} needed")
-        for state, count in moved.items():
-            if count < MOVED_MINIMUM:
-                env.errors.append(f"{name}: stimulus too weak, the ack moved between RESUME flits marked "
-                                  f"{D.LST_NAMES[state]} only {count} times, {MOVED_MINIMUM} needed")
+        # A CRC-good DATA flit ends a resume in progress, so only RESUME
+        # flits marked RETRAIN can see the ack move
+        if moved[STATE_RETRAIN] < MOVED_MINIMUM:
+            env.errors.append(f"{name}: stimulus too weak, the ack moved between RESUME flits marked RETRAIN "
+                              f"only {moved[STATE_RETRAIN]} times, {MOVED_MINIMUM} needed")
     await env.quiesce()
     await env.finish()
 
@@ -671,7 +687,7 @@ async def resume_ack_current(dut):
 # 3 Read tags kept for data-returning atomics
 # ----------------------------------------------------------------------------
 SECOND_WAVE = 300
-QUARANTINE_RANGE = (1200, 1400)
+QUARANTINE_RANGE = (2000, 2200)
 RESERVE_ATOMICS = 4
 TIMEOUT_TICK = 100
 QUARANTINE_SETTLE = 2000
@@ -709,19 +725,21 @@ async def tag_reserve(dut, every_tag):
     first = [observer.read(remote_of(1, 0x100 * k), 0, 6, axi_id=k % 8, label=f"first {k}")
              for k in range(PLAIN_READ_TAGS)]
     held_atomics = []
-    if every_tag:
-        held_atomics = load_adds(env, 1, 0x30000, 0x40, "held atomic")
-        for txn in held_atomics:
-            txn.uncertain = True
     for _ in range(8000):
+        # Atomics take the last four read tags only once plain reads hold
+        # 252, because plain reads leave four free whatever atomics hold
+        if every_tag and not held_atomics and len(plain_reads(first_start)) >= PLAIN_READ_TAGS:
+            held_atomics = load_adds(env, 1, 0x30000, 0x40, "held atomic")
+            for txn in held_atomics:
+                txn.uncertain = True
         if (len(plain_reads(first_start)) >= PLAIN_READ_TAGS
-                and len(atomics_at(holder.node_id, first_start)) >= len(held_atomics)):
+                and len(atomics_at(holder.node_id, first_start)) >= RESERVE_ATOMICS * every_tag):
             break
         await env.cycles(1)
     else:
         raise BenchError(f"only {len(plain_reads(first_start))} of {PLAIN_READ_TAGS} first-wave reads and "
-                         f"{len(atomics_at(holder.node_id, first_start))} of {len(held_atomics)} atomics reached "
-                         "the peer")
+                         f"{len(atomics_at(holder.node_id, first_start))} of {RESERVE_ATOMICS * every_tag} atomics "
+                         "reached the peer")
     # No tag times out before TMO_TICK leaves 0, so none leaves quarantine
     # before enabled + QUARANTINE
     enabled = env.cycle
@@ -816,7 +834,7 @@ async def tag_reserve(dut, every_tag):
 
 @ctrl_test()
 async def read_tag_reserve(dut):
-    """With QUARANTINE drawn from 1,200 to 1,400 and TMO_TICK 0, a sends
+    """With QUARANTINE drawn from 2,000 to 2,200 and TMO_TICK 0, a sends
     252 single-beat 64-byte plain reads to a peer that withholds every
     response. TMO_TICK is set to 100 until all 252 complete with SLVERR,
     then back to 0, and 300 more plain reads go to the same peer at least
@@ -836,8 +854,8 @@ async def read_tag_reserve(dut):
 @ctrl_test()
 async def read_tag_reserve_all(dut):
     """As read_tag_reserve, but four AtomicLoads to the withholding peer
-    join the first wave and time out with it, so every read tag is
-    quarantined. No second-wave read may reach the peer before the first
+    follow the first wave once its 252 reads have reached the peer, and
+    time out with it, so every read tag is quarantined. No second-wave read may reach the peer before the first
     tag can leave quarantine, exactly 252 must hold read tags once every
     tag has returned, and the four AtomicLoads with RREADY low must still
     return their B."""

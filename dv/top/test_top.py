@@ -112,6 +112,7 @@ CORNER_TESTS = [
 
 CTRL_TAG_TESTS = [
     "param_interval_spacing",
+    "param_interval_smallest",
     "resume_ack_current",
     "read_tag_reserve",
     "read_tag_reserve_all",
