@@ -309,7 +309,7 @@ found by review, with its reason.
 | Layout not complete | 5 of the 24 partitions (dsl_lnk, dsl_crd, dsl_mgt, dsl_tx_rply, dsl_tx_pack_part_ctl) are routed clean at both corners with the present port budgets and RTL. 10 more were routed clean with the earlier budgets, one of them (dsl_ob_trk_tags) on RTL older than the present, and all 10 must be run again. The detailed route of dsl_tx_rply peaked at 23.1 GB of the machine's 24.1 GB, so it has no margin for a larger netlist. dsl_ob_axi (four runs) was globally routed without overflow and has no detailed route, because the runs were stopped for time or for memory. dsl_ob_trk_part_core stopped in its clock tree step, where the hold repair reached its buffer limit, and its configuration was then fixed through global routing. dsl_ib_exe_part_wdata stopped in global placement. Six partitions were not run. `make pnr` therefore does not pass, and no release is stated. |
 | Port budgets not yet met everywhere, assembled controller not timed | Only dsl_lnk, dsl_crd and dsl_mgt are routed with the present port budgets. dsl_mgt lost 90 ps of setup slack at WC with them (230.2 to 140.4 ps), more than dsl_tx_pack_part_cont_rest (68.8 ps) and dsl_tx_pack_part_body (77.7 ps) had with the earlier budgets, so those two may miss when run again. `make synth-units` has not been run with the present budgets. The assembled controller has not been timed, and the alignment of every partition's reference flop within 40 ps per corner is a requirement on the chip-level clock tree that no run has checked. |
 | Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each unit and partition alone with its port budgets (`make synth-units`). Missed after three rounds of pipeline work: dsl_ob_trk_tags 434.0 ps (`alloc_id` through the per-ID list valid to `last_q`), dsl_ob_trk_part_core 515.3 ps (`s2_err_q` through the local failure test to `alloc_want`), dsl_tx_pack alone 515.8 ps (shadow read pointer to `pack_axi_rd_valid`, while every packer partition alone meets the rule), dsl_mgt 511.8 ps (`NTF_REG` through the slot pick), and dsl_csr_part_regs 494.1 ps (`lnk_state` through the management read multiplexer and the compare to the registered write enable). dsl_ob_trk_tags and dsl_mgt are routed and close at both corners (173.4 ps and 230.2 ps of setup slack at WC). |
-| PARAM spacing at PARAM_INTERVAL 1 to 4 | The top-level test param_interval_smallest fails and is listed in `dv/top/status.py` as an expected failure. At PARAM_INTERVAL 1 and 2, consecutive PARAM flits of one epoch leave 3 cycles apart, because dsl_lnk loads a CTRL body only once the one before it has been taken, three cycles at the least. At 3 and 4, one pair of PARAM flits near the start of an epoch leaves 1 cycle apart, and the cause has not yet been traced. The Interface Specification gives no minimum PARAM_INTERVAL. From 5 up to 1,023 the spacing is exact (param_interval_spacing). |
+| PARAM spacing at PARAM_INTERVAL 1 to 4 | The top-level test param_interval_smallest fails and is listed in `dv/top/status.py` as an expected failure. At PARAM_INTERVAL 1 and 2, consecutive PARAM flits of one epoch leave 3 cycles apart, because the CTRL sender of dsl_lnk holds one body at a time until dsl_tx_rply takes it, and no shorter spacing was seen. At 3 and 4, one pair of PARAM flits near the start of an epoch leaves 1 cycle apart, and the cause has not yet been traced. The Interface Specification gives no minimum PARAM_INTERVAL. At 5 (param_interval_smallest) and at 64, 200, 1,000 and 1,023 (param_interval_spacing) the spacing is exact. |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
 | Formal proofs are partial | The link proofs are bounded at 21 cycles (one end) and 24 cycles (two ends), use a stand-in that flags every corrupted flit instead of the CRC, and have no link state machine. The tag proof is bounded at 10 cycles from reset, so tag reuse from the rings is not reached. Completion of every tag marked at a loss is proved per tag class, with the refused sweep cycles S added to the bound, the other class, responses and drops as free inputs, and nothing bounding S. dsl_ib_exe is proved as a unit only to 11 cycles from reset, with its contexts and memories cut free, so slot reuse and the eventual release of every slot are not reached. |
 | Link proofs miss a withheld replay | The link proofs state safety only, and none of their properties asks for a flit to be delivered. A fault that withholds or delays a replay without sending a wrong flit therefore cannot fail link or link_pair. A NAK that dsl_tx_rply applies as a plain ack (fault tx_rply_nak_ignored of `dv/formal/seed_fault.py`) is such a fault, and link_pair passes with it. link_reach sees such a fault only if it stops every replay round or every resent flit. A replay started by a NAK from the return path of link_pair reaches node B only after its 24 cycles. |
