@@ -209,7 +209,9 @@ slack at both the slow corner (WC) and the fast corner (BC). Run times are wall 
 machine of 8 cores, shared with other layouts and simulation up to dsl_tx_pack_part_rsp and
 given to one detailed route at a time with at most two simulation workers beside it from
 dsl_ib_exe_part_issue on. From dsl_tx_rply on, the placement and global routing of the next
-partitions ran on 3 threads beside the detailed route. Peak memory is that of the largest flow step. The column of budgets tells
+partitions ran on 3 threads beside the detailed route. The routes of dsl_tx_pack_part_ctl and
+dsl_rx_unpk_part_parse with the present budgets ran one at a time, with one simulation worker and
+the equivalence checks beside them. Peak memory is that of the largest flow step. The column of budgets tells
 whether a route was run with the present port budgets or the earlier ones (a reference flop
 taken in database order, 833 ps and 1,250 ps between partitions, minimum delays of 20 ps and
 -20 ps, no port load, transition or allowances). The RTL column gives the last commit that
@@ -236,9 +238,9 @@ changed comments only. dsl_ob_trk_tags has changed since its route (read-tag res
 | dsl_tx_pack_part_body | earlier | 30,450 | 3,307 | 0 | 77.7 | 35.1 | 620.6 | 70.9 | 0 | 59 min | 21.2 GB | 6c214d2 | `make pnr` |
 | dsl_tx_pack_part_cont_rest | earlier | 26,278 | 2,732 | 0 | 68.8 | 32.2 | 614.0 | 42.5 | 0 | 56 min | 16.5 GB | 6c214d2 | `make pnr` |
 
-The BC setup and WC hold figures of dsl_lnk, dsl_crd, dsl_rx_chk and dsl_tx_pack_part_ctl were taken by running the
-final report step of their routed runs again with the four-way check (`do-6_report`), because
-their runs judged setup at WC and hold at BC only. The first runs of dsl_lnk, dsl_crd and
+The BC setup and WC hold figures of dsl_rx_chk were taken by running the final report step of
+its routed run again with the four-way check (`do-6_report`), because that run judged setup at
+WC and hold at BC only. The first runs of dsl_lnk, dsl_crd and
 dsl_rx_chk, with the virtual port clock kept after clock tree synthesis, failed hold at BC on
 their outputs (down to -256 ps before repair) or ran out of hold buffers (dsl_rx_chk), which led
 to the reference flop of `syn/cts_latency.tcl`. dsl_lnk, dsl_mgt and several partitions need a
