@@ -127,7 +127,7 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | With the present RTL and port budgets, the netlists of the routed dsl_lnk, dsl_crd and dsl_mgt are proved equal to their RTL, each with a changed netlist found different (68 s, 17 s and 67 s, at most 0.4 GB). Every changed netlist first gets a bounded search of 64 cycles from reset, and the first one found different counts. For dsl_lnk the first twelve candidates act only after the reset quiet period and showed no difference in 64 cycles, and the thirteenth (one AND2 made an OR2, driving `enter_up`) was found different in cycle 1. A copy of the dsl_lnk netlist with one OR3 made an AND3, three cells before a flop where no candidate lies, was found different in cycle 2,050 and fails the target. Earlier, proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). dsl_tx_rply on the RTL of 14bd025, from the synthesis of its fifth layout run, was proved in 25.6 min at 1.4 GB with `EQUIV_TIMEOUT=3600` on a machine loaded with three layouts, after a first try that stopped undecided at the default limit of 900 s. The netlist of its sixth layout run was proved in 17.0 min at 1.4 GB with the same limit. The seventh run, which routed it, resumed from the placement of the sixth and uses that netlist. The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body and dsl_tx_pack_part_cont_rest are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (6 min or less and 2.8 GB or less each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | Pass, variants fail as expected. `model/tx_rply.m` with the pending replay SRAM write: 2,210,771 states in 191 s, run alone on a loaded machine. The other models were not run again (slowest 130 s) | `make model` |
 | Mutants (deliberate one-line faults) | at least 30 one-line faults across the units, every one killed or proved equivalent, at most two waived | 42 rows, 40 killed and 2 waived as equivalent (M001, M049). Twelve drawn rows (M003, M005 to M008, M013, M024, M027, M028, M033, M046, M052) left the table with their lines. A row's line is matched with white space normalized | `make mutants` (in `make ci`) |
-| Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. With the present port budgets, 5 of 24 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt, dsl_tx_rply, dsl_tx_pack_part_ctl). With the earlier budgets, 10 more were routed clean (dsl_rx_chk, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body, dsl_tx_pack_part_cont_rest), dsl_ob_trk_tags on RTL older than the present. dsl_ob_axi was globally routed without overflow and has no detailed route, dsl_ob_trk_part_core stopped in its clock tree step and dsl_ib_exe_part_wdata in global placement (tables below), and six were not run | `make pnr` |
+| Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. With the present port budgets, 6 of 24 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt, dsl_tx_rply, dsl_tx_pack_part_ctl, dsl_rx_unpk_part_parse). With the earlier budgets, 9 more were routed clean (dsl_rx_chk, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body, dsl_tx_pack_part_cont_rest), dsl_ob_trk_tags on RTL older than the present. dsl_ob_axi was globally routed without overflow and has no detailed route, dsl_ob_trk_part_core stopped in its clock tree step and dsl_ib_exe_part_wdata in global placement (tables below), and six were not run | `make pnr` |
 
 The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
 before the measurement window opens.
@@ -231,7 +231,7 @@ changed comments only. dsl_ob_trk_tags has changed since its route (read-tag res
 | dsl_csr_part_ob | earlier | 28,400 | 3,249 | 0 | 424.4 | 30.0 | 711.9 | 62.8 | 0 | 51 min | 8.9 GB | 618426c | `make pnr` |
 | dsl_tx_pack_part_rsp | earlier | 30,720 | 3,504 | 0 | 196.3 | 31.2 | 637.4 | 71.9 | 0 | 163 min | 11.5 GB | a32e0b0 | `make pnr` |
 | dsl_ib_exe_part_issue | earlier | 21,488 | 7,236 | 12 | 111.1 | 26.3 | 627.2 | 49.1 | 0 | 38 min | 10.7 GB | f100fcb | `make pnr` |
-| dsl_rx_unpk_part_parse | earlier | 19,267 | 2,353 | 0 | 208.4 | 23.0 | 703.6 | 48.7 | 0 | 30 min | 8.0 GB | fd0fc53 | `make pnr` |
+| dsl_rx_unpk_part_parse | present | 20,541 | 2,444 | 0 | 172.6 | 26.8 | 636.3 | 55.1 | 0 | 35 min | 8.1 GB | fd0fc53 | `make pnr` |
 | dsl_ob_trk_tags | earlier | 36,091 | 8,096 | 16 | 173.4 | 32.0 | 546.8 | 59.6 | 0 | 79 min | 17.5 GB | 3d2eba4 | `make pnr` |
 | dsl_tx_rply | present | 55,364 | 18,162 | 4 | 120.1 | 17.3 | 545.3 | 48.2 | 0 | 164 min | 23.1 GB | 0b5b178 | `make pnr` |
 | dsl_ib_exe_part_ctx | earlier | 40,113 | 7,294 | 8 | 260.7 | 24.2 | 556.0 | 36.2 | 0 | 38 min | 14.8 GB | f100fcb | `make pnr` |
@@ -308,7 +308,7 @@ found by review, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout not complete | 5 of the 24 partitions (dsl_lnk, dsl_crd, dsl_mgt, dsl_tx_rply, dsl_tx_pack_part_ctl) are routed clean at both corners with the present port budgets and RTL. 10 more were routed clean with the earlier budgets, one of them (dsl_ob_trk_tags) on RTL older than the present, and all 10 must be run again. The detailed route of dsl_tx_rply peaked at 23.1 GB of the machine's 24.1 GB, so it has no margin for a larger netlist. dsl_ob_axi (four runs) was globally routed without overflow and has no detailed route, because the runs were stopped for time or for memory. dsl_ob_trk_part_core stopped in its clock tree step, where the hold repair reached its buffer limit, and its configuration was then fixed through global routing. dsl_ib_exe_part_wdata stopped in global placement. Six partitions were not run. `make pnr` therefore does not pass, and no release is stated. |
+| Layout not complete | 6 of the 24 partitions (dsl_lnk, dsl_crd, dsl_mgt, dsl_tx_rply, dsl_tx_pack_part_ctl, dsl_rx_unpk_part_parse) are routed clean at both corners with the present port budgets and RTL. 9 more were routed clean with the earlier budgets, one of them (dsl_ob_trk_tags) on RTL older than the present, and all 9 must be run again. The detailed route of dsl_tx_rply peaked at 23.1 GB of the machine's 24.1 GB, so it has no margin for a larger netlist. dsl_ob_axi (four runs) was globally routed without overflow and has no detailed route, because the runs were stopped for time or for memory. dsl_ob_trk_part_core stopped in its clock tree step, where the hold repair reached its buffer limit, and its configuration was then fixed through global routing. dsl_ib_exe_part_wdata stopped in global placement. Six partitions were not run. `make pnr` therefore does not pass, and no release is stated. |
 | Port budgets not yet met everywhere, assembled controller not timed | Only dsl_lnk, dsl_crd and dsl_mgt are routed with the present port budgets. dsl_mgt lost 90 ps of setup slack at WC with them (230.2 to 140.4 ps), more than dsl_tx_pack_part_cont_rest (68.8 ps) and dsl_tx_pack_part_body (77.7 ps) had with the earlier budgets, so those two may miss when run again. `make synth-units` has not been run with the present budgets. The assembled controller has not been timed, and the alignment of every partition's reference flop within 40 ps per corner is a requirement on the chip-level clock tree that no run has checked. |
 | Pre-placement rule not met in every partition | The rule asks for 520 ps before placement for each unit and partition alone with its port budgets (`make synth-units`). Missed after three rounds of pipeline work: dsl_ob_trk_tags 434.0 ps (`alloc_id` through the per-ID list valid to `last_q`), dsl_ob_trk_part_core 515.3 ps (`s2_err_q` through the local failure test to `alloc_want`), dsl_tx_pack alone 515.8 ps (shadow read pointer to `pack_axi_rd_valid`, while every packer partition alone meets the rule), dsl_mgt 511.8 ps (`NTF_REG` through the slot pick), and dsl_csr_part_regs 494.1 ps (`lnk_state` through the management read multiplexer and the compare to the registered write enable). dsl_ob_trk_tags and dsl_mgt are routed and close at both corners (173.4 ps and 230.2 ps of setup slack at WC). |
 | PARAM spacing at PARAM_INTERVAL 1 to 4 | The top-level test param_interval_smallest fails and is listed in `dv/top/status.py` as an expected failure. At PARAM_INTERVAL 1 and 2, consecutive PARAM flits of one epoch leave 3 cycles apart, because the CTRL sender of dsl_lnk holds one body at a time until dsl_tx_rply takes it, and no shorter spacing was seen. At 3 and 4, one pair of PARAM flits near the start of an epoch leaves 1 cycle apart, and the cause has not yet been traced. The Interface Specification gives no minimum PARAM_INTERVAL. At 5 (param_interval_smallest) and at 64, 200, 1,000 and 1,023 (param_interval_spacing) the spacing is exact. |
