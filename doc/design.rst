@@ -2265,8 +2265,8 @@ RESUME flit is written. These four start at an input, which now has 50 ps less, 
 driver and the median flop as its reference. The worst setup path of dsl_rx_unpk_part_parse
 lies inside it, from the parse remainder (rem_q) into the continuation end register. The
 smallest hold slacks of dsl_tx_pack_part_ctl and dsl_tx_rply (14.6 ps and 17.3 ps at BC) are at
-write data pins of their macros, whose models ask 50 ps of hold. The clock arrival at the flops and at the reference flop is given in
-the following table.
+write data pins of their macros, whose models ask 50 ps of hold. The clock arrival at the flops
+and at the reference flop is given in the following table.
 
 ========================  ======  ======  =========  ========  ==========  ==============
 Partition                 Corner  Flops   Min (ps)   Median    Max (ps)    Reference (ps)
