@@ -1143,8 +1143,8 @@ Results
 
 The results below are those of the instrumented run of make coverage in make ci from a fresh
 clone, which runs the unit tests, the model tests and the top-level suite with coverage on. The
-run passed 510 tests, and dv/top/status.py lists no expected failure. The
-top-level results are listed in the following table.
+run passed 511 of 512 tests, and the one that failed, param_interval_smallest, is the expected
+failure listed in dv/top/status.py. The top-level results are listed in the following table.
 
 ==========================  ====================================================================
 Test                        Result
@@ -1435,10 +1435,9 @@ covered all four cases, the final report step was run again on their routed resu
 The firewall software access took 4 cycles, idle and under the read stream.
 
 make coverage ran inside make ci from a fresh clone with eight test workers and four compile jobs
-on 8 cores, beside a one-core equivalence proof, and 510 tests passed, the model tests included,
-in 20.6 minutes. The check first failed because the cover point c_retrain_on_peer_round was
-missing from the plan. With the row added, it passed on the same coverage data with 182 of 182
-cover points hit.
+on 8 cores, beside a one-core equivalence proof. 511 tests passed, the model tests included,
+and param_interval_smallest failed as expected, in 17.7 minutes, and the check passed with 182
+of 182 cover points hit.
 The line and branch coverage per group is given in the following table.
 
 =========  ====================  ====================  ======
