@@ -1170,12 +1170,14 @@ CTRL flits of dsl_lnk
 =====================
 
 dsl_lnk holds one CTRL body in a register of its own and offers it until lnk_rply_ctrl_ready takes
-it. A new body can be loaded only once the register is free. A PARAM or RESUME body is loaded at
+it. A new body can be loaded only once the register is free. Because the ready of dsl_tx_rply is
+registered, a body is taken two cycles after its load at the earliest, so two loads are at least
+3 cycles apart and a PARAM_INTERVAL below 3 acts as 3. A PARAM or RESUME body is loaded at
 once on entry to PARAM or UP, on the relock in RETRAIN and when the handshake asks for an answer,
 and otherwise when the repeat interval has passed. The interval counter ivl_q holds the cycles
 since the last load. It is set to 1 by a load and saturates at its top value. The due flag
 ivl_due_q is registered from the next count compared with cfg_param_interval, so the next body is
-loaded exactly PARAM_INTERVAL cycles after the one before. A relock in RETRAIN at which the
+due exactly PARAM_INTERVAL cycles after the one before. A relock in RETRAIN at which the
 interval is already due loads one RESUME body for both. Every CTRL body takes the same number of
 cycles from its load to pcs_tx while pcs_tx_ready stays high and no NAK goes ahead of it, so PARAM
 and RESUME flits then leave exactly PARAM_INTERVAL cycles apart. A body that waits for its ready

@@ -882,8 +882,9 @@ A loss is declared on any of the following conditions:
 pcs_locked falling in PARAM is not a loss. It returns the link to WAIT_PCS without an event, and
 the next entry to PARAM takes a new epoch. The loss limit reached in PARAM also returns the link
 to WAIT_PCS without a detach event, so a side whose peer restarted re-enters PARAM with a new
-epoch. PARAM_INTERVAL must therefore be below 1,024. A loss from UP or RETRAIN moves the link to WAIT_PCS
-(or DISABLED) and is a detach event. Entering UP from PARAM is an attach event. Both events are
+epoch. PARAM_INTERVAL must therefore be below 1,024. PARAM and RESUME flits leave at least 3
+cycles apart, so a PARAM_INTERVAL below 3 acts as 3. A loss from UP or RETRAIN moves the link to
+WAIT_PCS (or DISABLED) and is a detach event. Entering UP from PARAM is an attach event. Both events are
 counted and can raise irq.
 
 A loss resets both directions to a message boundary. The transmitter drops any message whose

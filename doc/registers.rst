@@ -278,7 +278,7 @@ The registers are listed in the following table. n is the notification entry
      - PARAM_INTERVAL
      - RW
      - 0x0000_0100
-     - Clock cycles between repeated PARAM and RESUME flits
+     - Clock cycles between repeated PARAM and RESUME flits (below 3 acts as 3)
    * - 0x0300
      - IRQ_STATUS
      - W1C

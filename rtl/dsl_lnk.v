@@ -455,7 +455,7 @@ module dsl_lnk (
       ctrl_valid_q <= 1'b0;
     end else begin
       // The due flag is registered from the next count, so a repeat is
-      // loaded exactly PARAM_INTERVAL cycles after the load before it.
+      // due exactly PARAM_INTERVAL cycles after the load before it.
       ivl_q       <= load ? IVL_ONE : ivl_inc;
       ivl_due_q   <= ~load & (ivl_inc >= cfg_param_interval);
       resume_ok_q <= resume_ok;
