@@ -198,27 +198,20 @@ in 26 minutes with a peak of 3.0 GB, with no layout beside it.
 | dsl_lnk and dsl_crd | 400 | 0 | 400 | `make synth` |
 | Whole design | 80,300 | 91,300 | 171,500 | `make synth` |
 
-The layout results are given in the following table. The controller is far past 40,000 cells,
-so `make pnr` lays it out unit by unit: the six smaller units whole and the five larger ones as
-partitions of their RTL hierarchy, all from the one `syn/common.mk`
-and the one `syn/constraints.sdc`. Once the clock tree is built, the port delays are taken from
-the flop nearest the median clock arrival (`syn/cts_latency.tcl`), and the budgets hold a port load,
-an input transition, a 60 ps wire allowance and a 40 ps reference tolerance (design description,
-Port budgets). `scripts/pnr_check.py` judges setup and hold
-slack at both the slow corner (WC) and the fast corner (BC). Run times are wall times, or the sum of the flow steps where a partition was placed beside another layout, on a
-machine of 8 cores, shared with other layouts and simulation up to dsl_tx_pack_part_rsp and
-given to one detailed route at a time with at most two simulation workers beside it from
-dsl_ib_exe_part_issue on. From dsl_tx_rply on, the placement and global routing of the next
-partitions ran on 3 threads beside the detailed route. The routes of dsl_tx_pack_part_ctl and
-dsl_rx_unpk_part_parse with the present budgets ran one at a time, with one simulation worker and
-the equivalence checks beside them. Peak memory is that of the largest flow step. The column of budgets tells
-whether a route was run with the present port budgets or the earlier ones (a reference flop
-taken in database order, 833 ps and 1,250 ps between partitions, minimum delays of 20 ps and
--20 ps, no port load, transition or allowances). The RTL column gives the last commit that
-changed the RTL of the partition (its modules, the unit module where the partition is cut out of
-it, the shared primitives and the include files) before its route, leaving out commits that
-changed comments only. dsl_ob_trk_tags has changed since its route (read-tag reserve repair in
-35f4016), so its row is of earlier RTL.
+The layout results are given in the following table. The controller is far larger than one
+partition may be (design description, Partition size), so `make pnr` lays it out unit by unit:
+the six smaller units whole and the five larger ones as partitions of their RTL hierarchy, all
+from the one `syn/common.mk` and the one `syn/constraints.sdc`. The port budgets, the reference
+flop of `syn/cts_latency.tcl` and the earlier budgets are given in the design description (Port
+budgets). `scripts/pnr_check.py` judges setup and hold slack at both the slow corner (WC) and
+the fast corner (BC). Run times are wall times, or the sum of the flow steps where a partition
+was placed beside another layout, on a machine of 8 cores that was shared with other layouts,
+simulation or equivalence checks. Peak memory is that of the largest flow step. The column of
+budgets tells whether a route was run with the present port budgets or the earlier ones. The RTL
+column gives the last commit that changed the RTL of the partition (its modules, the unit module
+where the partition is cut out of it, the shared primitives and the include files) before its
+route, leaving out commits that changed comments only. dsl_ob_trk_tags has changed since its
+route (read-tag reserve repair in 35f4016), so its row is of earlier RTL.
 
 | Partition | Budgets | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | DRC | Run time | Peak memory | RTL | Target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -240,55 +233,26 @@ changed comments only. dsl_ob_trk_tags has changed since its route (read-tag res
 
 The BC setup and WC hold figures of dsl_rx_chk were taken by running the final report step of
 its routed run again with the four-way check (`do-6_report`), because that run judged setup at
-WC and hold at BC only. The first runs of dsl_lnk, dsl_crd and
-dsl_rx_chk, with the virtual port clock kept after clock tree synthesis, failed hold at BC on
-their outputs (down to -256 ps before repair) or ran out of hold buffers (dsl_rx_chk), which led
-to the reference flop of `syn/cts_latency.tcl`. dsl_lnk, dsl_mgt and several partitions need a
-die larger than their cells for their ports, which their configurations state. The placer puts
-two tracks between pins, so a partition needs an edge of about 0.1 um per port. A partition cut
-out of its unit (`DSL_PART_CUT`) gives no port to a net that only passes between the cut blocks
-and the unit ports, and one port to a net that leaves it for several cut blocks
-(`syn/partition_cut.tcl`), which took dsl_ib_exe_part_issue from 16,486 ports to 3,210 and
-dsl_csr_part_regs from 13,759 to 7,525. The rx_unpk parse partition keeps the parse block alone
-(3,031 ports), because cutting the four blocks it feeds gave 18,571. Detailed routing keeps
-about 0.3 to 0.5 MB per placed instance once its first iteration is done, whatever the number of
-router threads, and more where wide port buses cross a large die. The routed partitions of 19,000
-to 40,000 instances took 8 to 18 GB (dsl_ob_trk_tags 17.5 GB, dsl_ib_exe_part_ctx 14.8 GB), so
-one such run at a time fits on a machine of 24 GB, with no more than a placement and two
-simulation workers beside it. dsl_tx_pack_part_body, with 30,450 instances and 7,279 ports on
-its 180 um die, took 21.2 GB on 8 threads. dsl_tx_rply, with 55,364 cells, is the limit of such a
-machine. On 8 threads an earlier detailed route of it passed 23 GB in the second iteration and
-was killed by the kernel, so its configuration (`syn/units/dsl_tx_rply.mk`) routes it on 4
-threads. With the present budgets, its clock tree step inserted 3,909 hold buffers and global
-routing 1,109 more, most of them at the write data pins of the replay SRAMs, because the macro
-model asks 50 ps of hold at every input and the repair aims 30 ps past it. The steps up to
-global routing ran on 4 threads beside other work (54 minutes in all). The detailed route then
-ran with the machine to itself for 101.7 minutes at a peak of 23.1 GB, of the 24.1 GB of the
-machine, and its violations fell from 11,172 after the first iteration to 1,662, 1,230, 38 and
-none in the fifth. The first try of that route was stopped by hand in its second iteration, and
-the run went on from its global route.
+WC and hold at BC only. dsl_lnk, dsl_mgt and several partitions need a die larger than their
+cells for their ports, which their configurations state. The placer puts two tracks between
+pins, so a partition needs an edge of about 0.1 um per port. The memory that a detailed route
+needs, and the reason why dsl_tx_rply is routed on 4 threads, are given in the design
+description (Partition size).
 
 The partitions without a routed result are given in the following table with the best figures
 of their runs.
 
 | Partition | Runs | Best result | Target |
 |---|---|---|---|
-| dsl_ob_axi | 4 | The first two runs failed global routing with congestion (63 overflows at 35% utilization and 0.55 density, 662 at 30% and 0.45) at the read pins of the write-buffer SRAMs, where the response data from `trk_axi_r_data` to `s_axi_rdata` crossed them. The third places the nine SRAMs by hand as a spine across a 440 x 300 um die with the pins of each column facing its own logic, puts the wide port groups on the edges that face their logic (`syn/units/dsl_ob_axi_pins.tcl`), and splits the SRAM clock wires over 60 um after clock tree synthesis. The SRAM clock tree had reached the far SRAM column up to 126 ps after the write assembly flops at BC through unbuffered wires, which caused the hold violations at the SRAM write data pins, not the port budget. It was globally routed without overflow (13% of the tracks), with 3.6 ps setup slack at WC, 9,045 hold buffers after clock tree synthesis and 1,001 after global routing, and was stopped at the start of detailed routing for time (92 min from placement at 3.2 GB, resumed from the placement of a run that had stopped in clock tree synthesis with the SRAM clock unchanged). The setup slack is thin on `axi_trk_rd_ready` into the stage 2 enables of the AR decoder over long wires, which registering that ready would remove. Most of the hold buffers are on ports, because the `syn/cts_latency.tcl` of those runs took every port latency from the first flop in database order, an early one, while the clock tree of this die has 227 ps of skew. The fourth run, from synthesis on 3 threads with the same configuration, again inserted 9,045 hold buffers in clock tree synthesis and was stopped by hand in global routing, to leave the memory to the detailed route of dsl_tx_rply. With about 60,000 instances after its hold repair, its detailed route would need more than the 24 GB of this machine by the measure above | `make pnr` |
-| dsl_ob_trk_part_core | 1 | Placed, then stopped in the clock tree step. The hold repair after clock tree synthesis found 3,288 endpoints in violation, and the worst, -156.6 ps at the response line write data register `u_rgen.lw_data_q`, did not improve while 9,174 hold buffers went in, until the buffer limit of the repair (RSZ-0060) ended the run, 9 min from synthesis on 3 threads at 1.0 GB. The clock tree had reached the flops over a spread of 221 ps at BC, because the default leaf clusters of 50 um and macro clusters of four SRAMs left unbuffered clock wires of up to 170 um to the line write data register and the far SRAMs. Its configuration now takes leaf clusters of 25 um and macro clusters of two SRAMs and splits clock wires over 60 um after the tree is built (`syn/parts/dsl_ob_trk_part_core_cts.tcl`). From the same placement, the clock tree step and global routing were run again with that configuration: skew 154.0 ps at BC, 7,740 hold buffers, worst hold slack 28.2 ps at BC, no overflow, 112.7 ps setup slack at WC after global routing. With 53,260 instances it is routed on 4 threads, as dsl_tx_rply is, and its detailed route was not run | `make pnr` |
+| dsl_ob_axi | 4 | The first two runs failed global routing with congestion (63 overflows at 35% utilization and 0.55 density, 662 at 30% and 0.45) at the read pins of the write-buffer SRAMs, where the response data from `trk_axi_r_data` to `s_axi_rdata` crossed them. The third places the nine SRAMs by hand as a spine across a 440 x 300 um die with the pins of each column facing its own logic, puts the wide port groups on the edges that face their logic (`syn/units/dsl_ob_axi_pins.tcl`), and splits the SRAM clock wires over 60 um after clock tree synthesis. The SRAM clock tree had reached the far SRAM column up to 126 ps after the write assembly flops at BC through unbuffered wires, which caused the hold violations at the SRAM write data pins, not the port budget. It was globally routed without overflow (13% of the tracks), with 3.6 ps setup slack at WC, 9,045 hold buffers after clock tree synthesis and 1,001 after global routing, and was stopped at the start of detailed routing for time (92 min from placement at 3.2 GB, resumed from the placement of a run that had stopped in clock tree synthesis with the SRAM clock unchanged). The setup slack is thin on `axi_trk_rd_ready` into the stage 2 enables of the AR decoder over long wires, which registering that ready would remove. Most of the hold buffers are on ports, because the `syn/cts_latency.tcl` of those runs took every port latency from the first flop in database order, an early one, while the clock tree of this die has 227 ps of skew. The fourth run, from synthesis on 3 threads with the same configuration, again inserted 9,045 hold buffers in clock tree synthesis and was stopped by hand in global routing, to leave the memory to the detailed route of dsl_tx_rply. With about 60,000 instances after its hold repair, its detailed route would need more than the 24 GB of this machine by the measure of the design description (Partition size) | `make pnr` |
+| dsl_ob_trk_part_core | 1 | Placed, then stopped in the clock tree step. The hold repair after clock tree synthesis found 3,288 endpoints in violation, and the worst, -156.6 ps at the response line write data register `u_rgen.lw_data_q`, did not improve while 9,174 hold buffers went in, until the buffer limit of the repair (RSZ-0060) ended the run, 9 min from synthesis on 3 threads at 1.0 GB. The clock tree had reached the flops over a spread of 221 ps at BC, because the default leaf clusters of 50 um and macro clusters of four SRAMs left unbuffered clock wires of up to 170 um to the line write data register and the far SRAMs. Its configuration now takes leaf clusters of 25 um and macro clusters of two SRAMs and splits clock wires over 60 um after the tree is built (`syn/parts/dsl_ob_trk_part_core_cts.tcl`). From the same placement, the clock tree step and global routing were run again with that configuration: skew 154.0 ps at BC, 7,740 hold buffers, worst hold slack 28.2 ps at BC, no overflow, 112.7 ps setup slack at WC after global routing. With 53,260 instances it is about as large as dsl_tx_rply, so its configuration routes it on 4 threads too. Its detailed route has not been run | `make pnr` |
 | dsl_ib_exe_part_wdata | 1 | Stopped in global placement. After 6,400 iterations the placer diverged (GPL-0305, invalid step length), with its routability inflation at 117% of the cell area (4,557 um2 of cells placed as 10,617 um2), at 35% utilization and 0.55 density. It ran on 3 threads beside other layouts, 29 min in that step at 1.2 GB. A lower density or a die sized by hand around its data SRAMs is the next step | `make pnr` |
 
-Not run: dsl_csr_part_regs,
-dsl_rx_unpk_part_line_req, dsl_rx_unpk_part_line_rsp, dsl_rx_unpk_part_mask_mgt, dsl_tx_pack_part_line and
-dsl_tx_pack_part_cont_next. Their configurations size the die for their ports where 35%
-utilization is too small. The former requests and responses partitions of dsl_rx_unpk (49,602
-and 45,774 cells before placement) were cut into the two lines (34,363 and 33,604 cells) and the
-mask with the management message (28,063) before any run, because a partition of more than about
-40,000 cells before placement would need more than the 24 GB of this machine in detailed
-routing. dsl_ob_axi (50,386 cells),
-dsl_csr_part_regs (47,784) and dsl_tx_pack_part_cont_next (42,430) are above that size and cannot
-be cut further along the present hierarchy, because a decoder, read multiplexer or rotator in
-them feeds a register of its parent without a flop between (design description, Partition
-size).
+Not run: dsl_csr_part_regs, dsl_rx_unpk_part_line_req, dsl_rx_unpk_part_line_rsp,
+dsl_rx_unpk_part_mask_mgt, dsl_tx_pack_part_line and dsl_tx_pack_part_cont_next. Their
+configurations size the die for their ports where 35% utilization is too small. Several of
+them, like dsl_ob_axi, are larger than a partition should be and cannot be cut further along the
+present hierarchy, for the reasons given in the design description (Partition size).
 
 The unit tests of every unit, the pure-Python model tests and the top-level tests in `dv/top`
 run under `make coverage` in CI and under `make test`. A top-level test that fails is listed in
