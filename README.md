@@ -98,7 +98,7 @@ tree with 499 tests took 20 minutes for the whole of `.ci/run` and 92 minutes of
 so about 46 minutes of work on two cores. With two test workers and two compile jobs (the settings outside CI) on a machine shared
 with three layout runs, the coverage tests took 63 minutes and xreset, formal and mutants 51
 minutes. Other targets are `test` (the same tests without coverage), `model` (rumur,
-outside CI), `synth` (full design, flop count and timing before placement, 26 minutes with no layout beside it),
+outside CI), `synth` (full design, flop count and timing before placement),
 `synth-units` (one unit or partition alone, `UNITS=`), `synth-parts` (every layout partition
 alone), `pnr` (layout of every partition in `PARTITIONS`, judged by `scripts/pnr_check.py`),
 `netlist-xreset` and `netlist-test` (the synthesized netlist of `make synth` from X in Icarus,
@@ -116,15 +116,15 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Streaming 256-byte writes, payload of flit bandwidth | at least 85% | 88.0% | `make coverage` (`target_write_stream`) |
 | 256-byte reads at a 1.2 us peer round trip, payload of link bandwidth | at least 80% | 86.4% | `make coverage` (`target_read_stream`) |
 | Flip-flops outside SRAM macros, whole design | at most 85,000 | 70,803 (629,695 cells) on commit 7752c9d. Not run again after the repairs of dsl_lnk, dsl_tx_rply and dsl_ob_trk, which add one flop to dsl_tx_rply and remove two from dsl_ob_trk in the RTL | `make synth` |
-| Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 634.1 ps, from the dsl_rx_unpk parse remainder (`rem_q`) to its malformed-message flags. The credit loop leaves 1,218.7 ps | `make synth` |
-| Worst setup slack before placement, every unit and partition alone with its port budgets | at least 520 ps | not met in 5 of the 28 units and partitions timed alone (tables below) | `make synth-units` |
+| Worst setup slack before placement, whole design, slow corner | at least 520 ps (a quarter of the cycle) | 634.1 ps on commit 7752c9d with the earlier port budgets, from the dsl_rx_unpk parse remainder (`rem_q`) to its malformed-message flags. The credit loop leaves 1,218.7 ps | `make synth` |
+| Worst setup slack before placement, every unit and partition alone with its port budgets | at least 520 ps | not met in 5 of the 28 units and partitions timed alone with the earlier port budgets (tables below) | `make synth-units` |
 | RTL lines and branches covered, whole design and every unit | at least 90% | 99.8% of lines and 99.3% of branches, and every unit at least 97.9% of lines and 94.9% of branches (dsl_lnk lowest) | `make coverage` (in `make ci`) |
 | Cover points of the test plan | every one hit | 182 of 182 hit, and 25 of 25 unnamed checker covers | `make coverage` (in `make ci`) |
 | Formal proofs | every one passes, bounded ones state their depth | 13 jobs pass: 8 unbounded (among them, per tag class, the completion of every tag marked at a loss within max(ABORT_BOUND, 528) cycles plus the refused sweep cycles S, which no proof bounds), 4 bounded (link 21 cycles, link between two ends 24, tags 10 from reset, dsl_ib_exe as a unit 11 from reset), 1 reachability job | `make formal` (in `make ci`) |
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
 | Control outputs after reset from X, synthesized netlist in Icarus | all known | All 16 known for 2,600 cycles on the 629,695-cell netlist of commit 7752c9d (the whole-design `make synth` above, before the repairs of dsl_lnk, dsl_tx_rply and dsl_ob_trk). The run without reset fails at cycle 0, as it must. Build 4.7 min at 6.9 GB, reset run 11.4 min at 2.5 GB, beside `.ci/run` | `make netlist-xreset` |
 | rw_directed with the synthesized netlist as instance a | passes | Passes in Icarus with the 629,695-cell netlist of commit 7752c9d as instance a and the RTL as instance b, 8,800 cycles in 42.9 min at 6.8 GB peak, beside `.ci/run` and the netlist reset check. It also passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
-| Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | With the present RTL and port budgets, the netlists of the routed dsl_lnk, dsl_crd and dsl_mgt are proved equal to their RTL, each with a changed netlist found different (68 s, 17 s and 67 s, at most 0.4 GB). Every changed netlist first gets a bounded search of 64 cycles from reset, and the first one found different counts. For dsl_lnk the first twelve candidates act only after the reset quiet period and showed no difference in 64 cycles, and the thirteenth (one AND2 made an OR2, driving `enter_up`) was found different in cycle 1. A copy of the dsl_lnk netlist with one OR3 made an AND3, three cells before a flop where no candidate lies, was found different in cycle 2,050 and fails the target. The netlists of the routed dsl_tx_pack_part_ctl and dsl_rx_unpk_part_parse of the present budgets pass in 57 s and 199 s (0.7 GB at most). That of the routed dsl_tx_rply of the present RTL and budgets passes with `EQUIV_TIMEOUT=3600` in 79 min at 1.4 GB, beside a layout and then `.ci/run`: the netlist is proved equal in 359 s, its logic candidate is found different in cycle 1, and the 24 bounded searches of its CRC candidates reach only 3 or 4 cycles in their 60 s each, so the CRC change is found different by the full search, in cycle 18 (470 s). Earlier, proved for the six units laid out whole (dsl_lnk, dsl_crd, dsl_mgt, dsl_rx_chk, dsl_ob_axi, dsl_tx_rply), each also with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk and dsl_tx_rply (31.7 min for the whole target, 0.2 GB). dsl_tx_rply on the RTL of 14bd025, from the synthesis of its fifth layout run, was proved in 25.6 min at 1.4 GB with `EQUIV_TIMEOUT=3600` on a machine loaded with three layouts, after a first try that stopped undecided at the default limit of 900 s. The netlist of its sixth layout run was proved in 17.0 min at 1.4 GB with the same limit. The seventh run, which routed it, resumed from the placement of the sixth and uses that netlist. The netlists of the routed runs of dsl_mgt, dsl_tx_pack_part_ctl, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body and dsl_tx_pack_part_cont_rest are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (6 min or less and 2.8 GB or less each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine) | `make equiv` |
+| Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | With the present RTL and port budgets, the netlists of the routed dsl_lnk, dsl_crd and dsl_mgt are proved equal to their RTL, each with a changed netlist found different (68 s, 17 s and 67 s, at most 0.4 GB). Every changed netlist first gets a bounded search of 64 cycles from reset, and the first one found different counts. For dsl_lnk the first twelve candidates act only after the reset quiet period and showed no difference in 64 cycles, and the thirteenth (one AND2 made an OR2, driving `enter_up`) was found different in cycle 1. A copy of the dsl_lnk netlist with one OR3 made an AND3, three cells before a flop where no candidate lies, was found different in cycle 2,050 and fails the target. The netlists of the routed dsl_tx_pack_part_ctl and dsl_rx_unpk_part_parse of the present budgets pass in 57 s and 199 s (0.7 GB at most). That of the routed dsl_tx_rply of the present RTL and budgets passes with `EQUIV_TIMEOUT=3600` in 79 min at 1.4 GB, beside a layout and then `.ci/run`: the netlist is proved equal in 359 s, its logic candidate is found different in cycle 1, and the 24 bounded searches of its CRC candidates reach only 3 or 4 cycles in their 60 s each, so the CRC change is found different by the full search, in cycle 18 (470 s). The netlists of the routes with the earlier budgets of dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body and dsl_tx_pack_part_cont_rest are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (6 min or less and 2.8 GB or less each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine). dsl_rx_chk and dsl_ob_axi were proved on their `make synth-units` netlists, in one run of the six units laid out whole, each with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk (31.7 min for the whole target, 0.2 GB) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | Pass, variants fail as expected. `model/tx_rply.m` with the pending replay SRAM write: 2,210,771 states in 191 s, run alone on a loaded machine. The other models were not run again (slowest 130 s) | `make model` |
 | Mutants (deliberate one-line faults) | at least 30 one-line faults across the units, every one killed or proved equivalent, at most two waived | 42 rows, 40 killed and 2 waived as equivalent (M001, M049). Twelve drawn rows (M003, M005 to M008, M013, M024, M027, M028, M033, M046, M052) left the table with their lines. A row's line is matched with white space normalized | `make mutants` (in `make ci`) |
 | Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. With the present port budgets, 6 of 24 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt, dsl_tx_rply, dsl_tx_pack_part_ctl, dsl_rx_unpk_part_parse). With the earlier budgets, 9 more were routed clean (dsl_rx_chk, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_issue, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body, dsl_tx_pack_part_cont_rest), dsl_ob_trk_tags on RTL older than the present. dsl_ob_axi was globally routed without overflow and has no detailed route, dsl_ob_trk_part_core stopped in its clock tree step and dsl_ib_exe_part_wdata in global placement (tables below), and six were not run | `make pnr` |
@@ -134,11 +134,9 @@ before the measurement window opens.
 
 The flops, cells and worst setup slack before placement of each unit alone are given below,
 with the unit budgets of the architecture. The slack was taken at the slow corner with the
-earlier port budgets of `syn/constraints.sdc` (833 ps and 1,250 ps between partitions, with no
-port load, input transition or allowances). `make synth-units` has not been run with the present
-budgets (section Timing closure and layout of the Design Description), which leave each side of
-a path between partitions 50 ps less. Rows marked with an asterisk were not synthesized again
-after the last change of the unit.
+earlier port budgets (design description, Port budgets), which leave each side of a path
+between partitions 50 ps more than the present ones. Rows marked with an asterisk were not
+synthesized again after the last change of the unit.
 
 | Unit | Budget | Flops | Cells | Slack (ps) | Target |
 |---|---|---|---|---|---|
@@ -181,8 +179,8 @@ dsl_ob_trk rows precede the read-tag reserve repair.
 
 The area of each unit in the whole-design synthesis is given below, split into standard cells
 and SRAM or register-file macros, in square micrometres rounded to 100. `make synth` ran on the
-RTL of commit 7752c9d, before the repairs of dsl_lnk, dsl_tx_rply and dsl_ob_trk,
-in 26 minutes with a peak of 3.0 GB, with no layout beside it.
+RTL of commit 7752c9d, before the repairs of dsl_lnk, dsl_tx_rply and dsl_ob_trk, with the
+earlier port budgets, in 26 minutes with a peak of 3.0 GB, with no layout beside it.
 
 | Unit | Logic | Macros | Total | Target |
 |---|---|---|---|---|
