@@ -44,13 +44,12 @@ The flops, cells and worst setup slack of each unit are given in the following t
 budget of each unit. They come from the flow's synthesis of the unit alone (make synth-units).
 The slack is taken at the slow corner before placement, with the earlier port budgets (section
 Port budgets), as is every make synth-units figure of this document. The design total is
-measured by make synth, which counts 70,803 flops in 629,695 cells for the whole design. The
-dsl_ob_trk figures predate its stale request drop, which adds about 11 flops by estimate, and
-the dsl_tx_rply figures predate its keepalive and forced ack change. make synth includes both
-changes and counts 11,993 flops in dsl_ob_trk and 6,534 in dsl_tx_rply, but neither unit has
-been synthesized alone with them. Neither the table nor make synth includes the present repeat
+measured by make synth and given in the README (Results). The dsl_ob_trk figures predate its
+stale request drop (Outbound tracker storage, Flop count), and the dsl_tx_rply figures predate its
+keepalive and forced ack change. make synth includes both changes, but neither unit has been
+synthesized alone with them. Neither the table nor make synth includes the present repeat
 interval count of dsl_lnk, the quantum-1 ack select of dsl_tx_rply or the quarantine return of
-dsl_ob_trk, which add one flop to dsl_tx_rply and remove two from dsl_ob_trk.
+dsl_ob_trk.
 
 ===================  ========  ========  ========  ============
 Unit                 Budget    Flops     Cells     Slack (ps)
@@ -969,7 +968,7 @@ plan registers are enabled from the skid valid register.
 
 The worst setup slack of each port of dsl_tx_pack alone is given in the following table, before
 and after the division into partitions. Both columns were measured with make synth-units and the
-budgets of syn/constraints.sdc, at the slow corner before placement. The column after was taken
+earlier port budgets, at the slow corner before placement. The column after was taken
 with the continuation register in one instance and before the load target flag of the slot
 control was added (see Layout partitions).
 
@@ -2166,11 +2165,8 @@ packer's start decision and the dsl_crd counters, is registered and checked agai
 less the consumption still in flight. The address, enables and write data of a macro leave
 registers through little logic, because the macros are placed away from most of their drivers.
 
-make synth of the whole design leaves 634.1 ps before placement at the slow corner, from the
-parse remainder of dsl_rx_unpk to its malformed-message flags, and the credit loop through
-dsl_tx_pack and dsl_crd leaves 1,218.7 ps.
-dsl_tx_pack alone leaves 515.8 ps (make synth-units UNITS=dsl_tx_pack), so it misses the rule by
-4.2 ps on pack_axi_rd_valid.
+The whole design and the units and partitions alone are measured against the rule in the README
+(Results), and the worst paths of each unit and partition are given in its own section.
 
 Port budgets
 ============
@@ -2235,13 +2231,12 @@ corners, with its late value on the capture side of a hold check. With the virtu
 after the tree was built, hold repair of dsl_rx_chk saw more than 140 ps of hold violation on
 every flit output and ran out of buffers.
 
-The routed layouts of dsl_crd, dsl_mgt, dsl_tx_pack_part_ctl and dsl_rx_unpk_part_parse, whose
-RTL is unchanged, were run again with these budgets (make pnr), and dsl_tx_rply was laid out
-again with them after the change of its RESUME ack. They are given in the following table, with the layouts under the
-earlier budgets, which had no allowances, a reference flop taken in database order, 833 ps and
-1,250 ps between partitions and minimum delays of 20 ps and -20 ps. The earlier dsl_tx_rply row
-is of the RTL before the RESUME ack change. Every layout with the present budgets passes
-scripts/pnr_check.py with no router DRC violation.
+The earlier budgets had no allowances, a reference flop taken in database order, 833 ps and
+1,250 ps between partitions and minimum delays of 20 ps and -20 ps. The partitions laid out
+under both budgets (make pnr) are given in the following table. Each has the same RTL under
+both, except that the earlier dsl_tx_rply row is of the RTL before the RESUME ack change.
+dsl_lnk, whose RTL has changed since its layout under the earlier budgets, is left out. Every
+layout with the present budgets passes scripts/pnr_check.py with no router DRC violation.
 
 ========================  ========  =======  ========  ========  ========  ========
 Partition                 Budgets   Cells    Setup WC  Hold BC   Setup BC  Hold WC
@@ -2263,12 +2258,12 @@ The worst setup path of dsl_crd runs from exe_crd_free into crd_pack_ret_cnt, th
 from cfg_ntf_registrant into the output message register (mgt_pack_msg), that of
 dsl_tx_pack_part_ctl from trk_pack_req_hdr into the request header register, and that of
 dsl_tx_rply from chk_rply_rx_ack into the select-stage body, where the ack of quantum 1 of a
-RESUME flit is written. These four start at an input, which now has 50 ps less, the slew of its
-driver and the median flop as its reference. The worst setup path of dsl_rx_unpk_part_parse
-lies inside it, from the parse remainder (rem_q) into the continuation end register. The
-smallest hold slacks of dsl_tx_pack_part_ctl and dsl_tx_rply (14.6 ps and 17.3 ps at BC) are at
-write data pins of their macros, whose models ask 50 ps of hold. The clock arrival at the flops
-and at the reference flop is given in the following table.
+RESUME flit is written. These four start at an input, which has 50 ps less under the present
+budgets, the slew of its driver and the median flop as its reference. The worst setup path of
+dsl_rx_unpk_part_parse lies inside it, from the parse remainder (rem_q) into the continuation end
+register. The smallest hold slacks of dsl_tx_pack_part_ctl and dsl_tx_rply (14.6 ps and 17.3 ps
+at BC) are at write data pins of their macros, whose models ask 50 ps of hold. The clock arrival
+at the flops and at the reference flop is given in the following table.
 
 ========================  ======  ======  =========  ========  ==========  ==============
 Partition                 Corner  Flops   Min (ps)   Median    Max (ps)    Reference (ps)
@@ -2286,12 +2281,11 @@ dsl_rx_unpk_part_parse    WC      2,117   210.1      220.3     234.9       220.2
 dsl_rx_unpk_part_parse    BC      2,117   133.1      142.5     157.9       142.5
 ========================  ======  ======  =========  ========  ==========  ==============
 
-Every other routed layout was taken with the earlier budgets and has to be run again. The
-assembled controller has not been timed, so the alignment of the reference flops within the
-tolerance is a requirement on the chip-level tree that no run has checked yet. The clock tree
-step of dsl_tx_rply inserted 3,909 hold buffers and global routing 1,109 more. The model of the
-replay SRAMs asks 50 ps of hold at every input, and the repair aims 30 ps past it. The SRAM is
-written from the select register one cycle after the select (see Replay SRAM port).
+With the present budgets, the clock tree step of dsl_tx_rply inserted 3,909 hold buffers and
+global routing 1,109 more (make pnr), most of them at the write data pins of the replay SRAMs.
+The model of the replay SRAMs asks 50 ps of hold at every input, and the repair aims 30 ps past
+it. The SRAM is written from the select register one cycle after the select (see Replay SRAM
+port).
 
 Units laid out whole
 ====================
@@ -2407,14 +2401,18 @@ Partition size
 A partition must stay under about 30,000 synthesized cells, about 40,000 placed cells, for its
 detailed route to fit a machine of 24 GB. Detailed routing holds about 0.3 to 0.5 MB per placed
 instance after its first iteration, whatever the number of threads, and placement adds about 15
-to 30% to the synthesized cells with its buffers and hold buffers. dsl_tx_rply (41,636
-synthesized and 53,410 placed cells) is at the limit. On 8 threads its detailed route took
-22.9 GB after the first iteration and was killed by the kernel in the second. On 4 threads it
-took 21.1 GB after the first iteration and finished at a peak of 22.5 GB, so its configuration
-routes it on 4 threads. Wide port buses over a large die cost more than their instances.
-dsl_tx_pack_part_body, with 30,450 placed cells and 7,279 ports on a die of 180 um, peaked at
-21.2 GB on 8 threads, while dsl_ib_exe_part_ctx, with 40,113 placed cells, peaked at 14.8 GB. A
-partition whose detailed route passes 18 GB is not run again as it was. It is cut smaller through its configuration, which gives the reason.
+to 30% to the synthesized cells with its buffers and hold buffers. dsl_tx_rply (41,636 cells
+by make synth-units) is at the limit. With the earlier budgets, its detailed route on 8 threads
+took 22.9 GB after the first iteration and was killed by the kernel in the second. On 4 threads
+its route with 53,410 placed cells took 21.1 GB after the first iteration and finished at a peak
+of 22.5 GB (make pnr), so its configuration routes it on 4 threads. Its route with the present
+budgets and RTL is larger still (README, layout table). Wide port buses over a large die cost
+more than their instances. In their routes with the earlier budgets, dsl_tx_pack_part_body, with
+7,279 ports on a die of 180 um, took more memory than dsl_ib_exe_part_ctx, which has about a
+third more placed cells (README, layout table). A partition whose detailed route passes 18 GB is
+cut smaller through its configuration where its hierarchy allows, and the configuration gives
+the reason. dsl_tx_rply is routed whole on 4 threads instead (table below), and
+dsl_tx_pack_part_body has not been cut.
 
 A partition can only be cut where every signal between the parts leaves a flop through little
 logic, because the port budgets leave no time for a path from an input to an output of a
