@@ -1428,10 +1428,9 @@ of the 120-byte body bandwidth
 
 The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
 before the measurement window opens. The formal proofs (make formal) are reported in their own
-section. Place and route (make pnr) routed 15 of the 24 partitions clean, as the layout
-tables of the README give. scripts/pnr_check.py judges every layout for setup and hold slack at
-both the slow corner (WC) and the fast corner (BC). For the four layouts routed before that check
-covered all four cases, the final report step was run again on their routed results.
+section. The layout results of make pnr, and the port budgets each route was taken with, are
+given in the layout tables of the README. scripts/pnr_check.py judges every layout for setup and
+hold slack at both the slow corner (WC) and the fast corner (BC).
 The firewall software access took 4 cycles, idle and under the read stream.
 
 make coverage ran inside make ci from a fresh clone with eight test workers and four compile jobs
@@ -1704,8 +1703,9 @@ netlist from the synthesis of its fifth layout run was proved in 25.6 minutes at
 EQUIV_TIMEOUT=3600, on a machine loaded with three layouts, after a first try that stopped
 undecided at the default limit of 900 s. The netlist of its sixth layout run was proved in 17.0
 minutes at 1.4 GB with the same limit.
-The seventh run, which routed it, resumed from the placement of the sixth and uses that
-netlist.
+Its route with the earlier port budgets resumed from the placement of the sixth run and used
+that netlist. The netlist of its route with the present budgets and RTL was proved as the README
+gives (make equiv).
 
 Before the XOR rewrite, dprove left 1,806 of 8,776 flops of the dsl_rx_chk miter unmatched,
 and on the CRC alone (dsl_crc32 of dsl_rx_chk synthesized with Yosys and ABC) it ended undecided
@@ -1716,8 +1716,10 @@ Layout partitions
 ~~~~~~~~~~~~~~~~~
 
 The netlists of the routed partitions were proved, as listed in the following table. They are
-the flat 1_2_yosys.v netlists of the make pnr runs. The partitions without a routed result were
-not run. Each row is one make equiv run on a shared machine (load
+the flat 1_2_yosys.v netlists of the make pnr runs. The rows of dsl_mgt, dsl_tx_pack_part_ctl and
+dsl_rx_unpk_part_parse are of their routes with the earlier port budgets. The netlists of their
+routes with the present budgets are proved as given above for dsl_mgt and in the README for the
+other two. The partitions without a routed result were not run. Each row is one make equiv run on a shared machine (load
 about 12 on 8 cores, and for dsl_ib_exe_part_issue, dsl_rx_unpk_part_parse, dsl_ob_trk_tags, dsl_ib_exe_part_ctx, dsl_tx_pack_part_body and dsl_tx_pack_part_cont_rest a
 layout beside it).
 
