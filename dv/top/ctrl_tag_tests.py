@@ -126,6 +126,23 @@ class PcsRxLog:
         side.pre = wrapped_pre
 
 
+class ReadyLog:
+    """Cycles in which one instance's pcs_tx_ready was low."""
+
+    def __init__(self, env, name):
+        self.side = env.sides[name]
+        self.low = []
+        env.hooks.append(self.sample)
+
+    def sample(self, cycle):
+        if not self.side.tx_ready:
+            self.low.append(cycle)
+
+    def low_between(self, first, last):
+        index = bisect.bisect_left(self.low, first)
+        return index < len(self.low) and self.low[index] <= last
+
+
 def behind(ack, reference):
     """ack lies before reference in the sequence space."""
     return 0 < (reference - ack) % SEQ_SPACE < SEQ_SPACE // 2
@@ -144,10 +161,20 @@ PARAM_LIMIT = 1023
 RESUME_SHORT = 200
 RESUME_LONG = 1000
 
-# Smallest intervals, each run for one epoch of a
-PARAM_TINY = (1, 2, 3, 4, 5)
-TINY_CYCLES = 1100
+# PARAM and RESUME flits leave at least this many cycles apart, so a
+# smaller PARAM_INTERVAL acts as this value
+REPEAT_FLOOR = 3
+
+# Smallest intervals. Each runs for one epoch of a, a second epoch after
+# the loss limit and a third after a lock drop or an EN toggle.
+PARAM_TINY = (0, 1, 2, 3, 4, 5)
+TINY_CYCLES = 1250
+TINY_REENTRY_CYCLES = 200
 TINY_GAPS = 900
+TINY_EPOCHS = 3
+RESUME_TINY = (0, 1, 2, 3, 4)
+RESUME_TINY_CYCLES = 450
+RESUME_TINY_GAPS = 300
 
 # "At once" leaves room for the receive and transmit pipelines only, far
 # below every interval it is told apart from
@@ -159,15 +186,36 @@ AT_ONCE_MINIMUM = 1
 PORT_RESUME_INTERVAL = 600
 
 
-def spacing_errors(name, flits, interval, what, start):
+def held_flags(flits, interval, ready):
+    """Which flits pcs_tx_ready held. A held flit leaves late, and the
+    next one keeps its own time. Flits queued over a lock drop leave back
+    to back at the relock. A flit counts as held when it leaves within
+    interval + 1 cycles of a cycle with pcs_tx_ready low, or right behind
+    a held flit."""
+    held = []
+    for index, flit in enumerate(flits):
+        late = ready is not None and ready.low_between(flit.cycle - interval - 1, flit.cycle - 1)
+        queued = index > 0 and held[-1] and flit.cycle - flits[index - 1].cycle == 1
+        held.append(late or queued)
+    return held
+
+
+def spacing_errors(name, flits, interval, what, start, ready=None):
     """Gaps between consecutive flits of one epoch (PARAM) or round
-    (RESUME), each of which must equal interval. Returns the gaps."""
-    gaps = []
+    (RESUME), each of which must equal interval. With a ReadyLog, pairs
+    with a flit held by pcs_tx_ready are left out. Returns the pairs
+    checked, the errors and the number of pairs left out."""
+    pairs = []
     errors = []
-    for earlier, later in zip(flits, flits[1:]):
+    left_out = 0
+    held = held_flags(flits, interval, ready)
+    for index, (earlier, later) in enumerate(zip(flits, flits[1:])):
         if earlier.cycle < start or (earlier.epoch, earlier.round) != (later.epoch, later.round):
             continue
         gap = later.cycle - earlier.cycle
+        if held[index] or held[index + 1]:
+            left_out += 1
+            continue
 
         # A PARAM flit goes out at once when a new peer epoch is recorded,
         # and the interval then counts from it
@@ -176,11 +224,15 @@ def spacing_errors(name, flits, interval, what, start):
                 errors.append(f"{name}: PARAM flit with new peer epoch {later.peer_epoch} in cycle {later.cycle}, "
                               f"{gap} cycles after the one before, PARAM_INTERVAL is {interval}")
             continue
-        gaps.append(gap)
+        pairs.append((earlier, later))
         if gap != interval:
             errors.append(f"{name}: {what} flits in cycles {earlier.cycle} ({earlier.describe()}) and "
-                          f"{later.cycle} ({later.describe()}) are {gap} cycles apart, PARAM_INTERVAL is {interval}")
-    return gaps, errors
+                          f"{later.cycle} ({later.describe()}) are {gap} cycles apart, expected {interval}")
+    return pairs, errors, left_out
+
+
+def gaps_of(pairs):
+    return [later.cycle - earlier.cycle for earlier, later in pairs]
 
 
 def at_once_errors(name, rx_flits, flits):
@@ -205,10 +257,9 @@ def at_once_errors(name, rx_flits, flits):
     return delays, errors
 
 
-async def param_phase(env, log, interval, cycles, minimum, label, rx_log=None, at_once_minimum=0):
-    start = env.cycle
-    await env.cycles(cycles)
-    end = env.cycle
+def param_checks(env, log, interval, start, end, minimum, label, ready=None):
+    """PARAM flits of a in start..end. Returns the flits and the epochs
+    with a gap checked."""
     params = log.of_type(TYPE_PARAM, start, end)
     others = [f for f in log.flits if start <= f.cycle <= end and not f.is_type(TYPE_PARAM)]
     if others:
@@ -216,13 +267,22 @@ async def param_phase(env, log, interval, cycles, minimum, label, rx_log=None, a
     wrong_state = [f for f in params if f.state != STATE_PARAM]
     if wrong_state:
         env.errors.append(f"a ({label}): PARAM flit with state {wrong_state[0].state} in cycle {wrong_state[0].cycle}")
-    gaps, errors = spacing_errors("a", params, interval, "PARAM", start)
+    pairs, errors, left_out = spacing_errors("a", params, interval, "PARAM", start, ready)
+    gaps = gaps_of(pairs)
     env.errors.extend(errors[:4])
     epochs = sorted({f.epoch for f in params})
-    report(env.dut, f"{label}: {len(params)} PARAM flits in epochs {epochs}, gaps {sorted(set(gaps))}")
+    text = f", {left_out} pairs with a held flit left out" if ready is not None else ""
+    report(env.dut, f"{label}: {len(params)} PARAM flits in epochs {epochs}, gaps {sorted(set(gaps))}{text}")
     if len(gaps) < minimum:
         first = f", first error: {errors[0]}" if errors else ""
         raise BenchError(f"{label}: only {len(gaps)} gaps between PARAM flits of one epoch, {minimum} needed{first}")
+    return params, {earlier.epoch for earlier, _ in pairs}
+
+
+async def param_phase(env, log, interval, cycles, minimum, label, rx_log=None, at_once_minimum=0):
+    start = env.cycle
+    await env.cycles(cycles)
+    params, _ = param_checks(env, log, interval, start, env.cycle, minimum, label)
     if rx_log is not None:
         delays, errors = at_once_errors("a", rx_log.flits, params)
         env.errors.extend(errors[:4])
@@ -230,6 +290,64 @@ async def param_phase(env, log, interval, cycles, minimum, label, rx_log=None, a
         if len(delays) < at_once_minimum:
             raise BenchError(f"{label}: only {len(delays)} PARAM flits with a new peer epoch, "
                              f"{at_once_minimum} needed")
+
+
+async def drop_lock_once(env, lock):
+    """pcs_locked of a low for exactly one cycle."""
+    # The PCS model relocks after its training time, so that is cut to one
+    # cycle for the drop
+    pcs = env.wires["a"].pcs
+    train_time = pcs.train_time
+    pcs.train_time = 1
+    cut = env.cycle
+    pcs.cut(cut, 2)
+    await env.cycles(8)
+    pcs.train_time = train_time
+    low = [c for c in range(cut, env.cycle) if not lock.locked.get(c, True)]
+    if len(low) != 1:
+        raise BenchError(f"pcs_locked of a low in {len(low)} cycles after cycle {cut}, one intended")
+
+
+async def cut_lock(env, lock, length=100):
+    """Cuts the lock of a and returns the cycle in which it rose again."""
+    cut = env.cycle
+    env.wires["a"].pcs.cut(cut, length)
+    for _ in range(400):
+        await env.cycles(1)
+        relock = lock.rise_after(cut)
+        if relock is not None:
+            return relock
+    raise BenchError("pcs_locked of a did not return after the cut")
+
+
+async def bring_up_idle(env):
+    """a UP with the port and idle, the port's RESUME repeats slowed."""
+    await env.bring_up(names=("a",), timing={D.REG_PARAM_INTERVAL: 256})
+    await env.wait_done([env.read("a", LOCAL[1][0], 0, 7)])
+    await env.quiesce()
+    port = env.ends["a"]
+    port.cfg.param_interval = PORT_RESUME_INTERVAL
+    return port
+
+
+async def expect_retrain(env):
+    state = (await env.reg_read("a", D.REG_LINK_STATUS, check=False)) & 7
+    if state != D.LST_RETRAIN:
+        raise BenchError(f"a in {D.LST_NAMES.get(state, state)} while the port's RESUME flits were lost, "
+                         "expected RETRAIN")
+
+
+async def resume_and_finish(env, to_a):
+    to_a.drop_filter = None
+    await env.wait_link_state("a", D.LST_UP)
+    await env.wait_data_allowed(("a",))
+    await env.wait_done([env.read("a", LOCAL[1][0] + 0x1000, 0, 7, label="read after the resume")])
+    await env.quiesce()
+    await env.finish()
+
+
+def drop_resume(raw):
+    return Flit(0, raw).is_type(TYPE_RESUME)
 
 
 @ctrl_test()
@@ -288,22 +406,10 @@ async def param_interval_spacing(dut):
     # RESUME flits in a retrain the port never answers
     await env.link_enable("a", False)
     from_a.drop_filter = None
-    await env.bring_up(names=("a",), timing={D.REG_PARAM_INTERVAL: 256})
-    await env.wait_done([env.read("a", LOCAL[1][0], 0, 7)])
-    await env.quiesce()
-    port = env.ends["a"]
-    port.cfg.param_interval = PORT_RESUME_INTERVAL
+    port = await bring_up_idle(env)
     await env.reg_write("a", D.REG_PARAM_INTERVAL, RESUME_SHORT)
-    to_a.drop_filter = lambda raw: Flit(0, raw).is_type(TYPE_RESUME)
-    cut = env.cycle
-    env.wires["a"].pcs.cut(cut, 100)
-    for _ in range(400):
-        await env.cycles(1)
-        relock = lock.rise_after(cut)
-        if relock is not None:
-            break
-    else:
-        raise BenchError("pcs_locked of a did not return after the cut")
+    to_a.drop_filter = drop_resume
+    relock = await cut_lock(env, lock)
     await env.cycles(12 * RESUME_SHORT)
     changes = []
     for interval in (RESUME_LONG, PARAM_LIMIT):
@@ -311,10 +417,7 @@ async def param_interval_spacing(dut):
         changes.append(env.cycle)
         await env.cycles(6 * interval + 200)
     end = env.cycle
-    state = (await env.reg_read("a", D.REG_LINK_STATUS, check=False)) & 7
-    if state != D.LST_RETRAIN:
-        raise BenchError(f"a in {D.LST_NAMES.get(state, state)} while the port's RESUME flits were lost, "
-                         "expected RETRAIN")
+    await expect_retrain(env)
 
     resumes = log.of_type(TYPE_RESUME, relock, end)
     if not resumes or resumes[0].cycle - relock > AT_ONCE:
@@ -325,7 +428,8 @@ async def param_interval_spacing(dut):
     for (interval, minimum), low, high in zip(((RESUME_SHORT, 8), (RESUME_LONG, 4), (PARAM_LIMIT, 4)),
                                               bounds, bounds[1:]):
         flits = [f for f in resumes if low < f.cycle <= high]
-        gaps, errors = spacing_errors("a", flits, interval, "RESUME", relock)
+        pairs, errors, _ = spacing_errors("a", flits, interval, "RESUME", relock)
+        gaps = gaps_of(pairs)
         env.errors.extend(errors[:4])
         report(dut, f"RESUME at PARAM_INTERVAL {interval}: {len(flits)} flits, gaps {sorted(set(gaps))}")
         if len(gaps) < minimum:
@@ -333,34 +437,92 @@ async def param_interval_spacing(dut):
                              f"{minimum} needed")
     if port.detach_count:
         env.errors.append("the switch port declared a loss during the retrain")
-
-    to_a.drop_filter = None
-    await env.wait_link_state("a", D.LST_UP)
-    await env.wait_data_allowed(("a",))
-    await env.wait_done([env.read("a", LOCAL[1][0] + 0x1000, 0, 7, label="read after the resume")])
-    await env.quiesce()
-    await env.finish()
+    await resume_and_finish(env, to_a)
 
 
 @ctrl_test()
 async def param_interval_smallest(dut):
-    """a is enabled alone with pcs_tx_ready high and every flit toward it
-    lost, so it stays in PARAM. For PARAM_INTERVAL 1 to 5, each run
-    for about one epoch, consecutive PARAM flits of one epoch must be
-    exactly PARAM_INTERVAL apart at pcs_tx."""
-    env = Env(dut, max_cycles=20000)
+    """a is enabled alone with every flit toward it lost, so it stays in
+    PARAM. PARAM_INTERVAL 0 to 5 each run for about one epoch, a second
+    epoch after the loss limit and a third after a one-cycle lock drop
+    (0, 2, 4) or an EN toggle (1, 3, 5). Consecutive PARAM flits of one
+    epoch must be max(PARAM_INTERVAL, 3) cycles apart at pcs_tx. Pairs
+    with a flit held by pcs_tx_ready are left out and counted. After a
+    bring-up, a is held in RETRAIN because the port's RESUME flits are
+    lost, and its lock is cut once at each of PARAM_INTERVAL 0 to 4. The
+    first RESUME flit not queued before the cut must follow the relock
+    within 32 cycles, and consecutive RESUME flits must be
+    max(PARAM_INTERVAL, 3) cycles apart, all in one round."""
+    env = Env(dut, max_cycles=30000)
     log = PcsTxLog(env, "a")
+    lock = LockLog(env, "a")
+    ready = ReadyLog(env, "a")
     to_a, _ = env.channels("a")
     await env.start()
+
+    # Nothing reaches a
     to_a.drop_filter = drop_all
-    for interval in PARAM_TINY:
+    for index, interval in enumerate(PARAM_TINY):
+        expected = max(interval, REPEAT_FLOOR)
+        label = f"PARAM_INTERVAL {interval}"
         await env.reg_write("a", D.REG_PARAM_INTERVAL, interval)
         await env.link_enable("a")
         if not log.flits:
             await env.cycles(D.RESET_QUIET)
-        await param_phase(env, log, interval, TINY_CYCLES, TINY_GAPS // interval, f"PARAM_INTERVAL {interval}")
+        start = env.cycle
+        await env.cycles(TINY_CYCLES)
+        if index % 2:
+            await env.link_enable("a", False)
+            await env.link_enable("a")
+        else:
+            await drop_lock_once(env, lock)
+        await env.cycles(TINY_REENTRY_CYCLES)
+        _, epochs = param_checks(env, log, expected, start, env.cycle, TINY_GAPS // expected, label, ready)
+        if len(epochs) < TINY_EPOCHS:
+            raise BenchError(f"{label}: gaps checked in epochs {sorted(epochs)} only, {TINY_EPOCHS} needed")
         await env.link_enable("a", False)
-    await env.finish()
+
+    # RESUME flits in a retrain the port never answers
+    to_a.drop_filter = None
+    port = await bring_up_idle(env)
+    to_a.drop_filter = drop_resume
+    cuts = []
+    for interval in RESUME_TINY:
+        await env.reg_write("a", D.REG_PARAM_INTERVAL, interval)
+        relock = await cut_lock(env, lock)
+        await env.cycles(RESUME_TINY_CYCLES)
+        cuts.append((interval, relock, env.cycle))
+    await expect_retrain(env)
+
+    rounds = set()
+    for interval, relock, end in cuts:
+        expected = max(interval, REPEAT_FLOOR)
+        label = f"RESUME at PARAM_INTERVAL {interval}"
+        resumes = log.of_type(TYPE_RESUME, relock, end)
+        rounds.update(f.round for f in resumes)
+
+        # RESUME flits queued before the cut leave first, so the one sent
+        # at once is the first that was not held
+        fresh = [f for f, held in zip(resumes, held_flags(resumes, expected, ready)) if not held]
+        if not fresh or fresh[0].cycle - relock > AT_ONCE:
+            env.errors.append(f"{label}: pcs_locked of a rose in cycle {relock}, its first RESUME flit sent after "
+                              f"it followed in cycle {fresh[0].cycle if fresh else None}, expected at once")
+        pairs, errors, left_out = spacing_errors("a", resumes, expected, "RESUME", relock, ready)
+        gaps = gaps_of(pairs)
+        env.errors.extend(errors[:4])
+        delays = [f.cycle - relock for f in resumes[:1] + fresh[:1]]
+        report(dut, f"{label}: {len(resumes)} flits, the first and the first not held {delays} cycles after the "
+                    f"relock, gaps {sorted(set(gaps))}, {left_out} pairs with a held flit left out")
+        minimum = RESUME_TINY_GAPS // expected
+        if len(gaps) < minimum:
+            first = f", first error: {errors[0]}" if errors else ""
+            raise BenchError(f"{label}: only {len(gaps)} gaps between RESUME flits of one round, "
+                             f"{minimum} needed{first}")
+    if len(rounds) != 1:
+        env.errors.append(f"a's RESUME flits carry rounds {sorted(rounds)} over lock drops in RETRAIN, one expected")
+    if port.detach_count:
+        env.errors.append("the switch port declared a loss during the retrain")
+    await resume_and_finish(env, to_a)
 
 
 # ----------------------------------------------------------------------------
