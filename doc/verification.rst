@@ -658,9 +658,18 @@ param_interval_spacing    a alone with pcs_tx_ready high. With every flit toward
                           RETRAIN by lost port RESUME flits, a must send its first RESUME flit
                           within 32 cycles of the relock and the others PARAM_INTERVAL apart,
                           at 200, 1,000 and 1,023
-param_interval_smallest   As the first phase of param_interval_spacing, for about one epoch
-                          each at PARAM_INTERVAL 1 to 5. Consecutive PARAM flits of one epoch
-                          must be PARAM_INTERVAL apart
+param_interval_smallest   As the first phase of param_interval_spacing at PARAM_INTERVAL 0 to
+                          5, each for about one epoch, a second epoch after the loss limit and
+                          a third after a one-cycle lock drop (at 0, 2 and 4) or an EN toggle
+                          (at 1, 3 and 5). Consecutive PARAM flits of one epoch must be
+                          max(PARAM_INTERVAL, 3) cycles apart. A flit that leaves within the
+                          expected gap plus one cycle of a cycle with pcs_tx_ready low, or
+                          right behind such a flit, counts as held, and pairs with a held flit
+                          are left out and counted. Held in RETRAIN by lost port RESUME flits,
+                          with the lock cut once at each of PARAM_INTERVAL 0 to 4, a must send
+                          its first RESUME flit not queued before the cut within 32 cycles of
+                          the relock and the others max(PARAM_INTERVAL, 3) cycles apart, all in
+                          one round
 resume_ack_current        Both instances carry mostly writes to each other and to the peers,
                           with pcs_tx_ready high in half the cycles and PARAM_INTERVAL at 40.
                           Both links are cut eight times. After four of the resumes every CTRL
