@@ -883,8 +883,10 @@ pcs_locked falling in PARAM is not a loss. It returns the link to WAIT_PCS witho
 the next entry to PARAM takes a new epoch. The loss limit reached in PARAM also returns the link
 to WAIT_PCS without a detach event, so a side whose peer restarted re-enters PARAM with a new
 epoch. PARAM_INTERVAL must therefore be below 1,024. PARAM and RESUME flits leave at least 3
-cycles apart, so a PARAM_INTERVAL below 3 acts as 3. A loss from UP or RETRAIN moves the link to
-WAIT_PCS (or DISABLED) and is a detach event. Entering UP from PARAM is an attach event. Both events are
+cycles apart, so a PARAM_INTERVAL below 3 acts as 3. The interval counts from the cycle in which
+the previous flit was due, so a flit held at pcs_tx while pcs_tx_ready is low shortens the gap
+after it by the cycles it was held. A loss from UP or RETRAIN moves the link to WAIT_PCS (or
+DISABLED) and is a detach event. Entering UP from PARAM is an attach event. Both events are
 counted and can raise irq.
 
 A loss resets both directions to a message boundary. The transmitter drops any message whose

@@ -273,7 +273,6 @@ found by review, with its reason.
 | Layout not complete | Only the partitions marked present in the layout table are routed clean at both corners with the present port budgets and RTL. Those marked earlier were routed clean with the earlier budgets only, dsl_ob_trk_tags also on older RTL, and must be run again. dsl_ob_axi has no detailed route, because its four runs were stopped for time or for memory. dsl_ob_trk_part_core stopped in its clock tree step, where the hold repair reached its buffer limit, and its corrected configuration has been run through global routing only. dsl_ib_exe_part_wdata stopped in global placement, and the other partitions without a route were not run (Results). The detailed route of dsl_tx_rply took nearly all of the machine's 24.1 GB (layout table), so it has no margin for a larger netlist. `make pnr` therefore does not pass, and no release is stated. |
 | Port budgets not yet met everywhere, assembled controller not timed | Of the partitions routed with both budgets, dsl_mgt lost the most setup slack at WC with the present ones, 90 ps (design description, Port budgets). That is more than dsl_tx_pack_part_cont_rest and dsl_tx_pack_part_body have left at WC with the earlier budgets (layout table), so those two may miss when run again. `make synth` and `make synth-units` have not been run with the present budgets and RTL, so no figure before placement is known for them. The assembled controller has not been timed, and the alignment of every partition's reference flop within the reference tolerance (design description, Port budgets) is a requirement on the chip-level clock tree that no run has checked. |
 | Pre-placement rule not met in every partition | The rule for each unit and partition alone with its port budgets (Results, `make synth-units`) was missed with the earlier budgets in dsl_ob_trk_tags, dsl_ob_trk_part_core, dsl_tx_pack alone (while every packer partition alone meets it), dsl_mgt and dsl_csr_part_regs. Their slack and worst paths are given in the synthesis tables above. dsl_mgt is routed clean at both corners with the present budgets, and dsl_ob_trk_tags was routed clean with the earlier ones (layout table). |
-| PARAM spacing at PARAM_INTERVAL 1 to 4 | The top-level test param_interval_smallest fails and is listed in `dv/top/status.py` as an expected failure. At PARAM_INTERVAL 1 and 2, consecutive PARAM flits of one epoch leave 3 cycles apart, because the CTRL sender of dsl_lnk holds one body at a time until dsl_tx_rply takes it, and no shorter spacing was seen. At 3 and 4, one pair of PARAM flits near the start of an epoch leaves 1 cycle apart, and the cause has not yet been traced. The Interface Specification gives no minimum PARAM_INTERVAL. At 5 (param_interval_smallest) and at 64, 200, 1,000 and 1,023 (param_interval_spacing) the spacing is exact. |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
 | Formal proofs are partial | The link proofs are bounded at 21 cycles (one end) and 24 cycles (two ends), use a stand-in that flags every corrupted flit instead of the CRC, and have no link state machine. The tag proof is bounded at 10 cycles from reset, so tag reuse from the rings is not reached. Completion of every tag marked at a loss is proved per tag class, with the refused sweep cycles S added to the bound, the other class, responses and drops as free inputs, and nothing bounding S. dsl_ib_exe is proved as a unit only to 11 cycles from reset, with its contexts and memories cut free, so slot reuse and the eventual release of every slot are not reached. |
 | Link proofs miss a withheld replay | The link proofs state safety only, and none of their properties asks for a flit to be delivered. A fault that withholds or delays a replay without sending a wrong flit therefore cannot fail link or link_pair. A NAK that dsl_tx_rply applies as a plain ack (fault tx_rply_nak_ignored of `dv/formal/seed_fault.py`) is such a fault, and link_pair passes with it. link_reach sees such a fault only if it stops every replay round or every resent flit. A replay started by a NAK from the return path of link_pair reaches node B only after its 24 cycles. |
@@ -285,6 +284,6 @@ found by review, with its reason.
 | Window mask read per piece | The destination, remote base and mask of the window decided at the handshake are read again for each piece, so a mask rewritten while a burst is split can change its translation. The specification asks software to change a window only while no burst that hits it is being split. |
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message, so conservation holds only for conforming peers. |
-| Tests at other seeds | CI runs seed 1. Every unit bench and every top-level test outside `dv/top/corner_tests.py` passes at seeds 2 to 5 with assertions on: the unit benches on 7752c9d (csr on a12169b, the ib_exe storage tests at seeds 1 to 10 on 101ebad), the dsl_ob_trk bench at seeds 1 to 30 on 116d776, and the 73 top-level tests at seeds 1 to 5 on 56fb27b. The four tests of `dv/top/corner_tests.py` pass at seeds 1 and 2 on 6c9752a. The link bench (all six files) also passes at seeds 6 and 7, and the ob_axi and tx_pack benches at seed 6, on edba6dc. The model tests take the run seed and pass at seeds 1 to 5 on edba6dc. The runs found faults in tests only, fixed without lowering a check or a floor, as the seed table of the verification document gives: the csr, ib_exe storage and model test stimulus ignored the seed, list_random freed a context before its pop (seeds 2 and 4), three ib_exe list floors were missed, abort_commit_race (seed 4), quarantine_stall_write (seed 8), sweep_inspection_race (seeds 9 and 15) and ntf_timeout_under_faults (seed 5). Not run: seeds above 5 for the other unit benches, the model tests and the top-level tests, above 2 for `dv/top/corner_tests.py`, above 6 for ob_axi and tx_pack, above 7 for the link bench, above 10 for the ib_exe storage tests and above 30 for dsl_ob_trk. The tests added with the repairs of dsl_lnk, dsl_tx_rply, dsl_ob_trk and the bound checkers ran at seed 1 in CI. Beyond it, the link bench passed at seed 2, the dsl_ob_trk bench at seeds 2 and 3, and compare_wrap_block_end and the ib_exe bench at seed 2, each on its own branch before the merge. Four of the five tests of `dv/top/ctrl_tag_tests.py` pass at seeds 1 to 5 on the repaired RTL, and param_interval_smallest fails at each of them (known issue above). |
+| Tests at other seeds | CI runs seed 1. Every unit bench and every top-level test outside `dv/top/corner_tests.py` passes at seeds 2 to 5 with assertions on: the unit benches on 7752c9d (csr on a12169b, the ib_exe storage tests at seeds 1 to 10 on 101ebad), the dsl_ob_trk bench at seeds 1 to 30 on 116d776, and the 73 top-level tests at seeds 1 to 5 on 56fb27b. The four tests of `dv/top/corner_tests.py` pass at seeds 1 and 2 on 6c9752a. The link bench (all six files) also passes at seeds 6 and 7, and the ob_axi and tx_pack benches at seed 6, on edba6dc. The model tests take the run seed and pass at seeds 1 to 5 on edba6dc. The runs found faults in tests only, fixed without lowering a check or a floor, as the seed table of the verification document gives: the csr, ib_exe storage and model test stimulus ignored the seed, list_random freed a context before its pop (seeds 2 and 4), three ib_exe list floors were missed, abort_commit_race (seed 4), quarantine_stall_write (seed 8), sweep_inspection_race (seeds 9 and 15) and ntf_timeout_under_faults (seed 5). Not run: seeds above 5 for the other unit benches, the model tests and the top-level tests, above 2 for `dv/top/corner_tests.py`, above 6 for ob_axi and tx_pack, above 7 for the link bench, above 10 for the ib_exe storage tests and above 30 for dsl_ob_trk. The tests added with the repairs of dsl_lnk, dsl_tx_rply, dsl_ob_trk and the bound checkers ran at seed 1 in CI. Beyond it, the link bench passed at seed 2, the dsl_ob_trk bench at seeds 2 and 3, and compare_wrap_block_end and the ib_exe bench at seed 2, each on its own branch before the merge. The five tests of `dv/top/ctrl_tag_tests.py` pass at seeds 1 to 5 on the repaired RTL. |
 | Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 191 s on a loaded machine (`make model`), and `model/tx_rply.m` once reached the five-minute limit in its liveness phase on a machine loaded about twice over. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
 | cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream. With its default depth of 2, target_write_stream measured 66.7% (`make test`). |
