@@ -2238,48 +2238,53 @@ both, except that the earlier dsl_tx_rply row is of the RTL before the RESUME ac
 dsl_lnk, whose RTL has changed since its layout under the earlier budgets, is left out. Every
 layout with the present budgets passes scripts/pnr_check.py with no router DRC violation.
 
-========================  ========  =======  ========  ========  ========  ========
-Partition                 Budgets   Cells    Setup WC  Hold BC   Setup BC  Hold WC
-                                             (ps)      (ps)      (ps)      (ps)
-========================  ========  =======  ========  ========  ========  ========
-dsl_crd                   Present    1,956   342.1     26.9      602.7     55.6
-dsl_crd                   Earlier    1,919   417.4     29.5      667.6     50.8
-dsl_mgt                   Present   12,960   140.4     24.8      608.6     54.7
-dsl_mgt                   Earlier   12,597   230.2     28.6      679.3     56.3
-dsl_tx_pack_part_ctl      Present   10,783   253.0     14.6      553.3     52.6
-dsl_tx_pack_part_ctl      Earlier   10,192   305.9     19.6      616.2     50.6
-dsl_tx_rply               Present   55,364   120.1     17.3      545.3     48.2
-dsl_tx_rply               Earlier   53,410   196.9     12.4      689.8     43.9
-dsl_rx_unpk_part_parse    Present   20,541   172.6     26.8      636.3     55.1
-dsl_rx_unpk_part_parse    Earlier   19,267   208.4     23.0      703.6     48.7
-========================  ========  =======  ========  ========  ========  ========
+============================  ========  =======  ========  ========  ========  ========
+Partition                     Budgets   Cells    Setup WC  Hold BC   Setup BC  Hold WC
+                                                 (ps)      (ps)      (ps)      (ps)
+============================  ========  =======  ========  ========  ========  ========
+dsl_crd                       Present    1,956   342.1     26.9      602.7     55.6
+dsl_crd                       Earlier    1,919   417.4     29.5      667.6     50.8
+dsl_mgt                       Present   12,960   140.4     24.8      608.6     54.7
+dsl_mgt                       Earlier   12,597   230.2     28.6      679.3     56.3
+dsl_tx_pack_part_ctl          Present   10,783   253.0     14.6      553.3     52.6
+dsl_tx_pack_part_ctl          Earlier   10,192   305.9     19.6      616.2     50.6
+dsl_tx_rply                   Present   55,364   120.1     17.3      545.3     48.2
+dsl_tx_rply                   Earlier   53,410   196.9     12.4      689.8     43.9
+dsl_rx_unpk_part_parse        Present   20,541   172.6     26.8      636.3     55.1
+dsl_rx_unpk_part_parse        Earlier   19,267   208.4     23.0      703.6     48.7
+dsl_tx_pack_part_cont_rest    Present   26,368   24.0      24.9      559.0     58.7
+dsl_tx_pack_part_cont_rest    Earlier   26,278   68.8      32.2      614.0     42.5
+============================  ========  =======  ========  ========  ========  ========
 
 The worst setup path of dsl_crd runs from exe_crd_free into crd_pack_ret_cnt, that of dsl_mgt
 from cfg_ntf_registrant into the output message register (mgt_pack_msg), that of
 dsl_tx_pack_part_ctl from trk_pack_req_hdr into the request header register, and that of
 dsl_tx_rply from chk_rply_rx_ack into the select-stage body, where the ack of quantum 1 of a
-RESUME flit is written. These four start at an input, which has 50 ps less under the present
+RESUME flit is written, and that of dsl_tx_pack_part_cont_rest from plan_spill into the
+continuation register. These five start at an input, which has 50 ps less under the present
 budgets, the slew of its driver and the median flop as its reference. The worst setup path of
 dsl_rx_unpk_part_parse lies inside it, from the parse remainder (rem_q) into the continuation end
 register. The smallest hold slacks of dsl_tx_pack_part_ctl and dsl_tx_rply (14.6 ps and 17.3 ps
 at BC) are at write data pins of their macros, whose models ask 50 ps of hold. The clock arrival
 at the flops and at the reference flop is given in the following table.
 
-========================  ======  ======  =========  ========  ==========  ==============
-Partition                 Corner  Flops   Min (ps)   Median    Max (ps)    Reference (ps)
-                                                     (ps)
-========================  ======  ======  =========  ========  ==========  ==============
-dsl_crd                   WC        127   132.3      134.5     135.7       134.5
-dsl_crd                   BC        127    65.6       68.0      69.2        68.0
-dsl_mgt                   WC      1,770   188.7      209.5     220.2       208.9
-dsl_mgt                   BC      1,770   116.9      131.0     140.4       131.7
-dsl_tx_pack_part_ctl      WC      1,438   203.5      220.8     229.9       220.9
-dsl_tx_pack_part_ctl      BC      1,438   124.5      135.7     143.7       135.6
-dsl_tx_rply               WC      6,532   491.4      527.0     564.3       526.9
-dsl_tx_rply               BC      6,532   324.8      354.2     387.2       354.3
-dsl_rx_unpk_part_parse    WC      2,117   210.1      220.3     234.9       220.2
-dsl_rx_unpk_part_parse    BC      2,117   133.1      142.5     157.9       142.5
-========================  ======  ======  =========  ========  ==========  ==============
+============================  ======  ======  =========  ========  ==========  ==============
+Partition                     Corner  Flops   Min (ps)   Median    Max (ps)    Reference (ps)
+                                                         (ps)
+============================  ======  ======  =========  ========  ==========  ==============
+dsl_crd                       WC        127   132.3      134.5     135.7       134.5
+dsl_crd                       BC        127    65.6       68.0      69.2        68.0
+dsl_mgt                       WC      1,770   188.7      209.5     220.2       208.9
+dsl_mgt                       BC      1,770   116.9      131.0     140.4       131.7
+dsl_tx_pack_part_ctl          WC      1,438   203.5      220.8     229.9       220.9
+dsl_tx_pack_part_ctl          BC      1,438   124.5      135.7     143.7       135.6
+dsl_tx_rply                   WC      6,532   491.4      527.0     564.3       526.9
+dsl_tx_rply                   BC      6,532   324.8      354.2     387.2       354.3
+dsl_rx_unpk_part_parse        WC      2,117   210.1      220.3     234.9       220.2
+dsl_rx_unpk_part_parse        BC      2,117   133.1      142.5     157.9       142.5
+dsl_tx_pack_part_cont_rest    WC      1,344   252.7      269.4     286.1       269.3
+dsl_tx_pack_part_cont_rest    BC      1,344   167.3      182.9     199.7       182.9
+============================  ======  ======  =========  ========  ==========  ==============
 
 With the present budgets, the clock tree step of dsl_tx_rply inserted 3,909 hold buffers and
 global routing 1,109 more (make pnr), most of them at the write data pins of the replay SRAMs.
