@@ -2254,14 +2254,17 @@ dsl_rx_unpk_part_parse        Present   20,541   172.6     26.8      636.3     5
 dsl_rx_unpk_part_parse        Earlier   19,267   208.4     23.0      703.6     48.7
 dsl_tx_pack_part_cont_rest    Present   26,368   24.0      24.9      559.0     58.7
 dsl_tx_pack_part_cont_rest    Earlier   26,278   68.8      32.2      614.0     42.5
+dsl_tx_pack_part_body         Present   30,436   12.6      30.2      554.7     67.1
+dsl_tx_pack_part_body         Earlier   30,450   77.7      35.1      620.6     70.9
 ============================  ========  =======  ========  ========  ========  ========
 
 The worst setup path of dsl_crd runs from exe_crd_free into crd_pack_ret_cnt, that of dsl_mgt
 from cfg_ntf_registrant into the output message register (mgt_pack_msg), that of
 dsl_tx_pack_part_ctl from trk_pack_req_hdr into the request header register, and that of
 dsl_tx_rply from chk_rply_rx_ack into the select-stage body, where the ack of quantum 1 of a
-RESUME flit is written, and that of dsl_tx_pack_part_cont_rest from plan_spill into the
-continuation register. These five start at an input, which has 50 ps less under the present
+RESUME flit is written, that of dsl_tx_pack_part_cont_rest from plan_spill into the
+continuation register and that of dsl_tx_pack_part_body from plan_pos into the output register.
+These six start at an input, which has 50 ps less under the present
 budgets, the slew of its driver and the median flop as its reference. The worst setup path of
 dsl_rx_unpk_part_parse lies inside it, from the parse remainder (rem_q) into the continuation end
 register. The smallest hold slacks of dsl_tx_pack_part_ctl and dsl_tx_rply (14.6 ps and 17.3 ps
@@ -2284,6 +2287,8 @@ dsl_rx_unpk_part_parse        WC      2,117   210.1      220.3     234.9       2
 dsl_rx_unpk_part_parse        BC      2,117   133.1      142.5     157.9       142.5
 dsl_tx_pack_part_cont_rest    WC      1,344   252.7      269.4     286.1       269.3
 dsl_tx_pack_part_cont_rest    BC      1,344   167.3      182.9     199.7       182.9
+dsl_tx_pack_part_body         WC      1,942   381.7      393.1     433.2       392.9
+dsl_tx_pack_part_body         BC      1,942   262.0      275.9     307.8       276.2
 ============================  ======  ======  =========  ========  ==========  ==============
 
 With the present budgets, the clock tree step of dsl_tx_rply inserted 3,909 hold buffers and
