@@ -2256,18 +2256,32 @@ dsl_tx_pack_part_cont_rest    Present   26,368   24.0      24.9      559.0     5
 dsl_tx_pack_part_cont_rest    Earlier   26,278   68.8      32.2      614.0     42.5
 dsl_tx_pack_part_body         Present   30,436   12.6      30.2      554.7     67.1
 dsl_tx_pack_part_body         Earlier   30,450   77.7      35.1      620.6     70.9
+dsl_ib_exe_part_issue         Present   21,637   101.1     26.0      548.7     70.1
+dsl_ib_exe_part_issue         Earlier   21,488   111.1     26.3      627.2     49.1
 ============================  ========  =======  ========  ========  ========  ========
 
-The worst setup path of dsl_crd runs from exe_crd_free into crd_pack_ret_cnt, that of dsl_mgt
-from cfg_ntf_registrant into the output message register (mgt_pack_msg), that of
-dsl_tx_pack_part_ctl from trk_pack_req_hdr into the request header register, and that of
-dsl_tx_rply from chk_rply_rx_ack into the select-stage body, where the ack of quantum 1 of a
-RESUME flit is written, that of dsl_tx_pack_part_cont_rest from plan_spill into the
-continuation register and that of dsl_tx_pack_part_body from plan_pos into the output register.
-These six start at an input, which has 50 ps less under the present
-budgets, the slew of its driver and the median flop as its reference. The worst setup path of
-dsl_rx_unpk_part_parse lies inside it, from the parse remainder (rem_q) into the continuation end
-register. The smallest hold slacks of dsl_tx_pack_part_ctl and dsl_tx_rply (14.6 ps and 17.3 ps
+The worst setup path at WC of each partition above, routed with the present budgets, is given
+in the following table. Every one but that of dsl_rx_unpk_part_parse starts at an input, which has
+50 ps less under the present budgets, the slew of its driver and the median flop as its
+reference.
+
+============================  =====================  ==========================================
+Partition                     Start                  End
+============================  =====================  ==========================================
+dsl_crd                       exe_crd_free           crd_pack_ret_cnt
+dsl_mgt                       cfg_ntf_registrant     Output message register (mgt_pack_msg)
+dsl_tx_pack_part_ctl          trk_pack_req_hdr       Request header register
+dsl_tx_rply                   chk_rply_rx_ack        Select-stage body, at the quantum-1 ack of
+                                                     a RESUME flit
+dsl_rx_unpk_part_parse        Parse remainder        Continuation end register
+                              (rem_q)
+dsl_tx_pack_part_cont_rest    plan_spill             Continuation register
+dsl_tx_pack_part_body         plan_pos               Output register
+dsl_ib_exe_part_issue         unpk_exe_hdr           Write data of the firewall lookup register
+                                                     file
+============================  =====================  ==========================================
+
+The smallest hold slacks of dsl_tx_pack_part_ctl and dsl_tx_rply (14.6 ps and 17.3 ps
 at BC) are at write data pins of their macros, whose models ask 50 ps of hold. The clock arrival
 at the flops and at the reference flop is given in the following table.
 
@@ -2289,6 +2303,8 @@ dsl_tx_pack_part_cont_rest    WC      1,344   252.7      269.4     286.1       2
 dsl_tx_pack_part_cont_rest    BC      1,344   167.3      182.9     199.7       182.9
 dsl_tx_pack_part_body         WC      1,942   381.7      393.1     433.2       392.9
 dsl_tx_pack_part_body         BC      1,942   262.0      275.9     307.8       276.2
+dsl_ib_exe_part_issue         WC      1,330   320.2      335.7     364.2       336.0
+dsl_ib_exe_part_issue         BC      1,330   217.3      231.6     256.8       231.3
 ============================  ======  ======  =========  ========  ==========  ==============
 
 With the present budgets, the clock tree step of dsl_tx_rply inserted 3,909 hold buffers and
