@@ -1152,8 +1152,7 @@ Results
 
 The results below are those of the instrumented run of make coverage in make ci from a fresh
 clone, which runs the unit tests, the model tests and the top-level suite with coverage on. The
-run passed 511 of 512 tests, and the one that failed, param_interval_smallest, is the expected
-failure listed in dv/top/status.py. The top-level results are listed in the following table.
+run passed all 512 tests. The top-level results are listed in the following table.
 
 ==========================  ====================================================================
 Test                        Result
@@ -1443,9 +1442,9 @@ hold slack at both the slow corner (WC) and the fast corner (BC).
 The firewall software access took 4 cycles, idle and under the read stream.
 
 make coverage ran inside make ci from a fresh clone with eight test workers and four compile jobs
-on 8 cores, beside a one-core equivalence proof. 511 tests passed, the model tests included,
-and param_interval_smallest failed as expected, in 17.7 minutes, and the check passed with 182
-of 182 cover points hit.
+on 8 cores, with a one-core equivalence proof in its first two minutes. All 512 tests passed,
+the model tests included, in 10.5 minutes, and the check passed with 182 of 182 cover points
+hit.
 The line and branch coverage per group is given in the following table.
 
 =========  ====================  ====================  ======

@@ -90,10 +90,10 @@ It runs `lint`, `elab`, `coverage` (every unit and top-level test on builds with
 and user coverage, in place of the plain `test` run), `xreset` (the RTL started from X in
 Icarus), `formal` and `mutants`. `.ci/run` installs the packages and runs the same command.
 From a fresh clone with an empty HOME and `CI=true` (eight test workers and four compile jobs on
-8 cores, with a one-core equivalence proof beside it), the whole of `.ci/run` took 42 minutes
-and passed. The 512 coverage tests took 17.7 minutes (511 passed, and param_interval_smallest
-failed as expected), with 99.8% of lines, 99.3% of branches and 182 of 182 cover points hit,
-and xreset, the 13 formal jobs and the mutants (40 killed, 2 waived, of 42) passed. An earlier
+8 cores, with a one-core equivalence proof in its first two minutes), the whole of `.ci/run`
+took 25 minutes and passed. The 512 coverage tests all passed in 10.5 minutes, with 99.8% of
+lines, 99.3% of branches and 182 of 182 cover points hit, and xreset, the 13 formal jobs and
+the mutants (40 killed, 2 waived, of 42) passed. An earlier
 tree with 499 tests took 20 minutes for the whole of `.ci/run` and 92 minutes of processor time,
 so about 46 minutes of work on two cores. With two test workers and two compile jobs (the settings outside CI) on a machine shared
 with three layout runs, the coverage tests took 63 minutes and xreset, formal and mutants 51
