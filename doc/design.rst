@@ -2232,33 +2232,29 @@ after the tree was built, hold repair of dsl_rx_chk saw more than 140 ps of hold
 every flit output and ran out of buffers.
 
 The earlier budgets had no allowances, a reference flop taken in database order, 833 ps and
-1,250 ps between partitions and minimum delays of 20 ps and -20 ps. The partitions laid out
-under both budgets (make pnr) are given in the following table. Each has the same RTL under
-both, except that the earlier dsl_tx_rply row is of the RTL before the RESUME ack change.
-dsl_lnk, whose RTL has changed since its layout under the earlier budgets, is left out. Every
-layout with the present budgets passes scripts/pnr_check.py with no router DRC violation.
+1,250 ps between partitions and minimum delays of 20 ps and -20 ps. Several partitions were laid
+out under both budgets (make pnr), and their routes with the present budgets are given in the
+layout table of the README (Results). Each has the same RTL under both budgets, except that the
+earlier dsl_tx_rply route is of the RTL before the RESUME ack change. dsl_lnk, whose RTL has
+changed since its layout under the earlier budgets, is left out. The routes of these partitions
+under the earlier budgets, and the setup slack at WC that each lost under the present ones, are
+given in the following table.
 
-============================  ========  =======  ========  ========  ========  ========
-Partition                     Budgets   Cells    Setup WC  Hold BC   Setup BC  Hold WC
-                                                 (ps)      (ps)      (ps)      (ps)
-============================  ========  =======  ========  ========  ========  ========
-dsl_crd                       Present    1,956   342.1     26.9      602.7     55.6
-dsl_crd                       Earlier    1,919   417.4     29.5      667.6     50.8
-dsl_mgt                       Present   12,960   140.4     24.8      608.6     54.7
-dsl_mgt                       Earlier   12,597   230.2     28.6      679.3     56.3
-dsl_tx_pack_part_ctl          Present   10,783   253.0     14.6      553.3     52.6
-dsl_tx_pack_part_ctl          Earlier   10,192   305.9     19.6      616.2     50.6
-dsl_tx_rply                   Present   55,364   120.1     17.3      545.3     48.2
-dsl_tx_rply                   Earlier   53,410   196.9     12.4      689.8     43.9
-dsl_rx_unpk_part_parse        Present   20,541   172.6     26.8      636.3     55.1
-dsl_rx_unpk_part_parse        Earlier   19,267   208.4     23.0      703.6     48.7
-dsl_tx_pack_part_cont_rest    Present   26,368   24.0      24.9      559.0     58.7
-dsl_tx_pack_part_cont_rest    Earlier   26,278   68.8      32.2      614.0     42.5
-dsl_tx_pack_part_body         Present   30,436   12.6      30.2      554.7     67.1
-dsl_tx_pack_part_body         Earlier   30,450   77.7      35.1      620.6     70.9
-dsl_ib_exe_part_issue         Present   21,637   101.1     26.0      548.7     70.1
-dsl_ib_exe_part_issue         Earlier   21,488   111.1     26.3      627.2     49.1
-============================  ========  =======  ========  ========  ========  ========
+============================  =======  ========  ========  ========  ========  =========
+Partition                     Cells    Setup WC  Hold BC   Setup BC  Hold WC   Setup WC
+                                       (ps)      (ps)      (ps)      (ps)      lost (ps)
+============================  =======  ========  ========  ========  ========  =========
+dsl_crd                        1,919   417.4     29.5      667.6     50.8      75.3
+dsl_mgt                       12,597   230.2     28.6      679.3     56.3      89.8
+dsl_tx_pack_part_ctl          10,192   305.9     19.6      616.2     50.6      52.9
+dsl_tx_rply                   53,410   196.9     12.4      689.8     43.9      76.8
+dsl_rx_unpk_part_parse        19,267   208.4     23.0      703.6     48.7      35.8
+dsl_tx_pack_part_cont_rest    26,278   68.8      32.2      614.0     42.5      44.8
+dsl_tx_pack_part_body         30,450   77.7      35.1      620.6     70.9      65.1
+dsl_ib_exe_part_issue         21,488   111.1     26.3      627.2     49.1      10.0
+============================  =======  ========  ========  ========  ========  =========
+
+The loss of dsl_tx_rply therefore measures the RESUME ack change together with the budgets.
 
 The worst setup path at WC of each partition above, routed with the present budgets, is given
 in the following table. Every one but that of dsl_rx_unpk_part_parse starts at an input, which has
@@ -2281,9 +2277,9 @@ dsl_ib_exe_part_issue         unpk_exe_hdr           Write data of the firewall 
                                                      file
 ============================  =====================  ==========================================
 
-The smallest hold slacks of dsl_tx_pack_part_ctl and dsl_tx_rply (14.6 ps and 17.3 ps
-at BC) are at write data pins of their macros, whose models ask 50 ps of hold. The clock arrival
-at the flops and at the reference flop is given in the following table.
+The smallest hold slack at BC of dsl_tx_pack_part_ctl and of dsl_tx_rply (README, Results,
+layout table) is at write data pins of their macros, whose models ask 50 ps of hold. The clock
+arrival at the flops and at the reference flop is given in the following table.
 
 ============================  ======  ======  =========  ========  ==========  ==============
 Partition                     Corner  Flops   Min (ps)   Median    Max (ps)    Reference (ps)
