@@ -271,7 +271,7 @@ found by review, with its reason.
 | Item | Status and reason |
 |---|---|
 | Layout not complete | Only the partitions marked present in the layout table are routed clean at both corners with the present port budgets and RTL. Those marked earlier were routed clean with the earlier budgets only, dsl_ob_trk_tags also on older RTL, and must be run again. dsl_ob_axi has no detailed route, because its four runs were stopped for time or for memory. dsl_ob_trk_part_core stopped in its clock tree step, where the hold repair reached its buffer limit, and its corrected configuration has been run through global routing only. dsl_ib_exe_part_wdata stopped in global placement, and the other partitions without a route were not run (Results). The detailed route of dsl_tx_rply took nearly all of the machine's 24.1 GB (layout table), so it has no margin for a larger netlist. `make pnr` therefore does not pass, and no release is stated. |
-| Port budgets not yet met everywhere, assembled controller not timed | Of the partitions routed with both budgets, dsl_mgt lost the most setup slack at WC with the present ones, 90 ps (design description, Port budgets). dsl_tx_pack_part_cont_rest and dsl_tx_pack_part_body, which had the least setup slack at WC with the earlier budgets, lost 44.8 ps and 65.1 ps with the present ones and are routed clean with 24.0 ps and 12.6 ps (layout table). `make synth` and `make synth-units` have not been run with the present budgets and RTL, so no figure before placement is known for them. The assembled controller has not been timed, and the alignment of every partition's reference flop within the reference tolerance (design description, Port budgets) is a requirement on the chip-level clock tree that no run has checked. |
+| Port budgets not yet met everywhere, assembled controller not timed | Of the partitions routed with both budgets, dsl_mgt lost the most setup slack at WC with the present ones (design description, Port budgets). dsl_tx_pack_part_cont_rest and dsl_tx_pack_part_body, which had the least setup slack at WC with the earlier budgets, are routed clean with the present ones but have the least setup slack at WC of all routes (layout table). `make synth` and `make synth-units` have not been run with the present budgets and RTL, so no figure before placement is known for them. The assembled controller has not been timed, and the alignment of every partition's reference flop within the reference tolerance (design description, Port budgets) is a requirement on the chip-level clock tree that no run has checked. |
 | Pre-placement rule not met in every partition | The rule for each unit and partition alone with its port budgets (Results, `make synth-units`) was missed with the earlier budgets in dsl_ob_trk_tags, dsl_ob_trk_part_core, dsl_tx_pack alone (while every packer partition alone meets it), dsl_mgt and dsl_csr_part_regs. Their slack and worst paths are given in the synthesis tables above. dsl_mgt is routed clean at both corners with the present budgets, and dsl_ob_trk_tags was routed clean with the earlier ones (layout table). |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
 | Formal proofs are partial | The link proofs are bounded at 21 cycles (one end) and 24 cycles (two ends), use a stand-in that flags every corrupted flit instead of the CRC, and have no link state machine. The tag proof is bounded at 10 cycles from reset, so tag reuse from the rings is not reached. Completion of every tag marked at a loss is proved per tag class, with the refused sweep cycles S added to the bound, the other class, responses and drops as free inputs, and nothing bounding S. dsl_ib_exe is proved as a unit only to 11 cycles from reset, with its contexts and memories cut free, so slot reuse and the eventual release of every slot are not reached. |
