@@ -2422,19 +2422,30 @@ Partition size
 
 A partition must stay under about 30,000 synthesized cells, about 40,000 placed cells, for its
 detailed route to fit a machine of 24 GB. Detailed routing holds about 0.3 to 0.5 MB per placed
-instance after its first iteration, whatever the number of threads, and placement adds about 15
-to 30% to the synthesized cells with its buffers and hold buffers. dsl_tx_rply (41,636 cells
-by make synth-units) is at the limit. With the earlier budgets, its detailed route on 8 threads
-took 22.9 GB after the first iteration and was killed by the kernel in the second. On 4 threads
-its route with 53,410 placed cells took 21.1 GB after the first iteration and finished at a peak
-of 22.5 GB (make pnr), so its configuration routes it on 4 threads. Its route with the present
-budgets and RTL is larger still (README, layout table). Wide port buses over a large die cost
-more than their instances. In their routes with the earlier budgets, dsl_tx_pack_part_body, with
-7,279 ports on a die of 180 um, took more memory than dsl_ib_exe_part_ctx, which has about a
-third more placed cells (README, layout table). A partition whose detailed route passes 18 GB is
-cut smaller through its configuration where its hierarchy allows, and the configuration gives
-the reason. dsl_tx_rply is routed whole on 4 threads instead (table below), and
-dsl_tx_pack_part_body has not been cut.
+instance after its first iteration, whatever the number of threads.
+
+Placement, clock tree synthesis and hold repair add cells, but the routed cells of make pnr are
+not a fixed share above the cells before placement of make synth-units (README, Results). Over
+the routed partitions, each of which also has a make synth-units count, the routed count runs
+from 22% below the synthesized one (dsl_rx_unpk_part_parse) to 57% above it
+(dsl_tx_pack_part_ctl), and dsl_tx_pack_part_cont_rest is also smaller routed than synthesized.
+The two targets synthesize differently. make synth-units keeps the module hierarchy
+(SYNTH_HIERARCHICAL=1) and was run with the earlier port budgets, some of it on older RTL, while
+make pnr synthesizes each partition flat. The flat netlists of make pnr for the two partitions
+that shrank have far fewer cells than their make synth-units netlists (verification document,
+Equivalence).
+
+dsl_tx_rply is at the limit (table below). With the earlier budgets, its detailed route on 8
+threads took 22.9 GB after the first iteration and was killed by the kernel in the second. On 4
+threads its route, whose cells and slacks are given under Port budgets, took 21.1 GB after the
+first iteration and finished at a peak of 22.5 GB (make pnr), so its configuration routes it on
+4 threads. Its route with the present budgets and RTL is larger still (README, Results, layout
+table). Wide port buses over a large die cost more than their instances. The route of
+dsl_tx_pack_part_body, with 7,279 ports on a die of 180 um, took more memory than that of
+dsl_ib_exe_part_ctx, which has about a third more placed cells (README, Results, layout table).
+A partition whose detailed route passes 18 GB is cut smaller through its configuration where its
+hierarchy allows, and the configuration gives the reason. dsl_tx_rply is routed whole on 4
+threads instead (table below), and dsl_tx_pack_part_body has not been cut.
 
 A partition can only be cut where every signal between the parts leaves a flop through little
 logic, because the port budgets leave no time for a path from an input to an output of a
@@ -2462,5 +2473,5 @@ dsl_rx_unpk_part_line_req   34,363   The rotator loads the line register.
 dsl_rx_unpk_part_line_rsp   33,604   The rotator loads the line register.
 dsl_tx_pack_part_cont_rest  32,859   Two rotators load the continuation register.
 dsl_tx_rply                 41,636   Flat apart from u_ram and u_crc, and routed whole
-                                     on 4 threads at a peak of 22.5 GB.
+                                     on 4 threads.
 ==========================  =======  ======================================================
