@@ -2432,8 +2432,7 @@ from 22% below the synthesized one (dsl_rx_unpk_part_parse) to 57% above it
 The two targets synthesize differently. make synth-units keeps the module hierarchy
 (SYNTH_HIERARCHICAL=1) and was run with the earlier port budgets, some of it on older RTL, while
 make pnr synthesizes each partition flat. The flat netlists of make pnr for the two partitions
-that shrank have far fewer cells than their make synth-units netlists (verification document,
-Equivalence).
+that shrank have far fewer cells than their make synth-units netlists (test plan, Equivalence).
 
 dsl_tx_rply is at the limit (table below). With the earlier budgets, its detailed route on 8
 threads took 22.9 GB after the first iteration and was killed by the kernel in the second. On 4
