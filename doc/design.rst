@@ -2256,8 +2256,8 @@ dsl_ib_exe_part_issue         21,488   111.1     26.3      627.2     49.1      1
 
 The loss of dsl_tx_rply therefore measures the RESUME ack change together with the budgets.
 
-The worst setup path at WC of each partition above, routed with the present budgets, is given
-in the following table. Every one but that of dsl_rx_unpk_part_parse starts at an input, which has
+The worst setup path at WC of each partition above and of dsl_ob_trk_tags, routed with the
+present budgets, is given in the following table. Every one but that of dsl_rx_unpk_part_parse starts at an input, which has
 50 ps less under the present budgets, the slew of its driver and the median flop as its
 reference.
 
@@ -2275,6 +2275,7 @@ dsl_tx_pack_part_cont_rest    plan_spill             Continuation register
 dsl_tx_pack_part_body         plan_pos               Output register
 dsl_ib_exe_part_issue         unpk_exe_hdr           Write data of the firewall lookup register
                                                      file
+dsl_ob_trk_tags               alloc_id               Order-list head flag (is_head_q)
 ============================  =====================  ==========================================
 
 The smallest hold slack at BC of dsl_tx_pack_part_ctl and of dsl_tx_rply (README, Results,
@@ -2301,6 +2302,8 @@ dsl_tx_pack_part_body         WC      1,942   381.7      393.1     433.2       3
 dsl_tx_pack_part_body         BC      1,942   262.0      275.9     307.8       276.2
 dsl_ib_exe_part_issue         WC      1,330   320.2      335.7     364.2       336.0
 dsl_ib_exe_part_issue         BC      1,330   217.3      231.6     256.8       231.3
+dsl_ob_trk_tags               WC      2,656   322.7      344.9     370.6       344.9
+dsl_ob_trk_tags               BC      2,656   220.2      240.6     268.3       240.7
 ============================  ======  ======  =========  ========  ==========  ==============
 
 With the present budgets, the clock tree step of dsl_tx_rply inserted 3,909 hold buffers and
@@ -2444,7 +2447,9 @@ dsl_tx_pack_part_body, with 7,279 ports on a die of 180 um, took more memory tha
 dsl_ib_exe_part_ctx, which has about a third more placed cells (README, Results, layout table).
 A partition whose detailed route passes 18 GB is cut smaller through its configuration where its
 hierarchy allows, and the configuration gives the reason. dsl_tx_rply is routed whole on 4
-threads instead (table below), and dsl_tx_pack_part_body has not been cut.
+threads instead (table below). dsl_tx_pack_part_body and dsl_ob_trk_tags have not been cut, and
+their routes with the present budgets came within 3 GB of the machine's memory on 8 threads
+(README, Results, layout table).
 
 A partition can only be cut where every signal between the parts leaves a flop through little
 logic, because the port budgets leave no time for a path from an input to an output of a

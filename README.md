@@ -124,10 +124,10 @@ The figures below were measured by the targets named. Cycle counts are of the 48
 | Control outputs after reset from X, RTL in Icarus | all known | all known | `make xreset` (in `make ci`) |
 | Control outputs after reset from X, synthesized netlist in Icarus | all known | All 16 known for 2,600 cycles on the 629,695-cell netlist of commit 7752c9d (the whole-design `make synth` above, before the repairs of dsl_lnk, dsl_tx_rply and dsl_ob_trk). The run without reset fails at cycle 0, as it must. Build 4.7 min at 6.9 GB, reset run 11.4 min at 2.5 GB, beside `.ci/run` | `make netlist-xreset` |
 | rw_directed with the synthesized netlist as instance a | passes | Passes in Icarus with the 629,695-cell netlist of commit 7752c9d as instance a and the RTL as instance b, 8,800 cycles in 42.9 min at 6.8 GB peak, beside `.ci/run` and the netlist reset check. It also passes with the netlist of dsl_lnk, dsl_crd or dsl_mgt in place of its RTL (1 to 2 min each), and fails with a dsl_lnk netlist with one AND2 made an OR2 | `make netlist-test` |
-| Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | With the present RTL and port budgets, the netlists of the routed dsl_lnk, dsl_crd and dsl_mgt are proved equal to their RTL, each with a changed netlist found different (68 s, 17 s and 67 s, at most 0.4 GB). Every changed netlist first gets a bounded search of 64 cycles from reset, and the first one found different counts. For dsl_lnk the first twelve candidates act only after the reset quiet period and showed no difference in 64 cycles, and the thirteenth (one AND2 made an OR2, driving `enter_up`) was found different in cycle 1. A copy of the dsl_lnk netlist with one OR3 made an AND3, three cells before a flop where no candidate lies, was found different in cycle 2,050 and fails the target. The netlists of the routed dsl_tx_pack_part_ctl, dsl_rx_unpk_part_parse, dsl_tx_pack_part_cont_rest, dsl_tx_pack_part_body and dsl_ib_exe_part_issue of the present budgets pass in 57 s, 199 s, 89 s, 74 s and 67 s (0.9 GB at most). That of the routed dsl_tx_rply of the present RTL and budgets passes with `EQUIV_TIMEOUT=3600` in 79 min at 1.4 GB, beside a layout and then `.ci/run`: the netlist is proved equal in 359 s, its logic candidate is found different in cycle 1, and the 24 bounded searches of its CRC candidates reach only 3 or 4 cycles in their 60 s each, so the CRC change is found different by the full search, in cycle 18 (470 s). The netlists of the routes with the earlier budgets of dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ob_trk_tags and dsl_ib_exe_part_ctx are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (6 min or less and 2.8 GB or less each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine). dsl_rx_chk and dsl_ob_axi were proved on their `make synth-units` netlists, in one run of the six units laid out whole, each with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk (31.7 min for the whole target, 0.2 GB) | `make equiv` |
+| Synthesized netlist of each unit laid out whole, and of each routed partition, equal to its RTL | proved | With the present RTL and port budgets, the netlists of the routed dsl_lnk, dsl_crd and dsl_mgt are proved equal to their RTL, each with a changed netlist found different (68 s, 17 s and 67 s, at most 0.4 GB). Every changed netlist first gets a bounded search of 64 cycles from reset, and the first one found different counts. For dsl_lnk the first twelve candidates act only after the reset quiet period and showed no difference in 64 cycles, and the thirteenth (one AND2 made an OR2, driving `enter_up`) was found different in cycle 1. A copy of the dsl_lnk netlist with one OR3 made an AND3, three cells before a flop where no candidate lies, was found different in cycle 2,050 and fails the target. The netlists of the routed dsl_tx_pack_part_ctl, dsl_rx_unpk_part_parse, dsl_tx_pack_part_cont_rest, dsl_tx_pack_part_body, dsl_ib_exe_part_issue and dsl_ob_trk_tags of the present budgets pass in 57 s, 199 s, 89 s, 74 s, 67 s and 225 s (0.9 GB at most). That of the routed dsl_tx_rply of the present RTL and budgets passes with `EQUIV_TIMEOUT=3600` in 79 min at 1.4 GB, beside a layout and then `.ci/run`: the netlist is proved equal in 359 s, its logic candidate is found different in cycle 1, and the 24 bounded searches of its CRC candidates reach only 3 or 4 cycles in their 60 s each, so the CRC change is found different by the full search, in cycle 18 (470 s). The netlists of the routes with the earlier budgets of dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob and dsl_ib_exe_part_ctx are proved equal to their RTL cut as the flow cuts it, each with a changed netlist found different (6 min or less and 2.8 GB or less each, 9.9 min for dsl_tx_pack_part_rsp on the loaded machine). dsl_rx_chk and dsl_ob_axi were proved on their `make synth-units` netlists, in one run of the six units laid out whole, each with one AND2 made an OR2 found different, inside the CRC-32 as well for dsl_rx_chk (31.7 min for the whole target, 0.2 GB) | `make equiv` |
 | Protocol models (replay, handshake with restarting rounds, tx_rply pipeline, ownership) and their failing variants | no error, no deadlock, each model under 5 minutes | Pass, variants fail as expected. `model/tx_rply.m` with the pending replay SRAM write: 2,210,771 states in 191 s, run alone on a loaded machine. The other models were not run again (slowest 130 s) | `make model` |
 | Mutants (deliberate one-line faults) | at least 30 one-line faults across the units, every one killed or proved equivalent, at most two waived | 42 rows, 40 killed and 2 waived as equivalent (M001, M049). Twelve drawn rows (M003, M005 to M008, M013, M024, M027, M028, M033, M046, M052) left the table with their lines. A row's line is matched with white space normalized | `make mutants` (in `make ci`) |
-| Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. With the present port budgets, 9 of 24 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt, dsl_tx_rply, dsl_tx_pack_part_ctl, dsl_rx_unpk_part_parse, dsl_tx_pack_part_cont_rest, dsl_tx_pack_part_body, dsl_ib_exe_part_issue). With the earlier budgets, 6 more were routed clean (dsl_rx_chk, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ob_trk_tags, dsl_ib_exe_part_ctx), dsl_ob_trk_tags on RTL older than the present. dsl_ob_axi was globally routed without overflow and has no detailed route, dsl_ob_trk_part_core stopped in its clock tree step and dsl_ib_exe_part_wdata in global placement (tables below), and six were not run | `make pnr` |
+| Layout of every unit or partition | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | Not met. With the present port budgets, 10 of 24 partitions are routed clean at both corners (dsl_lnk, dsl_crd, dsl_mgt, dsl_tx_rply, dsl_tx_pack_part_ctl, dsl_rx_unpk_part_parse, dsl_tx_pack_part_cont_rest, dsl_tx_pack_part_body, dsl_ib_exe_part_issue, dsl_ob_trk_tags). With the earlier budgets, 5 more were routed clean (dsl_rx_chk, dsl_tx_pack_part_rsp, dsl_csr_part_ib, dsl_csr_part_ob, dsl_ib_exe_part_ctx). dsl_ob_axi was globally routed without overflow and has no detailed route, dsl_ob_trk_part_core stopped in its clock tree step and dsl_ib_exe_part_wdata in global placement (tables below), and six were not run | `make pnr` |
 
 The read stream is measured with QUARANTINE at 400 cycles, so that the reset quarantine ends
 before the measurement window opens.
@@ -208,8 +208,7 @@ simulation or equivalence checks. Peak memory is that of the largest flow step. 
 budgets tells whether a route was run with the present port budgets or the earlier ones. The RTL
 column gives the last commit that changed the RTL of the partition (its modules, the unit module
 where the partition is cut out of it, the shared primitives and the include files) before its
-route, leaving out commits that changed comments only. dsl_ob_trk_tags has changed since its
-route (read-tag reserve repair in 35f4016), so its row is of earlier RTL.
+route, leaving out commits that changed comments only.
 
 | Partition | Budgets | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | DRC | Run time | Peak memory | RTL | Target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -223,7 +222,7 @@ route (read-tag reserve repair in 35f4016), so its row is of earlier RTL.
 | dsl_tx_pack_part_rsp | earlier | 30,720 | 3,504 | 0 | 196.3 | 31.2 | 637.4 | 71.9 | 0 | 163 min | 11.5 GB | a32e0b0 | `make pnr` |
 | dsl_ib_exe_part_issue | present | 21,637 | 7,246 | 12 | 101.1 | 26.0 | 548.7 | 70.1 | 0 | 20 min | 11.4 GB | f100fcb | `make pnr` |
 | dsl_rx_unpk_part_parse | present | 20,541 | 2,444 | 0 | 172.6 | 26.8 | 636.3 | 55.1 | 0 | 35 min | 8.1 GB | fd0fc53 | `make pnr` |
-| dsl_ob_trk_tags | earlier | 36,091 | 8,096 | 16 | 173.4 | 32.0 | 546.8 | 59.6 | 0 | 79 min | 17.5 GB | 3d2eba4 | `make pnr` |
+| dsl_ob_trk_tags | present | 36,757 | 8,170 | 16 | 71.1 | 25.2 | 490.3 | 78.3 | 0 | 50 min | 22.2 GB | 35f4016 | `make pnr` |
 | dsl_tx_rply | present | 55,364 | 18,162 | 4 | 120.1 | 17.3 | 545.3 | 48.2 | 0 | 164 min | 23.1 GB | 0b5b178 | `make pnr` |
 | dsl_ib_exe_part_ctx | earlier | 40,113 | 7,294 | 8 | 260.7 | 24.2 | 556.0 | 36.2 | 0 | 38 min | 14.8 GB | f100fcb | `make pnr` |
 | dsl_tx_pack_part_body | present | 30,436 | 3,306 | 0 | 12.6 | 30.2 | 554.7 | 67.1 | 0 | 57 min | 22.1 GB | 6c214d2 | `make pnr` |
@@ -270,9 +269,9 @@ found by review, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout not complete | Only the partitions marked present in the layout table are routed clean at both corners with the present port budgets and RTL. Those marked earlier were routed clean with the earlier budgets only, dsl_ob_trk_tags also on older RTL, and must be run again. dsl_ob_axi has no detailed route, because its four runs were stopped for time or for memory. dsl_ob_trk_part_core stopped in its clock tree step, where the hold repair reached its buffer limit, and its corrected configuration has been run through global routing only. dsl_ib_exe_part_wdata stopped in global placement, and the other partitions without a route were not run (Results). The detailed route of dsl_tx_rply took nearly all of the machine's 24.1 GB (layout table), so it has no margin for a larger netlist. `make pnr` therefore does not pass, and no release is stated. |
+| Layout not complete | Only the partitions marked present in the layout table are routed clean at both corners with the present port budgets and RTL. Those marked earlier were routed clean with the earlier budgets only and must be run again. dsl_ob_axi has no detailed route, because its four runs were stopped for time or for memory. dsl_ob_trk_part_core stopped in its clock tree step, where the hold repair reached its buffer limit, and its corrected configuration has been run through global routing only. dsl_ib_exe_part_wdata stopped in global placement, and the other partitions without a route were not run (Results). The detailed routes of dsl_tx_rply, dsl_tx_pack_part_body and dsl_ob_trk_tags took 22 GB or more of the machine's 24.1 GB (layout table), so they have little margin for a larger netlist. `make pnr` therefore does not pass, and no release is stated. |
 | Port budgets not yet met everywhere, assembled controller not timed | Of the partitions routed with both budgets, dsl_mgt lost the most setup slack at WC with the present ones (design description, Port budgets). dsl_tx_pack_part_cont_rest and dsl_tx_pack_part_body, which had the least setup slack at WC with the earlier budgets, are routed clean with the present ones but have the least setup slack at WC of all routes (layout table). `make synth` and `make synth-units` have not been run with the present budgets and RTL, so no figure before placement is known for them. The assembled controller has not been timed, and the alignment of every partition's reference flop within the reference tolerance (design description, Port budgets) is a requirement on the chip-level clock tree that no run has checked. |
-| Pre-placement rule not met in every partition | The rule for each unit and partition alone with its port budgets (Results, `make synth-units`) was missed with the earlier budgets in dsl_ob_trk_tags, dsl_ob_trk_part_core, dsl_tx_pack alone (while every packer partition alone meets it), dsl_mgt and dsl_csr_part_regs. Their slack and worst paths are given in the synthesis tables above. dsl_mgt is routed clean at both corners with the present budgets, and dsl_ob_trk_tags was routed clean with the earlier ones (layout table). |
+| Pre-placement rule not met in every partition | The rule for each unit and partition alone with its port budgets (Results, `make synth-units`) was missed with the earlier budgets in dsl_ob_trk_tags, dsl_ob_trk_part_core, dsl_tx_pack alone (while every packer partition alone meets it), dsl_mgt and dsl_csr_part_regs. Their slack and worst paths are given in the synthesis tables above. dsl_mgt and dsl_ob_trk_tags are routed clean at both corners with the present budgets (layout table). |
 | Local errors after reset wait for the reset quarantine | A piece that fails locally (DECERR, or SLVERR while the link is down) still takes a tag, so in the first QUARANTINE cycles after reset (4,096 by default) it waits for the quarantine to end. |
 | Formal proofs are partial | The link proofs are bounded at 21 cycles (one end) and 24 cycles (two ends), use a stand-in that flags every corrupted flit instead of the CRC, and have no link state machine. The tag proof is bounded at 10 cycles from reset, so tag reuse from the rings is not reached. Completion of every tag marked at a loss is proved per tag class, with the refused sweep cycles S added to the bound, the other class, responses and drops as free inputs, and nothing bounding S. dsl_ib_exe is proved as a unit only to 11 cycles from reset, with its contexts and memories cut free, so slot reuse and the eventual release of every slot are not reached. |
 | Link proofs miss a withheld replay | The link proofs state safety only, and none of their properties asks for a flit to be delivered. A fault that withholds or delays a replay without sending a wrong flit therefore cannot fail link or link_pair. A NAK that dsl_tx_rply applies as a plain ack (fault tx_rply_nak_ignored of `dv/formal/seed_fault.py`) is such a fault, and link_pair passes with it. link_reach sees such a fault only if it stops every replay round or every resent flit. A replay started by a NAK from the return path of link_pair reaches node B only after its 24 cycles. |
