@@ -2257,9 +2257,9 @@ dsl_ib_exe_part_issue         21,488   111.1     26.3      627.2     49.1      1
 The loss of dsl_tx_rply therefore measures the RESUME ack change together with the budgets.
 
 The worst setup path at WC of each partition above and of dsl_ob_trk_tags, routed with the
-present budgets, is given in the following table. Every one but that of dsl_rx_unpk_part_parse starts at an input, which has
-50 ps less under the present budgets, the slew of its driver and the median flop as its
-reference.
+present budgets, is given in the following table. Every one but that of dsl_rx_unpk_part_parse
+starts at an input, which has 50 ps less under the present budgets, the slew of its driver and
+the median flop as its reference.
 
 ============================  =====================  ==========================================
 Partition                     Start                  End
