@@ -2235,8 +2235,8 @@ The earlier budgets had no allowances, a reference flop taken in database order,
 1,250 ps between partitions and minimum delays of 20 ps and -20 ps. Several partitions were laid
 out under both budgets (make pnr), and their routes with the present budgets are given in the
 layout table of the README (Results). Each has the same RTL under both budgets, except that the
-earlier dsl_tx_rply route is of the RTL before the RESUME ack change. dsl_lnk, whose RTL has
-changed since its layout under the earlier budgets, is left out. The routes of these partitions
+earlier dsl_tx_rply route is of the RTL before the RESUME ack change. dsl_lnk and dsl_ob_trk_tags,
+whose RTL has changed since their layouts under the earlier budgets, are left out. The routes of these partitions
 under the earlier budgets, and the setup slack at WC that each lost under the present ones, are
 given in the following table.
 
@@ -2252,14 +2252,16 @@ dsl_rx_unpk_part_parse        19,267   208.4     23.0      703.6     48.7      3
 dsl_tx_pack_part_cont_rest    26,278   68.8      32.2      614.0     42.5      44.8
 dsl_tx_pack_part_body         30,450   77.7      35.1      620.6     70.9      65.1
 dsl_ib_exe_part_issue         21,488   111.1     26.3      627.2     49.1      10.0
+dsl_ib_exe_part_ctx           40,113   260.7     24.2      556.0     36.2      29.7
 ============================  =======  ========  ========  ========  ========  =========
 
 The loss of dsl_tx_rply therefore measures the RESUME ack change together with the budgets.
 
 The worst setup path at WC of each partition above and of dsl_ob_trk_tags, routed with the
-present budgets, is given in the following table. Every one but that of dsl_rx_unpk_part_parse
-starts at an input, which has 50 ps less under the present budgets, the slew of its driver and
-the median flop as its reference.
+present budgets, is given in the following table. Every one but those of dsl_rx_unpk_part_parse
+and dsl_ib_exe_part_ctx starts at an input, which has 50 ps less under the present budgets, the
+slew of its driver and the median flop as its reference. That of dsl_ib_exe_part_ctx ends at an
+output.
 
 ============================  =====================  ==========================================
 Partition                     Start                  End
@@ -2276,6 +2278,8 @@ dsl_tx_pack_part_body         plan_pos               Output register
 dsl_ib_exe_part_issue         unpk_exe_hdr           Write data of the firewall lookup register
                                                      file
 dsl_ob_trk_tags               alloc_id               Order-list head flag (is_head_q)
+dsl_ib_exe_part_ctx           Response quanta        exe_pack_rsp_data
+                              (out_quanta1_q)
 ============================  =====================  ==========================================
 
 The smallest hold slack at BC of dsl_tx_pack_part_ctl and of dsl_tx_rply (README, Results,
@@ -2304,6 +2308,8 @@ dsl_ib_exe_part_issue         WC      1,330   320.2      335.7     364.2       3
 dsl_ib_exe_part_issue         BC      1,330   217.3      231.6     256.8       231.3
 dsl_ob_trk_tags               WC      2,656   322.7      344.9     370.6       344.9
 dsl_ob_trk_tags               BC      2,656   220.2      240.6     268.3       240.7
+dsl_ib_exe_part_ctx           WC      5,787   346.3      370.6     391.4       370.4
+dsl_ib_exe_part_ctx           BC      5,787   231.5      250.3     269.3       250.5
 ============================  ======  ======  =========  ========  ==========  ==============
 
 With the present budgets, the clock tree step of dsl_tx_rply inserted 3,909 hold buffers and
