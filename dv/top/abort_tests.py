@@ -16,6 +16,7 @@ from top_env import (
     BenchError,
     Env,
     all_okay,
+    seeded_random,
 )
 from model import defs as D
 from model import flit as F
@@ -682,7 +683,7 @@ async def abort_random_reattach(dut):
     fast, slow, late = env.peers[PEER_NODES[0]], env.peers[PEER_NODES[1]], third
     for peer in (fast, slow, late):
         make_holding(peer)
-    rng = random.Random(23)
+    rng = seeded_random(23)
     for side in env.sides.values():
         side.tx_ready_chance = 0.9
         side.mem.ready_chance = 0.8
@@ -705,7 +706,7 @@ async def abort_random_reattach(dut):
     # Settled traffic, then a burst of traffic that the cut meets
     await env.wait_done(traffic(24, 0x10000))
     slow.holding = late.holding = True
-    batch = traffic(60, 0x20000)
+    batch = traffic(60, 0x30000)
     await wait_accepted(env, batch)
     await env.cycles(20)
     cut = retrain_tmo + 200
@@ -718,7 +719,7 @@ async def abort_random_reattach(dut):
     release(slow)
     slow.holding = False
     await env.cycles(400)
-    batch += traffic(24, 0x30000)
+    batch += traffic(24, 0x70000)
     await env.cycles(abort_sweep_end(loss.last, abort_bound) + 400 - env.cycle)
     released = release(late)
     late.holding = False

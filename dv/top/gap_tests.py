@@ -7,7 +7,7 @@ import random
 
 import cocotb
 
-from top_env import INBOUND_BASE, LOCAL, NODE, PEER_NODES, UNMAPPED, BenchError, Env
+from top_env import INBOUND_BASE, LOCAL, NODE, PEER_NODES, UNMAPPED, BenchError, Env, seeded_random
 from top_axi import AxiDriver, Txn
 from model import defs as D
 from model import flit as F
@@ -328,7 +328,7 @@ async def target_issue_rules(dut):
     await env.bring_up()
     await program_overlap(env)
     watch = ManagerWatch(env, "b")
-    rng = random.Random(11)
+    rng = seeded_random(11)
 
     def attributes():
         return dict(cache=rng.randrange(16), prot=rng.randrange(8), qos=rng.randrange(16))
@@ -361,7 +361,7 @@ async def target_issue_rules(dut):
             await env.wait_done(txns)
         b = Burst(write, index % 5, addr, length, size, D.AXI_BURST_INCR, lock=lock, **attributes())
         if write:
-            seed = random.Random(index)
+            seed = seeded_random(index)
             for beat, beat_addr in enumerate(b.beat_addrs()):
                 lanes = [x % BUS_BYTES for x in b.beat_bytes(beat, beat_addr)]
                 b.data.append(bytes(seed.randrange(256) for _ in range(BUS_BYTES)))

@@ -3,8 +3,6 @@
 # ============================================================================
 from __future__ import annotations
 
-import random
-
 import cocotb
 
 from top_env import (
@@ -19,6 +17,7 @@ from top_env import (
     BenchError,
     Env,
     all_okay,
+    seeded_random,
 )
 from model import defs as D
 from model import flit as F
@@ -387,7 +386,7 @@ async def firewall_under_reads(dut):
     await env.start()
     await env.bring_up(names=("a",))
     await env.reg_write("a", D.REG_IRQ_ENABLE, 1 << D.IRQ_FW_DONE)
-    rng = random.Random(5)
+    rng = seeded_random(5)
     steady, toggled = env.peers[PEER_NODES[0]], env.peers[PEER_NODES[1]]
 
     idle = []

@@ -3,13 +3,11 @@
 # ============================================================================
 from __future__ import annotations
 
-import random
-
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from top_env import CLOCK_NS, INBOUND_BASE, LOCAL, NODE, PEER_NODES, PORT, BenchError, Env
+from top_env import CLOCK_NS, INBOUND_BASE, LOCAL, NODE, PEER_NODES, PORT, BenchError, Env, seeded_random
 from top_axi import Txn
 from model import defs as D
 from model import flit as F
@@ -413,7 +411,7 @@ class Traffic:
 
     def __init__(self, env, seed, windows=(0, 0, 1, 2)):
         self.env = env
-        self.rng = random.Random(seed)
+        self.rng = seeded_random(seed)
         self.windows = windows
         self.slot = 0
         self.written = []

@@ -14,6 +14,7 @@ from top_env import (
     PEER_NODES,
     BenchError,
     Env,
+    seeded_random,
 )
 from model import defs as D
 from model import flit as F
@@ -218,7 +219,7 @@ async def tag_exhaustion_refill(dut):
         make_holding(peer)
         peer.holding = True
     before = await counters(env, "a", (D.CNT_TRK_STALE, D.CNT_TIMEOUT))
-    rng = random.Random(31)
+    rng = seeded_random(31)
 
     # Reads of one to two pieces and writes of one piece, IDs across peers
     txns = []
@@ -722,21 +723,21 @@ async def inbound_firewall_stress(dut):
     # Random network-on-chip delays and backpressure
     memory = env.sides["a"].mem
     memory.ready_chance = 0.7
-    delays = random.Random(41)
+    delays = seeded_random(41)
 
     def vary(cycle):
         memory.latency = delays.randrange(1, 48)
 
     env.hooks.append(vary)
 
-    rng = random.Random(37)
+    rng = seeded_random(37)
     arrivals = InboundArrivals(env)
     changed = env.peers[PEER_NODES[1]]
     sources = [
-        InboundSource(env, env.peers[PEER_NODES[0]], INBOUND_BASE + 0x00000, random.Random(1), True, arrivals),
-        InboundSource(env, twin, INBOUND_BASE + 0x40000, random.Random(2), True, arrivals),
-        InboundSource(env, third, INBOUND_BASE + 0x80000, random.Random(3), True, arrivals),
-        InboundSource(env, changed, INBOUND_BASE + 0xC0000, random.Random(4), False, arrivals),
+        InboundSource(env, env.peers[PEER_NODES[0]], INBOUND_BASE + 0x00000, seeded_random(1), True, arrivals),
+        InboundSource(env, twin, INBOUND_BASE + 0x40000, seeded_random(2), True, arrivals),
+        InboundSource(env, third, INBOUND_BASE + 0x80000, seeded_random(3), True, arrivals),
+        InboundSource(env, changed, INBOUND_BASE + 0xC0000, seeded_random(4), False, arrivals),
     ]
 
     # Row changes of one source between other rows' accesses
@@ -837,7 +838,7 @@ async def quarantine_refill(dut):
     for peer in peers:
         make_holding(peer)
         peer.holding = True
-    rng = random.Random(53)
+    rng = seeded_random(53)
 
     def wave(count, base, label):
         out = []

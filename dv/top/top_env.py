@@ -4,6 +4,7 @@
 from __future__ import annotations
 
 import logging
+import os
 import random
 import sys
 from pathlib import Path
@@ -72,6 +73,16 @@ class RamView:
 
 def other(side):
     return "b" if side == "a" else "a"
+
+
+def seeded_random(salt):
+    """Generator for a fixed salt under the run seed. Seed 1 gives the salt
+    itself, so CI keeps the stimulus it has always drawn, and every other
+    run seed moves the salts into a range of its own above 2**32. The run
+    seed is read from COCOTB_RANDOM_SEED, because cocotb.RANDOM_SEED is
+    mixed with the test name once the test starts."""
+    run_seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+    return random.Random(salt + ((run_seed - 1) << 32))
 
 
 # ----------------------------------------------------------------------------

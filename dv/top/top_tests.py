@@ -19,6 +19,7 @@ from top_env import (
     Env,
     all_okay,
     other,
+    seeded_random,
 )
 from model import defs as D
 from model import flit as F
@@ -211,7 +212,7 @@ async def atomics_all(dut):
     await env.start()
     await env.bring_up()
     env.sides["a"].tx_ready_chance = 0.7
-    rng = random.Random(7)
+    rng = seeded_random(7)
     axi_id = 0x40
     for window in (0, peer_window(PEER_NODES[0])):
         slot = 0
@@ -406,7 +407,7 @@ async def random_traffic(dut):
     env = Env(dut, peer_latency=30)
     await env.start()
     await env.bring_up()
-    rng = random.Random(11)
+    rng = seeded_random(11)
     for side in env.sides.values():
         side.axi.bready_chance = side.axi.rready_chance = 0.7
         side.mem.ready_chance = 0.7
