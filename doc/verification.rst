@@ -1280,13 +1280,12 @@ test_rply_order.py     Transmit order and keepalive (6 cases). The keepalive IDL
 =====================  ========================================================================
 
 Every unit bench, the model tests and every top-level test were also run at the seeds of the
-following table, with one pytest worker, DSL_SEED set and assertions on. CI runs seed 1 only.
-The commit is that of the last run of each row. No later commit changes the RTL or these tests,
-except the notification model of dv/model/refmodel.py, which changed in 56fb27b after the runs
-of the model-test row, and the memory agent of dv/top/top_axi.py, which gained its R gap and ID
-order modes in 6c9752a. The modes are off in the tests of the earlier rows, and
-rw_directed_bursts, piece_status_mix, inbound_firewall_stress, random_traffic and errors_local
-pass at seed 1 on 6c9752a.
+following table, with one or two pytest workers, DSL_SEED set and assertions on. CI runs seed 1
+only. The commit is that of the last run of each row. No later commit changes the RTL of the
+unit of a row or its tests, with two exceptions. The repairs of dsl_lnk, dsl_tx_rply and
+dsl_ob_trk came after the earlier link and ob_trk rows, and both benches ran again at seeds 2
+to 5 on 86b5050. The notification model of dv/model/refmodel.py changed in 56fb27b after the
+runs of the model-test row.
 
 ==========================  =========  =======  ==============================================
 Tests                       Seeds      Commit   Result
@@ -1305,8 +1304,12 @@ ob_trk (both files)         1 to 30    116d776  All pass. Seeds 1 to 15 ran befo
 link (all six files)        6 and 7    edba6dc  All pass (71 tests at each seed)
 ob_axi, tx_pack             6          edba6dc  All pass (16 and 32 tests)
 Model tests                 1 to 5     edba6dc  All pass (94 tests at each seed)
-Top level (73 tests)        1 to 5     56fb27b  All pass
-corner_tests.py (4 tests)   1 and 2    6c9752a  All pass
+link (all six files),       2 to 5     86b5050  All pass (75 and 40 tests at each seed)
+ob_trk (both files)
+Top level (83 tests)        1 to 5     11bb91e  All pass
+Top level, the eleven       6 to 10    11bb91e  All pass
+tests that took the run
+seed in 11bb91e
 ==========================  =========  =======  ==============================================
 
 These runs found faults in the tests only, none in the design. They are given in the
@@ -1316,9 +1319,15 @@ following table with their fixes. No stimulus floor or check was lowered.
 Test and seed                   Fault and fix
 ==============================  ==============================================================
 csr, test_ib_exe_store.py,      The stimulus was drawn from fixed generator seeds, so a run at
-model tests, every seed         another seed changed only the initial state, or nothing at all
-                                in the model tests. Every generator now takes the run seed,
+model tests, eleven top-level   another seed changed only the initial state, or nothing at all
+tests, every seed               in the model tests. Every generator now takes the run seed,
                                 salted with its former number
+abort_random_reattach,          With its traffic drawn under the run seed, the three batches
+seeds 3 to 7                    of random reads and writes overlapped, because each started
+                                64 KB after the one before and spanned up to 240 KB. The bench
+                                stopped on two pieces at one address, or expected a read to
+                                see a write that had ended with SLVERR. The batches now start
+                                at 0x10000, 0x30000 and 0x70000
 list_random, seeds 2 and 4      The driver returned a context to its pool two cycles before
                                 the list popped it, then appended it again with itself as the
                                 tail. The context free ring is written only when the response
@@ -1353,9 +1362,10 @@ commit. Seed 7, at which random_faults_wrap of the link bench failed before its 
 check was corrected, was run again on edba6dc with every file of the link bench, and every test
 passed. The Yosys elaboration tests and the CRC table test of dv/unit/common do not depend on
 the seed. No seed above 5 was run for common, crd, mgt, rx_unpk, csr, test_ib_exe.py, the model
-tests and the top-level tests, and no seed above 2 for the tests of corner_tests.py. ob_axi and
-tx_pack were not run above seed 6, the link bench not above seed 7 and test_ib_exe_store.py not
-above seed 10.
+tests and the top-level tests other than the eleven above. ob_axi and tx_pack were not run above
+seed 6, the link bench not above seed 7 and test_ib_exe_store.py not above seed 10. The
+top-level stimulus of the switch's model link ends (dv/model/switch.py) and a few data patterns
+of the top-level tests keep fixed generator seeds, which the model tests share.
 
 The unit tests and checker assertions of the following table cover the pipeline cases described
 in the design description.

@@ -283,6 +283,6 @@ found by review, with its reason.
 | Window mask read per piece | The destination, remote base and mask of the window decided at the handshake are read again for each piece, so a mask rewritten while a burst is split can change its translation. The specification asks software to change a window only while no burst that hits it is being split. |
 | Notification corner cases | The notification tid repeats after 256 attaches and 256 detaches. A notification waiting for credit and a management response share one output register, so each can wait for the other, bounded by the four MGT credits. |
 | Credits of unparseable messages are not returned | A peer that breaks the message format loses the credit of each unparseable message, so conservation holds only for conforming peers. |
-| Tests at other seeds | CI runs seed 1. Every unit bench and every top-level test outside `dv/top/corner_tests.py` passes at seeds 2 to 5 with assertions on: the unit benches on 7752c9d (csr on a12169b, the ib_exe storage tests at seeds 1 to 10 on 101ebad), the dsl_ob_trk bench at seeds 1 to 30 on 116d776, and the 73 top-level tests at seeds 1 to 5 on 56fb27b. The four tests of `dv/top/corner_tests.py` pass at seeds 1 and 2 on 6c9752a. The link bench (all six files) also passes at seeds 6 and 7, and the ob_axi and tx_pack benches at seed 6, on edba6dc. The model tests take the run seed and pass at seeds 1 to 5 on edba6dc. The runs found faults in tests only, fixed without lowering a check or a floor, as the seed table of the verification document gives: the csr, ib_exe storage and model test stimulus ignored the seed, list_random freed a context before its pop (seeds 2 and 4), three ib_exe list floors were missed, abort_commit_race (seed 4), quarantine_stall_write (seed 8), sweep_inspection_race (seeds 9 and 15) and ntf_timeout_under_faults (seed 5). Not run: seeds above 5 for the other unit benches, the model tests and the top-level tests, above 2 for `dv/top/corner_tests.py`, above 6 for ob_axi and tx_pack, above 7 for the link bench, above 10 for the ib_exe storage tests and above 30 for dsl_ob_trk. The tests added with the repairs of dsl_lnk, dsl_tx_rply, dsl_ob_trk and the bound checkers ran at seed 1 in CI. Beyond it, the link bench passed at seed 2, the dsl_ob_trk bench at seeds 2 and 3, and compare_wrap_block_end and the ib_exe bench at seed 2, each on its own branch before the merge. The five tests of `dv/top/ctrl_tag_tests.py` pass at seeds 1 to 5 on the repaired RTL. |
+| Tests at other seeds | CI runs seed 1. Every unit bench, the model tests and every top-level test pass at seeds 2 to 5 with assertions on, each on the present RTL of its units (verification document, seed table): the 83 top-level tests at seeds 1 to 5 on 11bb91e, and the link and dsl_ob_trk benches, whose units were repaired last, at seeds 2 to 5 on 86b5050. Some benches ran at more seeds, up to 30 for dsl_ob_trk. The runs found faults in tests only, fixed without lowering a check or a floor, and the same document lists them. Eleven top-level tests drew their traffic from fixed generator seeds until 11bb91e, so their earlier runs at other seeds repeated the traffic of seed 1. Not run: seeds above 5 for most benches, as the same document gives per bench. The model link ends of the switch and a few data patterns of the top-level tests still keep fixed generator seeds. |
 | Model run times | `model/handshake.m` and `model/tx_rply.m` take 130 s and 191 s on a loaded machine (`make model`), and `model/tx_rply.m` once reached the five-minute limit in its liveness phase on a machine loaded about twice over. The handshake model counts the retrain bound on one side only and allows at most three rounds per retrain, as `doc/models.rst` states. |
 | cocotbext-axi write queues | AxiMaster needs write queues of 16 entries to sustain the two-beat write stream. With its default depth of 2, target_write_stream measured 66.7% (`make test`). |
