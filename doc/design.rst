@@ -2235,9 +2235,9 @@ The earlier budgets had no allowances, a reference flop taken in database order,
 1,250 ps between partitions and minimum delays of 20 ps and -20 ps. Several partitions were laid
 out under both budgets (make pnr), and their routes with the present budgets are given in the
 layout table of the README (Results). Each has the same RTL under both budgets, except that the
-earlier dsl_tx_rply route is of the RTL before the RESUME ack change. dsl_lnk, dsl_ob_trk_tags and
-dsl_csr_part_ib, whose RTL has changed since their layouts under the earlier budgets, are left
-out. The routes of these partitions
+earlier dsl_tx_rply route is of the RTL before the RESUME ack change. dsl_lnk, dsl_ob_trk_tags and the
+two window partitions of dsl_csr, whose RTL has changed since their layouts under the earlier
+budgets, are left out. The routes of these partitions
 under the earlier budgets, and the setup slack at WC that each lost under the present ones, are
 given in the following table.
 
@@ -2259,10 +2259,10 @@ dsl_ib_exe_part_ctx           40,113   260.7     24.2      556.0     36.2      2
 The loss of dsl_tx_rply therefore measures the RESUME ack change together with the budgets.
 
 The worst setup path at WC of each partition routed with the present budgets, dsl_lnk aside,
-is given in the following table. Every one but three starts at an input, which has 50 ps less
+is given in the following table. Every one but four starts at an input, which has 50 ps less
 under the present budgets, the slew of its driver and the median flop as its reference. That of
-dsl_ib_exe_part_ctx ends at an output, and those of dsl_rx_unpk_part_parse and dsl_csr_part_ib
-run between flops.
+dsl_ib_exe_part_ctx ends at an output, and those of dsl_rx_unpk_part_parse and the two window
+partitions run between flops.
 
 ============================  =====================  ==========================================
 Partition                     Start                  End
@@ -2282,6 +2282,8 @@ dsl_ob_trk_tags               alloc_id               Order-list head flag (is_he
 dsl_ib_exe_part_ctx           Response quanta        exe_pack_rsp_data
                               (out_quanta1_q)
 dsl_csr_part_ib               Window write address   Window base register (base_q)
+                              (win_addr_q)
+dsl_csr_part_ob               Window write address   Window remote base register (rbase_q)
                               (win_addr_q)
 ============================  =====================  ==========================================
 
@@ -2315,6 +2317,8 @@ dsl_ib_exe_part_ctx           WC      5,787   346.3      370.6     391.4       3
 dsl_ib_exe_part_ctx           BC      5,787   231.5      250.3     269.3       250.5
 dsl_csr_part_ib               WC      2,304   200.9      210.5     221.7       210.5
 dsl_csr_part_ib               BC      2,304   126.7      134.5     144.0       134.5
+dsl_csr_part_ob               WC      3,776   245.5      257.7     284.1       258.1
+dsl_csr_part_ob               BC      3,776   159.9      171.4     200.1       170.9
 ============================  ======  ======  =========  ========  ==========  ==============
 
 With the present budgets, the clock tree step of dsl_tx_rply inserted 3,909 hold buffers and
