@@ -10,8 +10,11 @@ export DESIGN_NICKNAME  = dsl_rx_unpk_part_line_req
 export DSL_PART_KEEP    = u_line_req
 export PLACE_DENSITY    = 0.55
 
-# The 4,148 ports need an edge of about 415 um at two tracks per pin. At
-# 35% utilization the die side is about 113 um, an edge of 450 um.
-export CORE_UTILIZATION = 35
+# The 4,148 ports need an edge of about 415 um at two tracks per pin.
+# At 35% utilization the die side is about 101 um, an edge of 405 um,
+# which leaves the pin placer almost no free slot, so the ports set the die
+# size
+export DIE_AREA         = 0 0 112 112
+export CORE_AREA        = 2.16 2.16 109.84 109.84
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
